@@ -1,0 +1,1 @@
+rtl/bi/dhn_victim_bi.sv

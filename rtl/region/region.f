@@ -1,0 +1,1 @@
+rtl/region/dhn_region_filter.sv
