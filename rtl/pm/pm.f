@@ -1,4 +1,3 @@
-rtl/common/dhn_sync.sv
 rtl/pm/dhn_pm_pkg.sv
 rtl/pm/dhn_pm_counters.sv
 rtl/pm/dhn_pm_walk.sv

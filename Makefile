@@ -1,0 +1,195 @@
+# Duncannon-HN build: lint, unit and top-level tests, elaboration checks
+
+SHELL := bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := help
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+BUILD_DIR ?= build
+SEED ?= 1
+VERILATOR_JOBS ?= 2
+export TMPDIR := /tmp
+
+# Shipped builds, each elaborated with dhn_slice as top
+BUILDS := $(basename $(notdir $(wildcard rtl/dhn_full.f rtl/dhn_ptr.f)))
+TOP := dhn_slice
+
+# Common library, linted and elaborated module by module as well
+COMMON_TOPS := dhn_secded_enc dhn_secded_dec dhn_fifo dhn_rr_arb dhn_link_rx \
+  dhn_link_tx dhn_sram_1p dhn_sram_1r1w dhn_clock_gate dhn_reset_sync dhn_sync
+
+# ASAP7 wrappers at the shapes the slice uses (top and -G overrides)
+ASAP7_SHAPES := \
+  dhn_sram_1p:-GWidth=62:-GDepth=1024 \
+  dhn_sram_1p:-GWidth=77:-GDepth=1024 \
+  dhn_sram_1p:-GWidth=120:-GDepth=1024 \
+  dhn_sram_1p:-GWidth=77:-GDepth=128 \
+  dhn_sram_1p:-GWidth=120:-GDepth=128 \
+  dhn_sram_1p:-GWidth=8:-GDepth=64 \
+  dhn_sram_1r1w:-GWidth=256:-GDepth=64:-GMaskW=32 \
+  dhn_clock_gate
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fake*.lib) \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib
+
+LINT_CONFIG := rtl/lint/verilator.vlt
+VERILATOR_LINT := $(VERILATOR) --lint-only --quiet -Wall $(LINT_CONFIG)
+SLANG_LINT := $(SLANG) -q -Werror -Wunassigned-variable
+
+# Tests
+#
+# Each dv/unit/<unit>/Makefile.inc, dv/tests/Makefile.inc and
+# dv/tests/<group>/Makefile.inc declares its tests like this:
+#   TESTS += fifo_basic
+#   fifo_basic_TOP := tb_dhn_fifo            (testbench top module)
+#   fifo_basic_SOURCES := -f rtl/common.f dv/unit/common/tb_dhn_fifo.sv
+#   fifo_basic_VFLAGS := -GDepth=3           (optional Verilator options)
+#   fifo_basic_ARGS := +cycles=20000         (optional plusargs)
+#   fifo_basic_BUILD := fifo                 (optional, a build shared by tests)
+# A test passes when the simulation exits with status 0 and its last summary
+# line reads "N passed, 0 failed" with N above zero.
+TESTS :=
+-include $(sort $(wildcard dv/unit/*/Makefile.inc))
+-include $(wildcard dv/tests/Makefile.inc)
+-include $(sort $(wildcard dv/tests/*/Makefile.inc))
+
+SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
+  -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
+  -j $(VERILATOR_JOBS)
+SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+.PHONY: help lint lint-common lint-asap7 elab elab-common elab-asap7 test model clean \
+  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
+  $(addprefix test-,$(TESTS)) $(addprefix sim-,$(SIM_BUILDS))
+
+help:
+	@echo "make lint   Verilator -Wall and slang on every build and the common library"
+	@echo "make test   every unit and top-level test, summary on the last line"
+	@echo "make elab   Yosys elaboration with latch, loop and driver checks"
+	@echo "make model  protocol models (rumur), outside CI"
+	@echo "make clean  remove $(BUILD_DIR)/"
+
+# Lint
+lint: lint-common lint-asap7 $(addprefix lint-,$(BUILDS))
+
+lint-common:
+	@for top in $(COMMON_TOPS); do \
+	  echo "lint common $$top"; \
+	  $(VERILATOR_LINT) -f rtl/common.f --top-module $$top; \
+	  $(SLANG_LINT) -f rtl/common.f --top $$top; \
+	done
+
+lint-asap7:
+	@for shape in $(ASAP7_SHAPES); do \
+	  set -- $${shape//:/ }; top=$$1; shift; \
+	  echo "lint asap7 $$top $$*"; \
+	  $(VERILATOR_LINT) -f rtl/asap7.f -f dv/models/asap7/models.f --top-module $$top $$*; \
+	  $(SLANG_LINT) -f rtl/asap7.f -f dv/models/asap7/models.f --top $$top $$*; \
+	done
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint $*"
+	$(VERILATOR_LINT) -f rtl/$*.f --top-module $(TOP)
+	$(SLANG_LINT) -f rtl/$*.f --top $(TOP)
+
+# Elaboration
+#
+# read_slang turns every variable bit that nothing drives into a $buf cell
+# from an all-x constant, so we look for those in the netlist it hands over.
+# Its $mux cells also take x for unreachable branches, and those are fine. Latches,
+# loops and multiple drivers are caught by rtl/lint/elab_checks.ys.
+define elab_run
+	mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$(1).log -p "read_slang $(2) --top $(3) \
+	  --keep-hierarchy -Werror=unconnected-input-port; \
+	  write_rtlil $(BUILD_DIR)/elab/$(1).il; script rtl/lint/elab_checks.ys"
+	awk '/^ *cell /{cell = $$2} /^ *end$$/{cell = ""} \
+	  cell == "$$buf" && /connect .A [0-9]+.x+$$/{print FILENAME ":" NR ": " $$0; bad = 1} \
+	  END{if (bad) {print "elab $(1): undriven bits (buffers from x above)"; exit 1}}' \
+	  $(BUILD_DIR)/elab/$(1).il
+endef
+
+elab: elab-common elab-asap7 $(addprefix elab-,$(BUILDS))
+
+elab-common:
+	@$(foreach top,$(COMMON_TOPS),echo "elab common $(top)"; \
+	  $(call elab_run,$(top),-f rtl/common.f,$(top));)
+
+# The macros and the clock gate cell are black boxes from the platform's Liberty
+elab-asap7:
+	@if [[ ! -d "$(ASAP7_LIB_DIR)" ]]; then \
+	  echo "elab asap7: FLOW_HOME does not hold the ASAP7 platform"; exit 1; fi
+	@mkdir -p $(BUILD_DIR)/elab
+	@for shape in $(ASAP7_SHAPES); do \
+	  set -- $${shape//:/ }; top=$$1; shift; \
+	  echo "elab asap7 $$top $$*"; \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/asap7_$$top.log -p \
+	    "$(foreach lib,$(ASAP7_LIBS),read_liberty -lib $(lib);) \
+	    read_slang -f rtl/asap7.f --top $$top $${*//-G/-G } --keep-hierarchy; \
+	    script rtl/lint/elab_checks.ys"; \
+	done
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "elab $*"
+	@$(call elab_run,$*,-f rtl/$*.f,$(TOP))
+
+# Tests
+# Builds: a test compiles on its own unless it names a shared <test>_BUILD,
+# which is compiled once from the first test that names it
+build_of = $(or $($(1)_BUILD),$(1))
+SIM_BUILDS := $(sort $(foreach t,$(TESTS),$(call build_of,$(t))))
+first_test_of = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call build_of,$(t))),$(t))))
+
+define build_rule
+sim-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/build_ok
+	@if $(VERILATOR) $(SIM_FLAGS) $(LINT_CONFIG) --Mdir $(BUILD_DIR)/$(1)/obj \
+	    --top-module $$($(2)_TOP) $$($(2)_VFLAGS) $$($(2)_SOURCES) -o sim \
+	    > $(BUILD_DIR)/$(1)/build.log 2>&1; then \
+	  touch $(BUILD_DIR)/$(1)/build_ok; \
+	fi
+endef
+$(foreach b,$(SIM_BUILDS),$(eval $(call build_rule,$(b),$(call first_test_of,$(b)))))
+
+define test_rule
+test-$(1): sim-$(2)
+	@mkdir -p $(BUILD_DIR)/$(1)
+	@rm -f $(BUILD_DIR)/$(1)/result
+	@if [[ ! -f $(BUILD_DIR)/$(2)/build_ok ]]; then \
+	  echo "FAIL $(1) (build, see $(BUILD_DIR)/$(2)/build.log)"; \
+	  echo FAIL > $(BUILD_DIR)/$(1)/result; \
+	elif ! (cd $(BUILD_DIR)/$(1) && timeout 600 $(abspath $(BUILD_DIR))/$(2)/obj/sim \
+	    $(SIM_ARGS) $$($(1)_ARGS) < /dev/null > run.log 2>&1); then \
+	  echo "FAIL $(1) (simulation exit status, see $(BUILD_DIR)/$(1)/run.log)"; \
+	  echo FAIL > $(BUILD_DIR)/$(1)/result; \
+	elif ! grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD_DIR)/$(1)/run.log | tail -1 \
+	    | grep -qE "^[1-9][0-9]* passed, 0 failed"; then \
+	  echo "FAIL $(1) (summary, see $(BUILD_DIR)/$(1)/run.log)"; \
+	  echo FAIL > $(BUILD_DIR)/$(1)/result; \
+	else \
+	  echo "PASS $(1): $$$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD_DIR)/$(1)/run.log | tail -1)"; \
+	  echo PASS > $(BUILD_DIR)/$(1)/result; \
+	fi
+endef
+$(foreach t,$(TESTS),$(eval $(call test_rule,$(t),$(call build_of,$(t)))))
+
+test: $(addprefix test-,$(TESTS))
+	@passed=0; failed=0; \
+	for t in $(TESTS); do \
+	  if [[ -f $(BUILD_DIR)/$$t/result && $$(cat $(BUILD_DIR)/$$t/result) == PASS ]]; then \
+	    passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "failed: $$t"; fi; \
+	done; \
+	if [[ $$((passed + failed)) -eq 0 ]]; then echo "no tests found"; failed=1; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 ]]
+
+# Protocol models
+model:
+	@if [[ ! -f model/Makefile ]]; then echo "model/Makefile is missing"; exit 1; fi
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD_DIR) obj_dir

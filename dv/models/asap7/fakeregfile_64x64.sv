@@ -1,0 +1,29 @@
+// Model of the ASAP7 macro fakeregfile_64x64
+module fakeregfile_64x64 (
+    output logic [63:0] rdata_out,
+    input  logic [ 5:0] raddr_in,
+    input  logic        ren_in,
+    input  logic        rclk,
+    input  logic [63:0] wdata_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic        wen_in,
+    input  logic [63:0] wmask_in,
+    input  logic        wclk
+);
+
+  dhn_fakeregfile_model #(
+      .Words(64),
+      .Bits (64)
+  ) u_model (
+      .rdata_out(rdata_out),
+      .raddr_in (raddr_in),
+      .ren_in   (ren_in),
+      .rclk     (rclk),
+      .wdata_in (wdata_in),
+      .waddr_in (waddr_in),
+      .wen_in   (wen_in),
+      .wmask_in (wmask_in),
+      .wclk     (wclk)
+  );
+
+endmodule

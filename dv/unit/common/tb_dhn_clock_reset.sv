@@ -1,0 +1,123 @@
+// Clock gate and reset synchronizer against edge-by-edge models
+module tb_dhn_clock_reset;
+
+  logic clk;
+  logic enable = 1'b0;
+  logic test_enable = 1'b0;
+  logic gated_clk;
+  logic rst_n = 1'b0;
+  logic rst_sync_n;
+
+  dhn_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (enable),
+      .test_en_i(test_enable),
+      .clk_o    (gated_clk)
+  );
+
+  dhn_reset_sync u_sync (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .rst_no(rst_sync_n)
+  );
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 10) $display("FAIL t=%0t %s", $time, what);
+    end
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Gate: the enable seen at a rising edge holds until the next falling edge
+  bit gate_open;
+  int unsigned gated_edges = 0;
+  int unsigned expected_edges = 0;
+
+  always @(posedge clk) begin
+    gate_open = enable || test_enable;
+    if (gate_open) expected_edges++;
+    #1;
+    check(gated_clk == gate_open, $sformatf("gated clock %b, gate %b", gated_clk, gate_open));
+  end
+
+  always @(negedge clk) begin
+    #1;
+    check(gated_clk == 1'b0, "gated clock high while the clock is low");
+  end
+
+  always @(posedge gated_clk) begin
+    gated_edges++;
+    check(clk === 1'b1, "gated edge without a clock edge");
+  end
+
+  // Enable changes at any time, also while the clock is high
+  bit stimulus_done = 0;
+
+  initial begin
+    repeat (4000) begin
+      #($urandom_range(13) + 1);
+      // Clear of the clock edges, so the model and the latch agree
+      if ($time % 5 == 0) #1;
+      enable = $urandom_range(1);
+      test_enable = $urandom_range(9) == 0;
+    end
+    stimulus_done = 1;
+  end
+
+  // Synchronizer: assertion at once, release on the second rising edge
+  int unsigned edges_since_release;
+  bit released;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_since_release <= 0;
+    end else if (edges_since_release < 2) begin
+      edges_since_release <= edges_since_release + 1;
+    end
+  end
+
+  initial begin
+    int unsigned releases = 0;
+    #1;
+    check(rst_sync_n == 1'b0, "reset not asserted at start");
+    repeat (300) begin
+      // Release at a random point of the cycle
+      #($urandom_range(9) + 1);
+      rst_n = 1'b1;
+      releases++;
+      repeat ($urandom_range(
+          6
+      )) begin
+        @(posedge clk);
+        #1;
+        check(rst_sync_n == (edges_since_release >= 2), $sformatf(
+              "synchronized reset %b after %0d edges", rst_sync_n, edges_since_release));
+      end
+      // Assert in mid-cycle
+      #($urandom_range(9) + 1);
+      rst_n = 1'b0;
+      #1;
+      check(rst_sync_n == 1'b0, "reset assertion was not immediate");
+    end
+
+    wait (stimulus_done);
+    check(expected_edges > 1000, $sformatf("only %0d open edges", expected_edges));
+    @(negedge clk);
+    check(gated_edges == expected_edges, $sformatf(
+          "%0d gated edges, want %0d", gated_edges, expected_edges));
+    check(releases == 300, "release count");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+// Receive side of one credit-based link channel.
+//
+// Arriving flits go into a FIFO of Depth entries. We owe the sender one credit
+// for every slot, starting with all Depth of them after reset, and return them
+// one a cycle on link_crd_o while enable_i is high. A pop is returned in the
+// next cycle at the earliest, so the credit loop through dhn_link_tx is four
+// cycles and Depth of four or more runs the channel at full rate.
+module dhn_link_rx #(
+    parameter type T = logic,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic enable_i,
+    input  logic link_valid_i,
+    input  T     link_flit_i,
+    output logic link_crd_o,
+    output logic pop_valid_o,
+    input  logic pop_ready_i,
+    output T     pop_data_o
+);
+
+  logic push_ready;
+  logic pop_fire;
+  logic [CountW-1:0] fill;
+  logic [CountW-1:0] owed_q;
+  logic [CountW-1:0] owed_d;
+  logic credit_d;
+  logic credit_q;
+
+  dhn_fifo #(
+      .T    (T),
+      .Depth(Depth)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(link_valid_i),
+      .push_ready_o(push_ready),
+      .push_data_i (link_flit_i),
+      .pop_valid_o (pop_valid_o),
+      .pop_ready_i (pop_ready_i),
+      .pop_data_o  (pop_data_o),
+      .count_o     (fill)
+  );
+
+  assign pop_fire = pop_valid_o && pop_ready_i;
+
+  // Credit return
+  always_comb begin
+    credit_d = enable_i && (owed_q != '0 || pop_fire);
+    owed_d   = owed_q + CountW'(pop_fire) - CountW'(credit_d);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q   <= CountW'(Depth);
+      credit_q <= 1'b0;
+    end else begin
+      owed_q   <= owed_d;
+      credit_q <= credit_d;
+    end
+  end
+
+  assign link_crd_o = credit_q;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  // A flit without a credit is a sender protocol error
+  a_no_overflow: assert property (link_valid_i |-> push_ready);
+  a_credit_bound: assert property (32'(owed_q) + 32'(fill) <= Depth);
+  a_held_while_disabled: assert property (!enable_i |=> !link_crd_o);
+  // verilog_format: on
+`endif
+
+endmodule
