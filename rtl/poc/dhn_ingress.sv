@@ -1,0 +1,250 @@
+// Request ingress: admits agent requests into the POC, one a cycle.
+//
+// We count the POC entries that agents may still take. A request that allows
+// retry is admitted only while more entries are free than retries are pending,
+// otherwise it gets RetryAck and its agent's pending count goes up. Free
+// entries go out as PCrdGrant, round-robin over agents with pending retries,
+// and each grant holds an entry until the agent resends without retry.
+module dhn_ingress #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    parameter type req_flit_t = dhn_pkg::req_flit_t,
+    parameter type rsp_flit_t = dhn_pkg::rsp_flit_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // REQ from the link
+    input  logic      req_valid_i,
+    input  req_flit_t req_flit_i,
+    output logic      req_ready_o,
+
+    // RetryAck, PCrdGrant and refusals
+    output logic      rsp_valid_o,
+    output rsp_flit_t rsp_flit_o,
+    input  logic      rsp_ready_i,
+
+    // Admission into the POC
+    output logic      alloc_valid_o,
+    output req_flit_t alloc_flit_o,
+    input  logic      alloc_ready_i,
+
+    // An agent entry retired in the POC
+    input logic agent_freed_i
+);
+
+  localparam int unsigned Agents = CFG.NumAgents;
+  localparam int unsigned AgentW = dhn_pkg::clog2_min1(Agents);
+  localparam int unsigned AgentEntries = CFG.PocEntries - CFG.IoReservedEntries;
+  localparam int unsigned EntryCountW = $clog2(CFG.PocEntries + 1);
+  localparam int unsigned RetryCountW = dhn_pkg::TxnW + 1;
+
+  typedef enum logic [1:0] {
+    HeadAdmit,
+    HeadRetry,
+    HeadRefuse
+  } head_action_e;
+
+  // Output registers
+  logic rsp_valid_q;
+  rsp_flit_t rsp_flit_q;
+  logic alloc_valid_q;
+  req_flit_t alloc_flit_q;
+  logic rsp_slot_free;
+  logic alloc_slot_free;
+
+  assign rsp_slot_free   = !rsp_valid_q || rsp_ready_i;
+  assign alloc_slot_free = !alloc_valid_q || alloc_ready_i;
+
+  // Entry and credit state
+  logic [EntryCountW-1:0] avail_q;
+  logic [EntryCountW-1:0] avail_d;
+  logic [Agents-1:0][RetryCountW-1:0] pending_q;
+  logic [Agents-1:0][EntryCountW-1:0] credits_q;
+  logic [Agents-1:0] pending_any;
+  logic [RetryCountW+AgentW-1:0] pending_total_q;
+
+  for (genvar agent = 0; agent < Agents; agent++) begin : g_pending_any
+    assign pending_any[agent] = pending_q[agent] != '0;
+  end
+
+  // Credit grants
+  logic grant_valid;
+  logic [Agents-1:0] grant_onehot;
+  logic [AgentW-1:0] grant_agent;
+  logic grant_fire;
+
+  dhn_rr_arb #(
+      .N(Agents)
+  ) u_grant_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (pending_any),
+      .advance_i(grant_fire),
+      .gnt_o    (grant_onehot),
+      .gnt_idx_o(grant_agent),
+      .valid_o  (grant_valid)
+  );
+
+  assign grant_fire = grant_valid && avail_q != '0 && rsp_slot_free;
+
+  // Head of the REQ queue
+  logic [AgentW-1:0] head_agent;
+  logic head_supported;
+  logic head_credited;
+  head_action_e head_action;
+  logic head_fire;
+
+  assign head_agent = AgentW'(req_flit_i.src);
+  assign head_supported = dhn_pkg::allocates(
+      req_flit_i.op
+  ) || req_flit_i.op inside {dhn_pkg::ReqWriteBackFull, dhn_pkg::ReqEvict};
+  assign head_credited = !req_flit_i.allow_retry;
+
+  always_comb begin
+    if (!head_supported) begin
+      head_action = HeadRefuse;
+    end else if (head_credited || ($bits(pending_total_q)'(avail_q) > pending_total_q)) begin
+      head_action = HeadAdmit;
+    end else begin
+      head_action = HeadRetry;
+    end
+  end
+
+  // Grants own the RSP slot ahead of the head, so retries cannot starve them.
+  always_comb begin
+    case (head_action)
+      HeadAdmit: req_ready_o = alloc_slot_free;
+      default:   req_ready_o = rsp_slot_free && !grant_fire;
+    endcase
+  end
+
+  assign head_fire = req_valid_i && req_ready_o;
+
+  // A grant and an admission can meet in one cycle while more entries are free
+  // than retries pending, and each takes its own entry.
+  always_comb begin
+    avail_d = avail_q + EntryCountW'(agent_freed_i) - EntryCountW'(grant_fire)
+        - EntryCountW'(head_fire && head_action == HeadAdmit && !head_credited);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= EntryCountW'(AgentEntries);
+      pending_total_q <= '0;
+    end else begin
+      avail_q <= avail_d;
+      pending_total_q <= pending_total_q + $bits(
+          pending_total_q
+      )'(head_fire && head_action == HeadRetry) - $bits(
+          pending_total_q
+      )'(grant_fire);
+    end
+  end
+
+  // Pending retries and held credits per agent
+  for (genvar agent = 0; agent < Agents; agent++) begin : g_agent
+    logic head_is_agent;
+    logic retried;
+    logic resent;
+
+    assign head_is_agent = head_fire && head_agent == AgentW'(agent);
+    assign retried = head_is_agent && head_action == HeadRetry;
+    assign resent = head_is_agent && head_action == HeadAdmit && head_credited;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q[agent] <= '0;
+        credits_q[agent] <= '0;
+      end else begin
+        pending_q[agent] <= pending_q[agent] + RetryCountW'(retried)
+            - RetryCountW'(grant_fire && grant_onehot[agent]);
+        credits_q[agent] <= credits_q[agent] + EntryCountW'(grant_fire && grant_onehot[agent])
+            - EntryCountW'(resent);
+      end
+    end
+  end
+
+  // RSP register
+  rsp_flit_t rsp_next;
+
+  always_comb begin
+    rsp_next = '0;
+    if (grant_fire) begin
+      rsp_next.node = dhn_pkg::AgentIdW'(grant_agent);
+      rsp_next.op   = dhn_pkg::RspPCrdGrant;
+    end else begin
+      rsp_next.node = req_flit_i.src;
+      rsp_next.txn  = req_flit_i.txn;
+      rsp_next.op   = (head_action == HeadRetry) ? dhn_pkg::RspRetryAck : dhn_pkg::RspComp;
+      rsp_next.err  = (head_action == HeadRetry) ? dhn_pkg::RespOkay : dhn_pkg::RespSlvErr;
+    end
+  end
+
+  logic rsp_load;
+  assign rsp_load = grant_fire || (head_fire && head_action != HeadAdmit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else if (rsp_slot_free) begin
+      rsp_valid_q <= rsp_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_load) begin
+      rsp_flit_q <= rsp_next;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_flit_o  = rsp_flit_q;
+
+  // Admission register
+  logic alloc_load;
+  assign alloc_load = head_fire && head_action == HeadAdmit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+    end else if (alloc_slot_free) begin
+      alloc_valid_q <= alloc_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_load) begin
+      alloc_flit_q <= req_flit_i;
+    end
+  end
+
+  assign alloc_valid_o = alloc_valid_q;
+  assign alloc_flit_o  = alloc_flit_q;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  logic [EntryCountW-1:0] credits_total;
+  always_comb begin
+    credits_total = '0;
+    for (int unsigned agent = 0; agent < Agents; agent++) begin
+      credits_total = credits_total + credits_q[agent];
+    end
+  end
+
+  a_source_in_range: assert property (req_valid_i |-> 32'(req_flit_i.src) < Agents);
+  a_resend_has_credit: assert property (req_valid_i && head_credited && head_supported
+    |-> credits_q[head_agent] != '0);
+  a_avail_bound: assert property (32'(avail_q) + 32'(credits_total) <= AgentEntries);
+  a_pending_total: assert property (pending_any == '0 |-> pending_total_q == '0);
+  a_pending_no_wrap: assert property (pending_q[head_agent] != '1);
+  a_grant_needs_entry: assert property (grant_fire |-> avail_q != '0);
+  a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_flit_o));
+  a_alloc_stable: assert property (alloc_valid_o && !alloc_ready_i
+    |=> alloc_valid_o && $stable(alloc_flit_o));
+  // verilog_format: on
+`endif
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/poc/dhn_ingress.sv
+rtl/poc/dhn_poc_sched.sv
+rtl/poc/dhn_poc_issue.sv
+rtl/poc/dhn_poc_entry.sv
+rtl/poc/dhn_poc.sv
