@@ -1,0 +1,172 @@
+// DAT egress: turns data jobs into DAT flits read from the data buffer.
+//
+// A job reads its line one flit a cycle (beat 0, then beat 1 unless it is a
+// single-flit AtomicData) and each flit joins a short output queue. A read is
+// issued only while the queue has a slot kept for its data, because the buffer
+// returns read data without a handshake.
+module dhn_dat_egress #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    parameter type job_t = dhn_pkg::dat_job_t,
+    parameter type dat_flit_t = dhn_pkg::dat_flit_t,
+    localparam int unsigned IdxW = dhn_pkg::BufIdxW,
+    localparam int unsigned BeatW = dhn_pkg::FlitW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Jobs
+    input  logic job_valid_i,
+    input  job_t job_i,
+    output logic job_ready_o,
+
+    // Data buffer read port
+    output logic             buf_rd_valid_o,
+    input  logic             buf_rd_ready_i,
+    output logic [ IdxW-1:0] buf_rd_idx_o,
+    output logic             buf_rd_beat_o,
+    input  logic             buf_rd_data_valid_i,
+    input  logic [BeatW-1:0] buf_rd_data_i,
+
+    // Line release
+    output logic            free_valid_o,
+    output logic [IdxW-1:0] free_idx_o,
+
+    // DAT out
+    output logic      dat_valid_o,
+    output dat_flit_t dat_flit_o,
+    input  logic      dat_ready_i
+);
+
+  localparam int unsigned JobDepth = 2;
+  localparam int unsigned FlitDepth = 3;
+  localparam int unsigned FlitCountW = $clog2(FlitDepth + 1);
+
+  // Job queue
+  job_t head;
+  logic head_valid;
+  logic head_done;
+  logic [$clog2(JobDepth+1)-1:0] job_fill;
+  logic unused_job_fill;
+
+  assign unused_job_fill = ^job_fill;
+
+  dhn_fifo #(
+      .T    (job_t),
+      .Depth(JobDepth)
+  ) u_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(job_valid_i),
+      .push_ready_o(job_ready_o),
+      .push_data_i (job_i),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_done),
+      .pop_data_o  (head),
+      .count_o     (job_fill)
+  );
+
+  // Buffer reads
+  logic beat_q;
+  logic read_fire;
+  logic last_read;
+  logic inflight_q;
+  logic [FlitCountW-1:0] flit_count;
+  dat_flit_t header_q;
+
+  assign buf_rd_valid_o = head_valid && (32'(flit_count) + 32'(inflight_q) < FlitDepth);
+  assign buf_rd_idx_o = head.buf_line;
+  assign buf_rd_beat_o = beat_q;
+  assign read_fire = buf_rd_valid_o && buf_rd_ready_i;
+  assign last_read = beat_q || head.single_flit;
+  assign head_done = read_fire && last_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= 1'b0;
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= read_fire;
+      if (read_fire) begin
+        beat_q <= !last_read;
+      end
+    end
+  end
+
+  // Flit header, carried to the cycle the data returns
+  always_ff @(posedge clk_i) begin
+    if (read_fire) begin
+      header_q <= '0;
+      header_q.node <= head.tgt;
+      header_q.op <= head.op;
+      header_q.txn <= head.txn;
+      header_q.home_txn <= head.home_txn;
+      header_q.beat <= beat_q;
+      header_q.state <= head.state;
+      header_q.err <= head.err;
+    end
+  end
+
+  // Line release once its last flit has been read
+  logic free_valid_q;
+  logic [IdxW-1:0] free_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      free_idx_q   <= '0;
+    end else begin
+      free_valid_q <= head_done && head.free_after;
+      if (head_done) begin
+        free_idx_q <= head.buf_line;
+      end
+    end
+  end
+
+  assign free_valid_o = free_valid_q;
+  assign free_idx_o   = free_idx_q;
+
+  // Output queue
+  dat_flit_t flit;
+  logic flit_push_ready;
+
+  always_comb begin
+    flit = header_q;
+    flit.data = buf_rd_data_i;
+  end
+
+  dhn_fifo #(
+      .T    (dat_flit_t),
+      .Depth(FlitDepth)
+  ) u_flits (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(buf_rd_data_valid_i),
+      .push_ready_o(flit_push_ready),
+      .push_data_i (flit),
+      .pop_valid_o (dat_valid_o),
+      .pop_ready_i (dat_ready_i),
+      .pop_data_o  (dat_flit_o),
+      .count_o     (flit_count)
+  );
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  a_job_stable: assert property (job_valid_i && !job_ready_o
+    |=> job_valid_i && $stable(job_i));
+  a_job_line_range: assert property (job_valid_i |-> 32'(job_i.buf_line) < CFG.BufLines);
+  a_rd_stable: assert property (buf_rd_valid_o && !buf_rd_ready_i
+    |=> buf_rd_valid_o && $stable(buf_rd_idx_o) && $stable(buf_rd_beat_o));
+  a_rd_return: assert property (buf_rd_data_valid_i == inflight_q);
+  a_no_overflow: assert property (buf_rd_data_valid_i |-> flit_push_ready);
+  a_single_beat0: assert property (read_fire && head.single_flit |-> !beat_q);
+  a_dat_stable: assert property (dat_valid_o && !dat_ready_i
+    |=> dat_valid_o && $stable(dat_flit_o));
+  // verilog_format: on
+`endif
+
+endmodule

@@ -1,0 +1,385 @@
+// Shared data buffer: BufLines lines of two 256-bit flits with byte enables.
+//
+// Each flit bank is a 1R1W array that arbitrates its write and read ports
+// round-robin, and a port that loses holds its request. Lines are handed out
+// from a free vector. The agent takes the lowest free line and the
+// back-invalidation tracker the highest, both found from flops, while each I/O
+// port keeps one line staged for itself and gets a new one after taking it.
+module dhn_data_buffer #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    parameter int unsigned NumWritePorts = 2,
+    parameter int unsigned NumReadPorts = 2,
+    parameter int unsigned NumFreePorts = 3,
+    localparam int unsigned IdxW = dhn_pkg::BufIdxW,
+    localparam int unsigned BeatW = dhn_pkg::FlitW,
+    localparam int unsigned MaskW = dhn_pkg::FlitBytes,
+    localparam int unsigned CountW = $clog2(CFG.BufLines + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Reservation
+    input  logic                        agent_rsv_req_i,
+    output logic                        agent_rsv_gnt_o,
+    output logic [  IdxW-1:0]           agent_rsv_idx_o,
+    input  logic                        bi_rsv_req_i,
+    output logic                        bi_rsv_gnt_o,
+    output logic [  IdxW-1:0]           bi_rsv_idx_o,
+    input  logic [       1:0]           io_rsv_req_i,
+    output logic [       1:0]           io_rsv_gnt_o,
+    output logic [       1:0][IdxW-1:0] io_rsv_idx_o,
+    output logic [CountW-1:0]           unreserved_o,
+
+    // Release
+    input logic [NumFreePorts-1:0] free_valid_i,
+    input logic [NumFreePorts-1:0][IdxW-1:0] free_idx_i,
+
+    // Flit writes
+    input logic [NumWritePorts-1:0] wr_valid_i,
+    output logic [NumWritePorts-1:0] wr_ready_o,
+    input logic [NumWritePorts-1:0][IdxW-1:0] wr_idx_i,
+    input logic [NumWritePorts-1:0] wr_beat_i,
+    input logic [NumWritePorts-1:0][MaskW-1:0] wr_mask_i,
+    input logic [NumWritePorts-1:0][BeatW-1:0] wr_data_i,
+
+    // Flit reads, data in the cycle after the grant
+    input logic [NumReadPorts-1:0] rd_valid_i,
+    output logic [NumReadPorts-1:0] rd_ready_o,
+    input logic [NumReadPorts-1:0][IdxW-1:0] rd_idx_i,
+    input logic [NumReadPorts-1:0] rd_beat_i,
+    output logic [NumReadPorts-1:0] rd_data_valid_o,
+    output logic [NumReadPorts-1:0][BeatW-1:0] rd_data_o
+);
+
+  localparam int unsigned Lines = CFG.BufLines;
+  localparam int unsigned NumBeats = 2;
+  localparam int unsigned NumIo = 2;
+  localparam int unsigned ArrayIdxW = (Lines > 1) ? $clog2(Lines) : 1;
+  localparam int unsigned WritePortW = (NumWritePorts > 1) ? $clog2(NumWritePorts) : 1;
+  localparam int unsigned ReadPortW = (NumReadPorts > 1) ? $clog2(NumReadPorts) : 1;
+
+  // Bit i is the OR of the bits below i
+  function automatic logic [Lines-1:0] prefix_below(logic [Lines-1:0] bits);
+    logic [Lines-1:0] span;
+    span = bits;
+    for (int unsigned distance = 1; distance < Lines; distance *= 2) begin
+      span = span | (span << distance);
+    end
+    return span << 1;
+  endfunction
+
+  // Bit i is the OR of the bits above i
+  function automatic logic [Lines-1:0] prefix_above(logic [Lines-1:0] bits);
+    logic [Lines-1:0] span;
+    span = bits;
+    for (int unsigned distance = 1; distance < Lines; distance *= 2) begin
+      span = span | (span >> distance);
+    end
+    return span >> 1;
+  endfunction
+
+  function automatic logic [IdxW-1:0] encode(logic [Lines-1:0] onehot);
+    logic [IdxW-1:0] index;
+    index = '0;
+    for (int unsigned line = 0; line < Lines; line++) begin
+      if (onehot[line]) index = index | IdxW'(line);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [Lines-1:0] decode(logic [ArrayIdxW-1:0] index);
+    logic [Lines-1:0] onehot;
+    onehot = '0;
+    onehot[index] = 1'b1;
+    return onehot;
+  endfunction
+
+  // Free vector and staged lines
+
+  logic [Lines-1:0] free_q;
+  logic [Lines-1:0] free_d;
+  logic [CountW-1:0] vector_count_q;
+  logic [CountW-1:0] vector_count_d;
+  logic [CountW-1:0] unreserved_q;
+  logic [CountW-1:0] unreserved_d;
+  logic any_free_q;
+  logic two_free_q;
+  logic agent_room_q;
+  logic [NumIo-1:0] stage_valid_q;
+  logic [NumIo-1:0][IdxW-1:0] stage_idx_q;
+  logic refill_turn_q;
+
+  logic [Lines-1:0] lowest_onehot;
+  logic [Lines-1:0] highest_onehot;
+  logic [IdxW-1:0] lowest_idx;
+  logic [IdxW-1:0] highest_idx;
+
+  assign lowest_onehot = free_q & ~prefix_below(free_q);
+  assign highest_onehot = free_q & ~prefix_above(free_q);
+  assign lowest_idx = encode(lowest_onehot);
+  assign highest_idx = encode(highest_onehot);
+
+  // Grants
+  logic bi_gnt;
+  logic agent_gnt;
+  logic [NumIo-1:0] io_gnt;
+
+  assign bi_gnt = bi_rsv_req_i && any_free_q;
+  assign agent_gnt = agent_rsv_req_i && agent_room_q && (bi_gnt ? two_free_q : any_free_q);
+  assign io_gnt = io_rsv_req_i & stage_valid_q;
+
+  // Stage refill, one port a cycle, from whichever end the grants left alone
+  logic refill_port;
+  logic refill_want;
+  logic refill_from_high;
+  logic refill_from_low;
+  logic refill;
+  logic [IdxW-1:0] refill_idx;
+
+  always_comb begin
+    refill_port = refill_turn_q;
+    if (stage_valid_q[refill_turn_q]) begin
+      refill_port = !refill_turn_q;
+    end
+  end
+
+  assign refill_want = !(&stage_valid_q);
+  assign refill_from_high = !bi_gnt && (agent_gnt ? two_free_q : any_free_q);
+  assign refill_from_low = bi_gnt && !agent_gnt && two_free_q;
+  assign refill = refill_want && (refill_from_high || refill_from_low);
+  assign refill_idx = refill_from_high ? highest_idx : lowest_idx;
+
+  // Next free vector and counts
+  logic [ Lines-1:0] taken;
+  logic [ Lines-1:0] released;
+  logic [CountW-1:0] taken_count;
+  logic [CountW-1:0] granted_count;
+  logic [CountW-1:0] released_count;
+
+  always_comb begin
+    taken = '0;
+    if (bi_gnt) taken = taken | highest_onehot;
+    if (agent_gnt) taken = taken | lowest_onehot;
+    if (refill) taken = taken | (refill_from_high ? highest_onehot : lowest_onehot);
+
+    released = '0;
+    released_count = '0;
+    for (int unsigned port = 0; port < NumFreePorts; port++) begin
+      if (free_valid_i[port]) begin
+        released = released | decode(ArrayIdxW'(free_idx_i[port]));
+        released_count = released_count + 1'b1;
+      end
+    end
+
+    taken_count = CountW'(bi_gnt) + CountW'(agent_gnt) + CountW'(refill);
+    granted_count = CountW'(bi_gnt) + CountW'(agent_gnt) + CountW'(io_gnt[0]) + CountW'(io_gnt[1]);
+
+    free_d = (free_q & ~taken) | released;
+    vector_count_d = vector_count_q + released_count - taken_count;
+    unreserved_d = unreserved_q + released_count - granted_count;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      vector_count_q <= CountW'(Lines);
+      unreserved_q <= CountW'(Lines);
+      any_free_q <= Lines > 0;
+      two_free_q <= Lines > 1;
+      agent_room_q <= Lines > CFG.AgentBufFloor;
+    end else begin
+      free_q <= free_d;
+      vector_count_q <= vector_count_d;
+      unreserved_q <= unreserved_d;
+      any_free_q <= vector_count_d != '0;
+      two_free_q <= vector_count_d > CountW'(1);
+      agent_room_q <= unreserved_d > CountW'(CFG.AgentBufFloor);
+    end
+  end
+
+  // Staged I/O lines
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      refill_turn_q <= 1'b0;
+      for (int unsigned port = 0; port < NumIo; port++) begin
+        stage_idx_q[port] <= '0;
+      end
+    end else begin
+      for (int unsigned port = 0; port < NumIo; port++) begin
+        if (refill && refill_port == 1'(port)) begin
+          stage_valid_q[port] <= 1'b1;
+          stage_idx_q[port]   <= refill_idx;
+        end else if (io_gnt[port]) begin
+          stage_valid_q[port] <= 1'b0;
+        end
+      end
+      if (refill) begin
+        refill_turn_q <= !refill_port;
+      end
+    end
+  end
+
+  assign agent_rsv_gnt_o = agent_gnt;
+  assign agent_rsv_idx_o = lowest_idx;
+  assign bi_rsv_gnt_o = bi_gnt;
+  assign bi_rsv_idx_o = highest_idx;
+  assign io_rsv_gnt_o = io_gnt;
+  assign io_rsv_idx_o = stage_idx_q;
+  assign unreserved_o = unreserved_q;
+
+  // Flit banks
+
+  logic [NumBeats-1:0][BeatW-1:0] bank_rdata;
+  logic [NumBeats-1:0][NumWritePorts-1:0] wr_gnt;
+  logic [NumBeats-1:0][NumReadPorts-1:0] rd_gnt;
+
+  for (genvar bank = 0; bank < NumBeats; bank++) begin : g_bank
+    logic [NumWritePorts-1:0] wr_req;
+    logic [WritePortW-1:0] wr_winner;
+    logic wr_any;
+    logic [NumReadPorts-1:0] rd_req;
+    logic [ReadPortW-1:0] rd_winner;
+    logic rd_any;
+
+    // Write arbitration
+    for (genvar port = 0; port < NumWritePorts; port++) begin : g_wr_req
+      assign wr_req[port] = wr_valid_i[port] && (wr_beat_i[port] == bank[0]);
+    end
+
+    dhn_rr_arb #(
+        .N(NumWritePorts)
+    ) u_wr_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (wr_req),
+        .advance_i(wr_any),
+        .gnt_o    (wr_gnt[bank]),
+        .gnt_idx_o(wr_winner),
+        .valid_o  (wr_any)
+    );
+
+    // Read arbitration
+    for (genvar port = 0; port < NumReadPorts; port++) begin : g_rd_req
+      assign rd_req[port] = rd_valid_i[port] && (rd_beat_i[port] == bank[0]);
+    end
+
+    dhn_rr_arb #(
+        .N(NumReadPorts)
+    ) u_rd_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (rd_req),
+        .advance_i(rd_any),
+        .gnt_o    (rd_gnt[bank]),
+        .gnt_idx_o(rd_winner),
+        .valid_o  (rd_any)
+    );
+
+    dhn_sram_1r1w #(
+        .Width(BeatW),
+        .Depth(Lines),
+        .MaskW(MaskW)
+    ) u_array (
+        .clk_i  (clk_i),
+        .re_i   (rd_any),
+        .raddr_i(ArrayIdxW'(rd_idx_i[rd_winner])),
+        .rdata_o(bank_rdata[bank]),
+        .we_i   (wr_any),
+        .waddr_i(ArrayIdxW'(wr_idx_i[wr_winner])),
+        .wmask_i(wr_mask_i[wr_winner]),
+        .wdata_i(wr_data_i[wr_winner])
+    );
+  end
+
+  // Port handshakes
+  assign wr_ready_o = wr_gnt[0] | wr_gnt[1];
+  assign rd_ready_o = rd_gnt[0] | rd_gnt[1];
+
+  // Read return
+  logic [NumReadPorts-1:0] rd_data_valid_q;
+  logic [NumReadPorts-1:0] rd_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_data_valid_q <= '0;
+      rd_beat_q <= '0;
+    end else begin
+      rd_data_valid_q <= rd_ready_o;
+      rd_beat_q <= rd_beat_i;
+    end
+  end
+
+  for (genvar port = 0; port < NumReadPorts; port++) begin : g_rd_data
+    assign rd_data_o[port] = bank_rdata[rd_beat_q[port]];
+  end
+
+  assign rd_data_valid_o = rd_data_valid_q;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  logic [Lines-1:0] staged;
+  logic [Lines-1:0] reserved;
+  always_comb begin
+    staged = '0;
+    for (int unsigned port = 0; port < NumIo; port++) begin
+      if (stage_valid_q[port]) staged = staged | decode(ArrayIdxW'(stage_idx_q[port]));
+    end
+    reserved = ~free_q & ~staged;
+  end
+
+  // Counts and flags
+  a_vector_count: assert property (32'(vector_count_q) == $countones(free_q));
+  a_unreserved_count: assert property (
+    32'(unreserved_q) == $countones(free_q) + $countones(stage_valid_q));
+  a_any_free_flag: assert property (any_free_q == (free_q != '0));
+  a_two_free_flag: assert property (two_free_q == ($countones(free_q) > 1));
+  a_agent_room_flag: assert property (
+    agent_room_q == (32'(unreserved_q) > CFG.AgentBufFloor));
+  a_stage_not_free: assert property ((staged & free_q) == '0);
+  a_stages_distinct: assert property (
+    &stage_valid_q |-> stage_idx_q[0] != stage_idx_q[1]);
+
+  // Reservation never hands out a line twice
+  a_bi_line_free: assert property (bi_rsv_gnt_o |-> free_q[ArrayIdxW'(bi_rsv_idx_o)]);
+  a_agent_line_free: assert property (agent_rsv_gnt_o |-> free_q[ArrayIdxW'(agent_rsv_idx_o)]);
+  a_agent_bi_distinct: assert property (
+    agent_rsv_gnt_o && bi_rsv_gnt_o |-> agent_rsv_idx_o != bi_rsv_idx_o);
+  a_agent_floor: assert property (
+    agent_rsv_gnt_o |-> 32'(unreserved_q) > CFG.AgentBufFloor);
+  a_taken_count: assert property (32'(taken_count) == $countones(taken));
+
+  // Release only reserved lines, each once
+  for (genvar port = 0; port < NumFreePorts; port++) begin : g_free_checks
+    a_free_reserved: assert property (
+      free_valid_i[port] |-> reserved[ArrayIdxW'(free_idx_i[port])]);
+    a_free_known: assert property (!$isunknown(free_valid_i[port]));
+    for (genvar other = port + 1; other < NumFreePorts; other++) begin : g_pair
+      a_free_distinct: assert property (
+        free_valid_i[port] && free_valid_i[other] |-> free_idx_i[port] != free_idx_i[other]);
+    end
+  end
+
+  // Data access only to reserved lines
+  for (genvar port = 0; port < NumWritePorts; port++) begin : g_wr_checks
+    a_wr_reserved: assert property (wr_valid_i[port] |-> reserved[ArrayIdxW'(wr_idx_i[port])]);
+    a_wr_stable: assert property (wr_valid_i[port] && !wr_ready_o[port]
+      |=> wr_valid_i[port] && $stable(wr_idx_i[port]) && $stable(wr_beat_i[port])
+          && $stable(wr_mask_i[port]) && $stable(wr_data_i[port]));
+  end
+  for (genvar port = 0; port < NumReadPorts; port++) begin : g_rd_checks
+    a_rd_reserved: assert property (rd_valid_i[port] |-> reserved[ArrayIdxW'(rd_idx_i[port])]);
+    a_rd_stable: assert property (rd_valid_i[port] && !rd_ready_o[port]
+      |=> rd_valid_i[port] && $stable(rd_idx_i[port]) && $stable(rd_beat_i[port]));
+  end
+  a_wr_ready_valid: assert property ((wr_ready_o & ~wr_valid_i) == '0);
+  a_rd_ready_valid: assert property ((rd_ready_o & ~rd_valid_i) == '0);
+  a_wr_bank_onehot: assert property ((wr_gnt[0] & wr_gnt[1]) == '0);
+  a_rd_bank_onehot: assert property ((rd_gnt[0] & rd_gnt[1]) == '0);
+  // verilog_format: on
+`endif
+
+endmodule

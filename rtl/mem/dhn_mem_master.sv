@@ -1,0 +1,590 @@
+// AXI4 memory master for whole-line reads and writes through the data buffer.
+//
+// Jobs from the POC and the back-invalidation tracker are taken round-robin.
+// The AXI id of a transfer is its buffer line, and since read data may return
+// in any order and interleaved, we track the beat and the worst response per
+// id. Read beats go straight into the buffer, write beats are read out of it,
+// and a completion goes back to the side that owns the home transaction.
+module dhn_mem_master #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    parameter type job_t = dhn_pkg::mem_job_t,
+    parameter type done_t = dhn_pkg::mem_done_t,
+    parameter type mem_req_t = dhn_pkg::mem_axi_req_t,
+    parameter type mem_rsp_t = dhn_pkg::mem_axi_rsp_t,
+    localparam int unsigned IdxW = dhn_pkg::BufIdxW,
+    localparam int unsigned BeatW = dhn_pkg::FlitW,
+    localparam int unsigned MaskW = dhn_pkg::FlitBytes
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic [dhn_pkg::SliceIdW-1:0] slice_id_i,
+
+    // Jobs
+    input  logic  poc_job_valid_i,
+    input  job_t  poc_job_i,
+    output logic  poc_job_ready_o,
+    input  logic  bi_job_valid_i,
+    input  job_t  bi_job_i,
+    output logic  bi_job_ready_o,
+    output logic  poc_done_valid_o,
+    output done_t poc_done_o,
+    output logic  bi_done_valid_o,
+    output done_t bi_done_o,
+
+    // Data buffer write port (read data)
+    output logic             buf_wr_valid_o,
+    input  logic             buf_wr_ready_i,
+    output logic [ IdxW-1:0] buf_wr_idx_o,
+    output logic             buf_wr_beat_o,
+    output logic [MaskW-1:0] buf_wr_mask_o,
+    output logic [BeatW-1:0] buf_wr_data_o,
+
+    // Data buffer read port (write data)
+    output logic             buf_rd_valid_o,
+    input  logic             buf_rd_ready_i,
+    output logic [ IdxW-1:0] buf_rd_idx_o,
+    output logic             buf_rd_beat_o,
+    input  logic             buf_rd_data_valid_i,
+    input  logic [BeatW-1:0] buf_rd_data_i,
+
+    // AXI4
+    output mem_req_t mem_req_o,
+    input  mem_rsp_t mem_rsp_i
+);
+
+  import dhn_pkg::*;
+
+  localparam int unsigned Lines = CFG.BufLines;
+  localparam int unsigned SlotW = (Lines > 1) ? $clog2(Lines) : 1;
+  localparam int unsigned AddrQueueDepth = 4;
+  localparam int unsigned WriteQueueDepth = 4;
+  localparam int unsigned WBeatDepth = 4;
+  localparam int unsigned RespDepth = 2;
+  localparam int unsigned NumChannels = 2;
+  localparam int unsigned ChRead = 0;
+  localparam int unsigned ChWrite = 1;
+  localparam int unsigned OutW = $clog2(
+      ((CFG.MaxReads > CFG.MaxWrites) ? CFG.MaxReads : CFG.MaxWrites) + 1
+  );
+  localparam int unsigned WBeatCountW = $clog2(WBeatDepth + 1);
+  localparam logic [7:0] BurstLen = 8'd1;
+  localparam logic [2:0] BurstSize = 3'd5;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheNormal = 4'b0011;
+
+  typedef struct packed {
+    logic [IdxW-1:0]  idx;
+    logic [LineW-1:0] line;
+  } addr_entry_t;
+
+  typedef struct packed {
+    logic [IdxW-1:0]      idx;
+    logic [LineBytes-1:0] strb;
+  } write_entry_t;
+
+  typedef struct packed {
+    logic [IdxW-1:0]     idx;
+    logic                beat;
+    logic [BeatW-1:0]    data;
+    resp_err_e           err;
+    logic [HomeTxnW-1:0] home_txn;
+  } read_beat_t;
+
+  typedef struct packed {
+    logic [IdxW-1:0] idx;
+    resp_err_e       resp;
+  } write_resp_t;
+
+  function automatic resp_err_e worse(resp_err_e first, resp_err_e second);
+    return (first > second) ? first : second;
+  endfunction
+
+  function automatic mem_ax_t make_ax(addr_entry_t entry, logic [SliceIdW-1:0] slice);
+    mem_ax_t ax;
+    ax = '0;
+    ax.id = MemAxiIdW'(entry.idx);
+    ax.addr = {entry.line, slice, LineOffW'(0)};
+    ax.len = BurstLen;
+    ax.size = BurstSize;
+    ax.burst = BurstIncr;
+    ax.cache = CacheNormal;
+    return ax;
+  endfunction
+
+  // Ready only after reset, so nothing is accepted while we are held in it
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // Job arbitration
+  logic [NumChannels-1:0] addr_push_ready;
+  logic write_queue_ready;
+  logic [1:0] job_req;
+  logic [1:0] job_gnt;
+  logic job_winner;
+  logic job_any;
+  job_t job;
+
+  function automatic logic job_fits(logic write, logic [NumChannels-1:0] addr_ready,
+                                    logic write_ready);
+    return write ? (addr_ready[ChWrite] && write_ready) : addr_ready[ChRead];
+  endfunction
+
+  assign job_req[0] = poc_job_valid_i && job_fits(
+      poc_job_i.write, addr_push_ready, write_queue_ready
+  );
+  assign job_req[1] = bi_job_valid_i && job_fits(
+      bi_job_i.write, addr_push_ready, write_queue_ready
+  );
+
+  dhn_rr_arb #(
+      .N(2)
+  ) u_job_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (job_req),
+      .advance_i(job_any),
+      .gnt_o    (job_gnt),
+      .gnt_idx_o(job_winner),
+      .valid_o  (job_any)
+  );
+
+  assign poc_job_ready_o = job_gnt[0];
+  assign bi_job_ready_o = job_gnt[1];
+  assign job = job_winner ? bi_job_i : poc_job_i;
+
+  logic [NumChannels-1:0] job_take;
+  logic [SlotW-1:0] job_slot;
+
+  assign job_slot = SlotW'(job.buf_line);
+  assign job_take[ChRead] = job_any && !job.write;
+  assign job_take[ChWrite] = job_any && job.write;
+
+  // Address channels, each an output register fed by a queue that an idle
+  // channel bypasses, so a job reaches the bus in the next cycle
+  logic [NumChannels-1:0] ax_valid_q;
+  mem_ax_t [NumChannels-1:0] ax_q;
+  logic [NumChannels-1:0] ax_ready;
+  logic [NumChannels-1:0] complete;
+
+  assign ax_ready[ChRead]  = mem_rsp_i.ar_ready;
+  assign ax_ready[ChWrite] = mem_rsp_i.aw_ready;
+
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_addr
+    localparam int unsigned MaxOutstanding = (ch == ChWrite) ? CFG.MaxWrites : CFG.MaxReads;
+
+    addr_entry_t job_entry;
+    addr_entry_t head;
+    logic head_valid;
+    logic slot_free;
+    logic load_head;
+    logic load_job;
+    logic push;
+    logic [OutW-1:0] outstanding_q;
+    logic [OutW-1:0] outstanding_d;
+    logic room_q;
+    logic [$clog2(AddrQueueDepth+1)-1:0] fill;
+    logic unused_fill;
+
+    assign unused_fill = ^fill;
+
+    assign job_entry = '{idx: job.buf_line, line: job.line};
+    assign slot_free = (!ax_valid_q[ch] || ax_ready[ch]) && room_q;
+    assign load_head = slot_free && head_valid;
+    assign load_job = slot_free && !head_valid && job_take[ch];
+    assign push = job_take[ch] && !load_job;
+
+    dhn_fifo #(
+        .T    (addr_entry_t),
+        .Depth(AddrQueueDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(push),
+        .push_ready_o(addr_push_ready[ch]),
+        .push_data_i (job_entry),
+        .pop_valid_o (head_valid),
+        .pop_ready_i (load_head),
+        .pop_data_o  (head),
+        .count_o     (fill)
+    );
+
+    // Output register
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ax_valid_q[ch] <= 1'b0;
+      end else if (load_head || load_job) begin
+        ax_valid_q[ch] <= 1'b1;
+      end else if (ax_ready[ch]) begin
+        ax_valid_q[ch] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load_head) begin
+        ax_q[ch] <= make_ax(head, slice_id_i);
+      end else if (load_job) begin
+        ax_q[ch] <= make_ax(job_entry, slice_id_i);
+      end
+    end
+
+    // Outstanding limit, counted from the output register to the completion
+    always_comb begin
+      outstanding_d = outstanding_q;
+      if ((load_head || load_job) && !complete[ch]) begin
+        outstanding_d = outstanding_q + 1'b1;
+      end else if (complete[ch] && !(load_head || load_job)) begin
+        outstanding_d = outstanding_q - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding_q <= '0;
+        room_q <= 1'b1;
+      end else begin
+        outstanding_q <= outstanding_d;
+        room_q <= 32'(outstanding_d) < MaxOutstanding;
+      end
+    end
+
+  end
+
+  // Per-id read state, updated as beats arrive
+  logic [HomeTxnW-1:0] read_home_txn_q[Lines];
+  logic [Lines-1:0] read_beat_q;
+  resp_err_e [Lines-1:0] read_err_q;
+  logic [HomeTxnW-1:0] write_home_txn_q[Lines];
+
+  always_ff @(posedge clk_i) begin
+    if (job_take[ChRead]) begin
+      read_home_txn_q[job_slot] <= job.home_txn;
+    end
+    if (job_take[ChWrite]) begin
+      write_home_txn_q[job_slot] <= job.home_txn;
+    end
+  end
+
+  // Read data
+  logic r_push_ready;
+  logic r_push;
+  logic [IdxW-1:0] r_idx;
+  logic [SlotW-1:0] r_slot;
+  read_beat_t r_entry;
+  read_beat_t r_head;
+  logic r_head_valid;
+  logic r_pop;
+  logic [$clog2(RespDepth+1)-1:0] r_fill;
+
+  assign r_idx  = IdxW'(mem_rsp_i.r.id);
+  assign r_slot = SlotW'(mem_rsp_i.r.id);
+  assign r_push = mem_rsp_i.r_valid && r_push_ready && running_q;
+
+  always_comb begin
+    r_entry.idx = r_idx;
+    r_entry.beat = read_beat_q[r_slot];
+    r_entry.data = mem_rsp_i.r.data;
+    r_entry.err = worse(read_err_q[r_slot], mem_rsp_i.r.resp);
+    r_entry.home_txn = read_home_txn_q[r_slot];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_beat_q <= '0;
+      read_err_q  <= '0;
+    end else if (r_push) begin
+      read_beat_q[r_slot] <= !read_beat_q[r_slot];
+      read_err_q[r_slot]  <= read_beat_q[r_slot] ? RespOkay : r_entry.err;
+    end
+  end
+
+  dhn_fifo #(
+      .T    (read_beat_t),
+      .Depth(RespDepth)
+  ) u_read_beats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(r_push),
+      .push_ready_o(r_push_ready),
+      .push_data_i (r_entry),
+      .pop_valid_o (r_head_valid),
+      .pop_ready_i (r_pop),
+      .pop_data_o  (r_head),
+      .count_o     (r_fill)
+  );
+
+  // Write responses
+  logic b_push_ready;
+  logic b_push;
+  write_resp_t b_entry;
+  write_resp_t b_head;
+  logic b_head_valid;
+  logic b_done;
+  logic [$clog2(RespDepth+1)-1:0] b_fill;
+
+  assign b_push  = mem_rsp_i.b_valid && b_push_ready && running_q;
+  assign b_entry = '{idx: IdxW'(mem_rsp_i.b.id), resp: mem_rsp_i.b.resp};
+
+  dhn_fifo #(
+      .T    (write_resp_t),
+      .Depth(RespDepth)
+  ) u_write_resps (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(b_push),
+      .push_ready_o(b_push_ready),
+      .push_data_i (b_entry),
+      .pop_valid_o (b_head_valid),
+      .pop_ready_i (b_done),
+      .pop_data_o  (b_head),
+      .count_o     (b_fill)
+  );
+
+  // Completions, one a cycle for each side. A write response waits for a last
+  // read beat of the same side, not the other way round, because the read
+  // beat's buffer write may already be waiting with valid asserted.
+  logic [HomeTxnW-1:0] b_home_txn;
+  logic [SlotW-1:0] b_slot;
+  logic [SlotW-1:0] r_head_slot;
+  logic b_to_bi;
+  logic r_to_bi;
+  logic r_done;
+
+  assign b_slot = SlotW'(b_head.idx);
+  assign r_head_slot = SlotW'(r_head.idx);
+  assign b_home_txn = write_home_txn_q[b_slot];
+  assign b_to_bi = 32'(b_home_txn) >= BiTxnBase;
+  assign r_to_bi = 32'(r_head.home_txn) >= BiTxnBase;
+
+  assign buf_wr_valid_o = r_head_valid;
+  assign buf_wr_idx_o = r_head.idx;
+  assign buf_wr_beat_o = r_head.beat;
+  assign buf_wr_mask_o = '1;
+  assign buf_wr_data_o = r_head.data;
+  assign r_pop = buf_wr_valid_o && buf_wr_ready_i;
+  assign r_done = r_pop && r_head.beat;
+  assign b_done = b_head_valid && !(r_done && (b_to_bi == r_to_bi));
+
+  assign complete[ChRead] = r_done;
+  assign complete[ChWrite] = b_done;
+
+  logic  poc_done_valid_q;
+  logic  bi_done_valid_q;
+  done_t poc_done_q;
+  done_t bi_done_q;
+  done_t read_done;
+  done_t write_done;
+
+  always_comb begin
+    read_done = '0;
+    read_done.home_txn = r_head.home_txn;
+    read_done.write = 1'b0;
+    read_done.err = r_head.err;
+    write_done = '0;
+    write_done.home_txn = b_home_txn;
+    write_done.write = 1'b1;
+    write_done.err = b_head.resp;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poc_done_valid_q <= 1'b0;
+      bi_done_valid_q  <= 1'b0;
+    end else begin
+      poc_done_valid_q <= (b_done && !b_to_bi) || (r_done && !r_to_bi);
+      bi_done_valid_q  <= (b_done && b_to_bi) || (r_done && r_to_bi);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_done && !r_to_bi) begin
+      poc_done_q <= read_done;
+    end else if (b_done && !b_to_bi) begin
+      poc_done_q <= write_done;
+    end
+    if (r_done && r_to_bi) begin
+      bi_done_q <= read_done;
+    end else if (b_done && b_to_bi) begin
+      bi_done_q <= write_done;
+    end
+  end
+
+  assign poc_done_valid_o = poc_done_valid_q;
+  assign poc_done_o = poc_done_q;
+  assign bi_done_valid_o = bi_done_valid_q;
+  assign bi_done_o = bi_done_q;
+
+  // Write data. A beat is read from the buffer only while the W queue has a
+  // slot for it, because read data comes back without a handshake.
+  write_entry_t write_entry;
+  write_entry_t write_head;
+  logic write_head_valid;
+  logic write_beat_q;
+  logic write_head_done;
+  logic [$clog2(WriteQueueDepth+1)-1:0] write_fill;
+  logic [WBeatCountW-1:0] w_count;
+  logic w_inflight_q;
+  logic w_inflight_last_q;
+  logic [MaskW-1:0] w_inflight_strb_q;
+  logic w_room;
+  mem_w_t w_entry;
+  mem_w_t w_head;
+  logic w_head_valid;
+  logic w_push_ready;
+
+  assign write_entry = '{idx: job.buf_line, strb: job.strb};
+
+  dhn_fifo #(
+      .T    (write_entry_t),
+      .Depth(WriteQueueDepth)
+  ) u_write_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(job_take[ChWrite]),
+      .push_ready_o(write_queue_ready),
+      .push_data_i (write_entry),
+      .pop_valid_o (write_head_valid),
+      .pop_ready_i (write_head_done),
+      .pop_data_o  (write_head),
+      .count_o     (write_fill)
+  );
+
+  assign w_room = 32'(w_count) + 32'(w_inflight_q) < WBeatDepth;
+  assign buf_rd_valid_o = write_head_valid && w_room;
+  assign buf_rd_idx_o = write_head.idx;
+  assign buf_rd_beat_o = write_beat_q;
+  assign write_head_done = buf_rd_valid_o && buf_rd_ready_i && write_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_beat_q <= 1'b0;
+      w_inflight_q <= 1'b0;
+      w_inflight_last_q <= 1'b0;
+      w_inflight_strb_q <= '0;
+    end else begin
+      w_inflight_q <= buf_rd_valid_o && buf_rd_ready_i;
+      if (buf_rd_valid_o && buf_rd_ready_i) begin
+        write_beat_q <= !write_beat_q;
+        w_inflight_last_q <= write_beat_q;
+        w_inflight_strb_q <= write_head.strb[write_beat_q*MaskW+:MaskW];
+      end
+    end
+  end
+
+  assign w_entry = '{data: buf_rd_data_i, strb: w_inflight_strb_q, last: w_inflight_last_q};
+
+  dhn_fifo #(
+      .T    (mem_w_t),
+      .Depth(WBeatDepth)
+  ) u_write_beats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(buf_rd_data_valid_i),
+      .push_ready_o(w_push_ready),
+      .push_data_i (w_entry),
+      .pop_valid_o (w_head_valid),
+      .pop_ready_i (mem_rsp_i.w_ready),
+      .pop_data_o  (w_head),
+      .count_o     (w_count)
+  );
+
+  // Unused queue fills
+  logic unused_fills;
+
+  assign unused_fills = ^{r_fill, b_fill, write_fill};
+
+  // Bus outputs
+  always_comb begin
+    mem_req_o = '0;
+    mem_req_o.ar = ax_q[ChRead];
+    mem_req_o.ar_valid = ax_valid_q[ChRead];
+    mem_req_o.aw = ax_q[ChWrite];
+    mem_req_o.aw_valid = ax_valid_q[ChWrite];
+    mem_req_o.w = w_head;
+    mem_req_o.w_valid = w_head_valid;
+    mem_req_o.r_ready = r_push_ready && running_q;
+    mem_req_o.b_ready = b_push_ready && running_q;
+  end
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  // Transfers that are outstanding, per id
+  logic [Lines-1:0] read_busy_q;
+  logic [Lines-1:0] write_busy_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q <= '0;
+      write_busy_q <= '0;
+    end else begin
+      if (job_take[ChRead]) read_busy_q[job_slot] <= 1'b1;
+      if (r_done) read_busy_q[r_head_slot] <= 1'b0;
+      if (job_take[ChWrite]) write_busy_q[job_slot] <= 1'b1;
+      if (b_done) write_busy_q[b_slot] <= 1'b0;
+    end
+  end
+
+  // Job inputs
+  a_poc_job_stable: assert property (poc_job_valid_i && !poc_job_ready_o
+    |=> poc_job_valid_i && $stable(poc_job_i));
+  a_bi_job_stable: assert property (bi_job_valid_i && !bi_job_ready_o
+    |=> bi_job_valid_i && $stable(bi_job_i));
+  a_job_line_range: assert property (job_any |-> 32'(job.buf_line) < Lines);
+  a_read_id_free: assert property (job_take[ChRead] |-> !read_busy_q[job_slot]);
+  a_write_id_free: assert property (job_take[ChWrite] |-> !write_busy_q[job_slot]);
+  a_poc_txn: assert property (poc_job_valid_i |-> 32'(poc_job_i.home_txn) < BiTxnBase);
+  a_bi_txn: assert property (bi_job_valid_i |-> 32'(bi_job_i.home_txn) >= BiTxnBase);
+
+  // AXI outputs hold until taken
+  a_ar_stable: assert property (mem_req_o.ar_valid && !mem_rsp_i.ar_ready
+    |=> mem_req_o.ar_valid && $stable(mem_req_o.ar));
+  a_aw_stable: assert property (mem_req_o.aw_valid && !mem_rsp_i.aw_ready
+    |=> mem_req_o.aw_valid && $stable(mem_req_o.aw));
+  a_w_stable: assert property (mem_req_o.w_valid && !mem_rsp_i.w_ready
+    |=> mem_req_o.w_valid && $stable(mem_req_o.w));
+
+  // AXI inputs from the slave
+  a_r_stable: assert property (mem_rsp_i.r_valid && !mem_req_o.r_ready
+    |=> mem_rsp_i.r_valid && $stable(mem_rsp_i.r));
+  a_b_stable: assert property (mem_rsp_i.b_valid && !mem_req_o.b_ready
+    |=> mem_rsp_i.b_valid && $stable(mem_rsp_i.b));
+  a_r_expected: assert property (r_push |-> read_busy_q[r_slot]);
+  a_r_last: assert property (r_push |-> mem_rsp_i.r.last == read_beat_q[r_slot]);
+  a_b_expected: assert property (b_push |-> write_busy_q[SlotW'(mem_rsp_i.b.id)]);
+
+  // Internal queues and buffer ports
+  a_r_no_overflow: assert property (r_push |-> r_push_ready);
+  a_w_no_overflow: assert property (buf_rd_data_valid_i |-> w_push_ready);
+  a_buf_wr_stable: assert property (buf_wr_valid_o && !buf_wr_ready_i
+    |=> buf_wr_valid_o && $stable(buf_wr_idx_o) && $stable(buf_wr_beat_o)
+        && $stable(buf_wr_data_o));
+  a_buf_rd_stable: assert property (buf_rd_valid_o && !buf_rd_ready_i
+    |=> buf_rd_valid_o && $stable(buf_rd_idx_o) && $stable(buf_rd_beat_o));
+  a_buf_rd_return: assert property (w_inflight_q == buf_rd_data_valid_i);
+  a_done_onehot_poc: assert property (poc_done_valid_o |-> 32'(poc_done_o.home_txn) < BiTxnBase);
+  for (genvar ch = 0; ch < NumChannels; ch++) begin : g_addr_checks
+    localparam int unsigned MaxOutstanding = (ch == ChWrite) ? CFG.MaxWrites : CFG.MaxReads;
+    a_outstanding_bound: assert property (32'(g_addr[ch].outstanding_q) <= MaxOutstanding);
+    a_room_flag: assert property (
+      g_addr[ch].room_q == (32'(g_addr[ch].outstanding_q) < MaxOutstanding));
+    a_no_lost_job: assert property (g_addr[ch].push |-> addr_push_ready[ch]);
+    a_no_underflow: assert property (complete[ch] |-> g_addr[ch].outstanding_q != '0);
+  end
+  a_done_onehot_bi: assert property (bi_done_valid_o |-> 32'(bi_done_o.home_txn) >= BiTxnBase);
+  // verilog_format: on
+`endif
+
+endmodule

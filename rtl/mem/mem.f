@@ -1,0 +1,1 @@
+rtl/mem/dhn_mem_master.sv

@@ -1,0 +1,219 @@
+// DAT-in router: writes SnpRespData and WbData beats into their buffer lines.
+//
+// A flit popped from the DAT-in link looks up its buffer line (from the snoop
+// engine for SnpRespData, from the POC for WbData) and waits in one register
+// until its bank takes the write, holding back the link FIFO meanwhile. Once
+// both beats of a response are written, in whichever order they came, we tell
+// the snoop engine or the POC.
+module dhn_dat_in #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    parameter type dat_flit_t = dhn_pkg::dat_flit_t,
+    localparam int unsigned IdxW = dhn_pkg::BufIdxW,
+    localparam int unsigned BeatW = dhn_pkg::FlitW,
+    localparam int unsigned MaskW = dhn_pkg::FlitBytes
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // DAT in
+    input  logic      dat_valid_i,
+    input  dat_flit_t dat_flit_i,
+    output logic      dat_ready_o,
+
+    // Buffer line lookups
+    output logic [dhn_pkg::HomeTxnW-1:0] snp_query_txn_o,
+    input  logic                         snp_query_valid_i,
+    input  logic [             IdxW-1:0] snp_query_idx_i,
+    output logic [ dhn_pkg::PocIdxW-1:0] wb_query_idx_o,
+    input  logic [             IdxW-1:0] wb_query_buf_i,
+
+    // Data buffer write port
+    output logic             buf_wr_valid_o,
+    input  logic             buf_wr_ready_i,
+    output logic [ IdxW-1:0] buf_wr_idx_o,
+    output logic             buf_wr_beat_o,
+    output logic [MaskW-1:0] buf_wr_mask_o,
+    output logic [BeatW-1:0] buf_wr_data_o,
+
+    // Arrival of a whole line
+    output logic                                         snpdata_valid_o,
+    output logic                 [dhn_pkg::HomeTxnW-1:0] snpdata_home_txn_o,
+    output dhn_pkg::line_state_e                         snpdata_state_o,
+    output logic                                         snpdata_pass_dirty_o,
+    output logic                 [dhn_pkg::AgentIdW-1:0] snpdata_src_o,
+    output logic                                         wb_data_valid_o,
+    output logic                 [ dhn_pkg::PocIdxW-1:0] wb_data_idx_o
+);
+
+  import dhn_pkg::*;
+
+  localparam int unsigned Slots = CFG.PocEntries + CFG.BiEntries;
+  localparam int unsigned SlotW = $clog2(Slots);
+
+  // POC transactions take the low slots, BI transactions follow them
+  function automatic logic [SlotW-1:0] slot_of(logic [HomeTxnW-1:0] home_txn);
+    return (32'(home_txn) >= BiTxnBase) ? SlotW'(32'(home_txn) - BiTxnBase + CFG.PocEntries) :
+        SlotW'(home_txn);
+  endfunction
+
+  typedef struct packed {
+    logic                writeback;
+    logic [SlotW-1:0]    slot;
+    logic                has_line;
+    logic [IdxW-1:0]     idx;
+    logic                beat;
+    logic [HomeTxnW-1:0] home_txn;
+    line_state_e         state;
+    logic                pass_dirty;
+    logic [AgentIdW-1:0] src;
+    logic [BeatW-1:0]    data;
+  } stage_t;
+
+  // Line lookup
+  logic   writeback;
+  stage_t incoming;
+
+  assign writeback = dat_flit_i.op == DatWbData;
+  assign snp_query_txn_o = dat_flit_i.home_txn;
+  assign wb_query_idx_o = PocIdxW'(dat_flit_i.home_txn);
+
+  always_comb begin
+    incoming.writeback = writeback;
+    incoming.slot = slot_of(dat_flit_i.home_txn);
+    incoming.has_line = writeback || snp_query_valid_i;
+    incoming.idx = writeback ? wb_query_buf_i : snp_query_idx_i;
+    incoming.beat = dat_flit_i.beat;
+    incoming.home_txn = dat_flit_i.home_txn;
+    incoming.state = dat_flit_i.state;
+    incoming.pass_dirty = dat_flit_i.pass_dirty;
+    incoming.src = dat_flit_i.node;
+    incoming.data = dat_flit_i.data;
+  end
+
+  // Write stage. A SnpRespData whose job reserved no line is a protocol error,
+  // and we drop it rather than write over a line that may belong to another
+  // transaction.
+  logic   stage_valid_q;
+  stage_t stage_q;
+  logic   stage_done;
+
+  assign buf_wr_valid_o = stage_valid_q && stage_q.has_line;
+  assign buf_wr_idx_o = stage_q.idx;
+  assign buf_wr_beat_o = stage_q.beat;
+  assign buf_wr_mask_o = '1;
+  assign buf_wr_data_o = stage_q.data;
+  assign stage_done = stage_valid_q && (!stage_q.has_line || buf_wr_ready_i);
+  assign dat_ready_o = !stage_valid_q || stage_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (dat_ready_o) begin
+      stage_valid_q <= dat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_valid_i && dat_ready_o) begin
+      stage_q <= incoming;
+    end
+  end
+
+  // Beats written so far. WbData and SnpRespData count apart, since their
+  // home transactions overlap.
+  logic [Slots-1:0] snp_half_q;
+  logic [CFG.PocEntries-1:0] wb_half_q;
+  logic [Slots-1:0] slot_onehot;
+  logic half_in;
+  logic arrive;
+
+  assign slot_onehot = Slots'(1) << stage_q.slot;
+  assign half_in = stage_q.writeback ? |(wb_half_q & slot_onehot[CFG.PocEntries-1:0]) :
+      |(snp_half_q & slot_onehot);
+  assign arrive = stage_done && half_in;
+
+  // Each written beat toggles its bit, so a second beat clears it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_half_q <= '0;
+      wb_half_q  <= '0;
+    end else begin
+      snp_half_q <= snp_half_q ^ (stage_done && !stage_q.writeback ? slot_onehot : '0);
+      wb_half_q <= wb_half_q
+          ^ (stage_done && stage_q.writeback ? slot_onehot[CFG.PocEntries-1:0] : '0);
+    end
+  end
+
+  // Line arrival, a cycle after the second beat is written
+  logic snpdata_valid_q;
+  logic wb_data_valid_q;
+  logic [HomeTxnW-1:0] arrive_txn_q;
+  line_state_e arrive_state_q;
+  logic arrive_dirty_q;
+  logic [AgentIdW-1:0] arrive_src_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snpdata_valid_q <= 1'b0;
+      wb_data_valid_q <= 1'b0;
+    end else begin
+      snpdata_valid_q <= arrive && !stage_q.writeback;
+      wb_data_valid_q <= arrive && stage_q.writeback;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrive) begin
+      arrive_txn_q   <= stage_q.home_txn;
+      arrive_state_q <= stage_q.state;
+      arrive_dirty_q <= stage_q.pass_dirty;
+      arrive_src_q   <= stage_q.src;
+    end
+  end
+
+  assign snpdata_valid_o = snpdata_valid_q;
+  assign snpdata_home_txn_o = arrive_txn_q;
+  assign snpdata_state_o = arrive_state_q;
+  assign snpdata_pass_dirty_o = arrive_dirty_q;
+  assign snpdata_src_o = arrive_src_q;
+  assign wb_data_valid_o = wb_data_valid_q;
+  assign wb_data_idx_o = PocIdxW'(arrive_txn_q);
+
+  // Unused flit fields
+  logic unused_flit;
+
+  assign unused_flit = ^{dat_flit_i.txn, dat_flit_i.err};
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  // The two beats of a response go to different banks
+  logic [Slots-1:0] first_beat_q;
+  always_ff @(posedge clk_i) begin
+    if (stage_done && !half_in) first_beat_q[stage_q.slot] <= stage_q.beat;
+  end
+
+  a_dat_op: assert property (dat_valid_i
+    |-> dat_flit_i.op inside {DatSnpRespData, DatWbData});
+  a_dat_src: assert property (dat_valid_i |-> 32'(dat_flit_i.node) < CFG.NumAgents);
+  a_wb_txn: assert property (dat_valid_i && dat_flit_i.op == DatWbData
+    |-> 32'(dat_flit_i.home_txn) < CFG.PocEntries);
+  a_snp_line: assert property (dat_valid_i && dat_flit_i.op == DatSnpRespData
+    |-> snp_query_valid_i);
+  a_beat_pair: assert property (stage_done && half_in
+    |-> first_beat_q[stage_q.slot] != stage_q.beat);
+  a_snp_txn: assert property (dat_valid_i && dat_flit_i.op == DatSnpRespData
+    |-> 32'(dat_flit_i.home_txn) < CFG.PocEntries || (32'(dat_flit_i.home_txn) >= BiTxnBase
+        && 32'(dat_flit_i.home_txn) < BiTxnBase + CFG.BiEntries));
+  a_dat_stable: assert property (dat_valid_i && !dat_ready_o
+    |=> dat_valid_i && $stable(dat_flit_i));
+  a_wr_stable: assert property (buf_wr_valid_o && !buf_wr_ready_i
+    |=> buf_wr_valid_o && $stable(buf_wr_idx_o) && $stable(buf_wr_beat_o)
+        && $stable(buf_wr_data_o));
+  a_wr_range: assert property (buf_wr_valid_o |-> 32'(buf_wr_idx_o) < CFG.BufLines);
+  // verilog_format: on
+`endif
+
+endmodule
