@@ -9,3 +9,11 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 // configuration struct but read only the fields they need.
 lint_off -rule UNUSEDPARAM -file "*rtl/dhn_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dhn_pkg.sv" -match "*function variable*'cfg'*"
+
+// The synchronizer's last flop is the slice's internal asynchronous reset, so
+// it is flopped synchronously and used asynchronously by design.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/dhn_reset_sync.sv"
+
+// Outputs left open on purpose (units of features not built yet, and status
+// that no one reads) are connected with empty pins.
+lint_off -rule PINCONNECTEMPTY

@@ -1,0 +1,2 @@
++define+DHN_POINTER_BUILD
+-f rtl/dhn_full.f
