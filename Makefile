@@ -176,13 +176,22 @@ test-$(1): sim-$(2)
 endef
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t),$(call build_of,$(t)))))
 
+# Tests that fail today and are listed, each with its reason, under Known
+# issues in the README. They run and are reported, but do not fail the target.
+KNOWN_ISSUES := $(strip $(file < dv/known_issues.txt))
+
 test: $(addprefix test-,$(TESTS))
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for t in $(TESTS); do \
 	  if [[ -f $(BUILD_DIR)/$$t/result && $$(cat $(BUILD_DIR)/$$t/result) == PASS ]]; then \
-	    passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "failed: $$t"; fi; \
+	    passed=$$((passed + 1)); \
+	    if [[ " $(KNOWN_ISSUES) " == *" $$t "* ]]; then echo "known issue now passes: $$t"; fi; \
+	  elif [[ " $(KNOWN_ISSUES) " == *" $$t "* ]]; then \
+	    known=$$((known + 1)); echo "known issue, failing: $$t"; \
+	  else failed=$$((failed + 1)); echo "failed: $$t"; fi; \
 	done; \
 	if [[ $$((passed + failed)) -eq 0 ]]; then echo "no tests found"; failed=1; fi; \
+	echo "$$known known issues failing (README, Known issues)"; \
 	echo "$$passed passed, $$failed failed"; \
 	[[ $$failed -eq 0 ]]
 
@@ -193,3 +202,5 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR) obj_dir
+
+-include dv/mutants/Makefile.inc

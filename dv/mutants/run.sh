@@ -1,0 +1,214 @@
+#!/usr/bin/env bash
+# Run the rows of mutants.tsv, each on its own copy of rtl/ and dv/
+set -euo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+waivers=$root/dv/mutants/waivers.tsv
+out=$root/build/mutants
+parallel=1
+limit=1800
+
+usage() {
+  echo "usage: run.sh [-j parallel] [-o folder] [-t seconds] [unit...]" >&2
+  exit 2
+}
+
+while getopts "j:o:t:" option; do
+  case $option in
+    j) parallel=$OPTARG ;;
+    o) out=$OPTARG ;;
+    t) limit=$OPTARG ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# Rows of the chosen units
+declare -A rows=()
+ids=()
+while IFS=$'\t' read -r id unit rest; do
+  [[ $id == \#* || $id == id || -z $id ]] && continue
+  if [[ $# -eq 0 || " $* " == *" $unit "* ]]; then
+    rows[$id]="$id"$'\t'"$unit"$'\t'"$rest"
+    ids+=("$id")
+  fi
+done < "$table"
+
+declare -A waived=()
+if [[ -f $waivers ]]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ $id == \#* || $id == id || -z $id ]] && continue
+    if [[ -z $reason ]]; then
+      echo "waiver for $id has no reason" >&2
+      exit 1
+    fi
+    waived[$id]=$reason
+  done < "$waivers"
+fi
+if [[ ${#waived[@]} -gt 2 ]]; then
+  echo "${#waived[@]} waivers, at most two are allowed" >&2
+  exit 1
+fi
+
+fresh_copy() {
+  local folder=$1
+  [[ $folder == "$out"/* ]] || exit 1
+  rm -rf "$folder"
+  mkdir -p "$folder"
+  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$folder/"
+}
+
+# Runs one test in a copy and writes "result<tab>detail" to its result file
+run_test() {
+  local folder=$1 test=$2 status=0 sim_seconds=0
+  (cd "$folder" && timeout "$limit" make --no-print-directory "test-$test" BUILD_DIR=build) \
+    > "$folder/make.log" 2>&1 || status=$?
+
+  local log=$folder/build/$test/run.log
+  local build_ok
+  build_ok=$(find "$folder/build" -name build_ok 2> /dev/null | head -1)
+  if [[ -n $build_ok ]]; then
+    sim_seconds=$(($(date +%s) - $(stat -c %Y "$build_ok")))
+  fi
+
+  local result detail=""
+  if [[ $status -eq 124 ]]; then
+    result=time-out detail="make past $limit s"
+  elif grep -q "^PASS $test" "$folder/make.log"; then
+    result=survived
+  elif grep -q "^FAIL $test (build" "$folder/make.log"; then
+    result=no-build
+  elif ! grep -q "^FAIL $test" "$folder/make.log" || [[ ! -f $log ]]; then
+    result=error detail="make did not run the test"
+  elif grep -qE "%Error: [^ ]*: Assertion failed in" "$log"; then
+    result=killed
+    detail="assertion $(grep -m1 -oE '%Error: [^ ]*: Assertion failed in [^: ]*' "$log" \
+      | sed 's/.*[ .]//' || true)"
+  elif grep -qiE "time-out|timed out|watchdog" "$log"; then
+    result=killed detail="watchdog"
+  elif grep -qE "^[0-9]+ passed, [1-9][0-9]* failed|%Error|%Fatal" "$log"; then
+    result=killed
+    detail="check: $(grep -m1 -E '^FAIL|%Error|%Fatal' "$log" | cut -c1-100 || true)"
+  elif [[ $sim_seconds -ge 590 ]]; then
+    # The test rule stops a simulation at 600 s and says no more than FAIL
+    result=time-out detail="simulation past 600 s"
+  else
+    result=error detail="simulation stopped without a failure report"
+  fi
+  printf '%s\t%s\n' "$result" "$detail" > "$folder/result"
+
+  # Logs stay, the simulator builds go
+  rm -rf "$folder"/build/*/obj
+}
+
+result_of() {
+  if [[ -f $1/result ]]; then cat "$1/result"; else printf 'error\tno result\n'; fi
+}
+
+baseline_one() {
+  local test=$1 folder=$out/base-$1
+  fresh_copy "$folder"
+  run_test "$folder" "$test"
+  if [[ $(result_of "$folder" | cut -f1) == survived ]]; then
+    echo "baseline $test passes"
+  else
+    echo "baseline $test fails: $(result_of "$folder")"
+  fi
+}
+
+mutant_one() {
+  local id=$1 unit file line kind operator test old new result detail
+  IFS=$'\t' read -r id unit file line kind operator test old new <<< "${rows[$id]}"
+  local folder=$out/$id
+  fresh_copy "$folder"
+
+  # The old text must still be on its line, or on exactly one line of the file
+  local where=$folder/line
+  if ! OLD=$old NEW=$new LINE=$line WHERE=$where awk '
+      function trim(s) { sub(/^[ ]+/, "", s); sub(/[ ]+$/, "", s); return s }
+      { text[NR] = $0; if (trim($0) == ENVIRON["OLD"]) hits[++found] = NR }
+      END {
+        target = ENVIRON["LINE"] + 0
+        if (trim(text[target]) != ENVIRON["OLD"]) {
+          if (found != 1) exit 3
+          target = hits[1]
+        }
+        print target > ENVIRON["WHERE"]
+        for (i = 1; i <= NR; i++) {
+          if (i != target) { print text[i]; continue }
+          match(text[i], /^[ ]*/)
+          print substr(text[i], 1, RLENGTH) ENVIRON["NEW"]
+        }
+      }' "$root/$file" > "$folder/$file"; then
+    printf 'line gone\t\n' > "$folder/result"
+  elif cmp -s "$root/$file" "$folder/$file"; then
+    printf 'error\tthe change left the file as it was\n' > "$folder/result"
+  else
+    run_test "$folder" "$test"
+    if [[ $(cat "$where") != "$line" ]]; then
+      IFS=$'\t' read -r result detail < "$folder/result"
+      printf '%s\t%s\n' "$result" "${detail:+$detail, }line moved to $(cat "$where")" \
+        > "$folder/result"
+    fi
+  fi
+  IFS=$'\t' read -r result detail < "$folder/result"
+  echo "$id $result $test $file:$line${detail:+ ($detail)}"
+}
+
+pool() {
+  local task=$1
+  shift
+  for item in "$@"; do
+    while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
+      wait -n || true
+    done
+    "$task" "$item" &
+  done
+  wait
+}
+
+if [[ ${#ids[@]} -eq 0 ]]; then
+  echo "no mutants for: $*"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Unchanged copies first, because a test that fails as it is kills every mutant
+tests=$(for id in "${ids[@]}"; do cut -f7 <<< "${rows[$id]}"; done | sort -u)
+# shellcheck disable=SC2086
+pool baseline_one $tests
+pool mutant_one "${ids[@]}"
+
+# Summary in table order
+killed=0 survived=0 waived_count=0 failed=0 not_counted=0
+printf 'id\tunit\ttest\tresult\tdetail\n' > "$out/results.tsv"
+for id in "${ids[@]}"; do
+  IFS=$'\t' read -r _ unit _ _ _ _ test _ <<< "${rows[$id]}"
+  IFS=$'\t' read -r result detail < <(result_of "$out/$id")
+  if [[ $(result_of "$out/base-$test" | cut -f1) != survived ]]; then
+    result=error detail="$test fails without the mutant"
+  fi
+  case $result in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [[ -n ${waived[$id]:-} ]]; then
+        result=waived detail=${waived[$id]}
+        waived_count=$((waived_count + 1))
+      else
+        survived=$((survived + 1))
+        failed=$((failed + 1))
+      fi
+      ;;
+    error) failed=$((failed + 1)) ;;
+    *) not_counted=$((not_counted + 1)) ;;
+  esac
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$result" "$detail" >> "$out/results.tsv"
+done
+
+echo "killed $killed, survived $survived, waived $waived_count, not counted $not_counted"
+echo "results in $out/results.tsv"
+echo "$killed passed, $failed failed"
+[[ $failed -eq 0 && $killed -gt 0 ]]
