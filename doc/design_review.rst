@@ -1,0 +1,210 @@
+=============
+Design review
+=============
+
+The slice architecture was reviewed before design work began by reviewers
+who had only the requirements and the plan, and who worked concrete cases
+through it. A second review of the integration plan added five cases that
+the interface specification had to settle. Every fault below was fixed in the
+plan before the RTL was written. The last column names the test or run that
+covers it, or says that it is not yet written.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - A holds X in M in a full set. R (ReadShared X from B) is awake but not
+       issued. X is chosen as a victim and BI_X is created. S (ReadUnique X
+       from C) sleeps behind R. R meets BI_X in F5 and sleeps. Either R and S
+       wait on each other, or BI_X wakes both and S snoops B before B has
+       its data.
+     - Deadlock or data corruption
+     - A new BI entry goes to the head of its line's chain. An operation that
+       meets a BI entry in F5 sleeps in its place, and a completing BI entry
+       wakes only the next entry of its chain.
+     - Not yet written: directed top-level test of this sequence, and the
+       same case in the pipeline model.
+   * - DR-2
+     - A holds L in M, the only entry of region register R. An atomic,
+       ReadShared or I/O read for L is accepted, then L becomes a victim and
+       R's count drops to zero. The region lookup misses, the request reads
+       stale memory and never reaches the F5 BI check.
+     - Data corruption
+     - Every region lookup also compares the BI addresses and a match counts
+       as a hit. A victim's count is decremented only when its BI entry
+       completes.
+     - Not yet written: directed tests for an atomic, a ReadShared and an
+       I/O read arriving while their line is under back-invalidation,
+       checked against the shadow memory.
+   * - DR-3
+     - A holds X in M and sends WriteBackFull. An I/O read of X goes first
+       with SnpOnce, and A returns the data and drops it as stale. The
+       directory still lists A as owner, so the home sends WbGrant and waits
+       for data A no longer has. SnpSharedFwd fails the same way.
+     - Data loss or hang
+     - The agent keeps writeback data until the home answers. Invalidating
+       snoops remove it from the directory, so it then gets Comp. SnpOnce and
+       SnpSharedFwd leave it the owner, so it gets WbGrant.
+     - Not yet written: WriteBackFull crossing SnpOnce, SnpSharedFwd,
+       SnpUnique and a back-invalidation, with memory checked afterwards.
+       The crossings are also in the message model.
+   * - DR-4
+     - One I/O port issues 57 line reads. The first sleeps behind an agent
+       entry. The other 56 take every line that requests may use and hold it
+       for in-order return, so the first never gets a line.
+     - Deadlock
+     - Each I/O port reserves buffer lines in its own request order, at most
+       eight at a time, with one line per port kept for it alone.
+     - Not yet written: a long run of I/O reads whose first line is hazarded,
+       with agent traffic, finishing within the completion bound.
+   * - DR-5
+     - A wide way has one flipped bit. The operation sees a non-zero
+       syndrome, replays without writing, reads the same word again and
+       replays again. Victim searches and walks stick on the same way.
+     - Hang
+     - F6 writes the corrected word back while the set is still locked, then
+       the operation replays.
+     - Not yet written: single-bit errors injected into a wide way and a
+       narrow word under traffic, every request completes, and the array
+       holds the corrected word afterwards.
+   * - DR-6
+     - B's ReadShared adds B to L's entry and sends CompData. A flush or
+       drain walk reaches L, moves it into a BI entry and snoops B before the
+       data arrives. B answers I, the BI completes, then CompData arrives and
+       B holds L untracked.
+     - Data corruption
+     - The walks skip ways recorded by an active POC entry, as victim choice
+       does, and come back to them after that entry completes.
+     - Not yet written: flush and drain under traffic with delayed CompAck,
+       with the inclusion check on.
+   * - DR-7
+     - Way 15 is drained, powered off and re-enabled without being
+       initialized. A narrow double-bit error makes the set be rebuilt from
+       the wide entries, and garbage in way 15 reads as a valid entry whose
+       random region index is later decremented.
+     - Data corruption through a broken region count
+     - A re-enabled way is written with invalid entries before it takes
+       allocations. The wide array is authoritative and every change of an
+       entry, freeing included, is written to its wide way.
+     - Not yet written: drain, power off, re-enable, inject a narrow
+       double-bit error, then check the region invariant and inclusion.
+   * - DR-8
+     - On private streaming every read of an unheld line region-hits but
+       matches no partial tag, and every Evict reads one wide way. Counting
+       only wide reads gives 97% avoided at any number of region registers
+       while the narrow word is read every time. Counted by accesses, no exact
+       design can pass 57% on that workload.
+     - Target figure without meaning
+     - Count bits read from both arrays against all 16 wide ways for every
+       coherent request, and report per class the fractions of requests that
+       read no array and no wide way, at 16, 32 and 64 registers for all
+       three workloads.
+     - Not yet written: the three workload runs, each reporting all three
+       figures.
+   * - DR-9
+     - F0 held a pick over 64 entries, a 64:1 mux of the line and a
+       64-register region match in series, about 2.6 ns against 1.64 ns.
+     - Timing
+     - The region match moves to the allocation cycle beside the CAM. F0
+       only picks and checks the set interlock.
+     - Not yet run: first synthesis and timing run at full size.
+   * - DR-10
+     - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
+       F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
+     - Target missed
+     - Read-type requests reserve their buffer line at allocation, and F5
+       writes the AR queue through a bypass, so ARVALID comes in c8.
+     - Not yet written: latency test for every request type and directory
+       state that needs no snoop.
+   * - DR-11
+     - F5 held the covering search, a 64-way find-first and the write
+       enables, about 2.1 ns, with the victim move and decrement on top.
+     - Timing
+     - The covering search runs in F4 and F5 corrects it only against the
+       previous cycle's commit. An operation with a victim holds F5 two
+       cycles.
+     - Not yet run: first synthesis and timing run at full size. Not yet
+       written: unit test of a commit meeting the previous cycle's commit on
+       the same register.
+   * - DR-12
+     - DAT carries one flit a cycle. If 10% backpressure removes credit
+       returns for good, it carries at best 0.45 lines a cycle, and start-up
+       takes it below.
+     - Target missed
+     - A withheld credit is returned on a later cycle, so DAT carries 0.5
+       lines a cycle and 48 outstanding reads (0.475) are the limit. The I/O
+       ports keep one POC entry each, leaving 62 for agents.
+     - Not yet written: bandwidth test under the stated backpressure,
+       measured from the first R beat.
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - Entries that reserve a buffer line at allocation even while asleep.
+       A run of same-line reads sleeping behind one head holds every line
+       that agents may take, and the head, woken after a BI, cannot get one.
+     - Deadlock
+     - Only awake entries reserve a buffer line. An entry that sleeps at
+       allocation reserves after it wakes, and one that goes back to sleep
+       before its memory read is issued returns its line.
+     - Not yet written: many same-line reads behind a back-invalidated head
+       with the buffer near its floor. The rule is also in the message model.
+   * - 2
+     - Pointer build, coarse entry. R's copy was invalidated, but its group
+       bit stays set. R's CleanUnique is answered with Comp, and R takes a
+       unique grant on a line it no longer holds.
+     - Data corruption
+     - On a coarse entry CleanUnique is served as ReadUnique unless R is the
+       recorded owner.
+     - Not yet written: Pointer test that overflows an entry, invalidates
+       one sharer and then sends its CleanUnique. The rule is also in the
+       message model.
+   * - 3
+     - An I/O burst whose PA[8:6] belongs to another slice is served on the
+       local line with the same PA[47:9], which is a different line.
+     - Data corruption
+     - I/O ports take full physical addresses. The interconnect splits bursts
+       at 64 bytes and routes on PA[8:6], and a port answers DECERR without
+       any access when PA[8:6] differs from ``slice_id_i`` or a burst leaves
+       its line. Agent requests use PA[47:9] only.
+     - Not yet written: I/O bursts with a wrong PA[8:6] and bursts crossing
+       a line, expecting DECERR and no memory or snoop traffic.
+   * - 4
+     - WriteBackFull meets a damaged entry and no clean hit. The home cannot
+       tell whether R is still the owner. WbGrant to an agent that lost its
+       data hangs, and Comp to a real owner loses the data.
+     - Data loss or hang
+     - The home sends SnpOnce to R and sends WbGrant only if R still reports
+       the line dirty, otherwise Comp.
+     - Not yet written: wide double-bit error on an owned line, then its
+       WriteBackFull with and without a crossing invalidation. The three
+       choices are also compared in the message model.
+   * - 5
+     - A way is re-enabled and its invalidation walk starts while its supply
+       is still ramping, so the writes are lost and garbage entries remain.
+     - Data corruption
+     - Each way has a power-good input with a two-flop synchronizer. After
+       its power-off bit clears, the way's invalidation walk starts only when
+       power-good is seen, and the way takes no reads, writes or allocations
+       until that walk ends.
+     - Not yet written: re-enable with power-good delayed, traffic to the
+       set meanwhile, then the region invariant and inclusion check.

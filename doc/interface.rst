@@ -1,0 +1,1836 @@
+============================
+Duncannon-HN slice interface
+============================
+
+A Duncannon-HN slice is the home node for one eighth of the physical address
+space. Caching agents reach it through a mesh over four credit-based channels
+(REQ, SNP, RSP and DAT), memory sits behind one 256-bit AXI4 master port, two
+I/O-coherent masters reach it through AXI4 slave ports, and software sees it
+through an APB4 register block. This document says what the slice does at
+those ports. It is written so that the reference model and the testbench can
+be built from it without reading the RTL, and where it and the RTL disagree,
+this document decides which one is fixed.
+
+The same RTL is built two ways. Full-map tracks 16 agents with a presence
+vector. Pointer tracks 64 agents with four sharer pointers that overflow to a
+coarse vector of 16 groups of four agents. Both builds have 4,096 sets of 16
+ways. All sizes below come from the configuration struct ``dhn_pkg::dhn_cfg_t``
+and are quoted for the shipped configurations ``DhnFullCfg`` and
+``DhnPtrCfg``. Type, field and enumeration names are those of ``dhn_pkg``.
+
+Addresses and cycles
+====================
+
+Physical addresses (PA) are 48 bits and lines are 64 bytes. The mesh
+interleaves lines over the eight slices on PA[8:6], so a slice works on the
+39-bit slice-local line number PA[47:9] (``dhn_pkg::LineW``). Every address
+the slice drives is rebuilt as ``{line, slice_id_i, 6'b0}``. The set index is
+line[11:0] (PA[20:9]) and the filter bank is set[1:0].
+
+We count cycles after a reset as follows. Edge E1 is the first rising edge of
+``clk_i`` at which ``rst_ni`` is sampled high, and cycle *k* is the clock
+period that starts at edge E\ *k*. A signal driven in cycle *k* is sampled by
+its receiver at edge E\ *k+1*. Latencies are differences between the cycles
+in which two signals are high.
+
+Ports
+=====
+
+The slice is ``dhn_slice``. Its parameters are ``CFG`` (a ``dhn_cfg_t``) and
+the flit, AXI and APB types, which default to the ``dhn_pkg`` structs listed
+below. Every port is synchronous to ``clk_i`` except ``rst_ni`` and
+``way_power_good_i``.
+
+.. list-table:: Clock, reset and static inputs
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk_i``
+     - in
+     - logic
+     - The only clock, 575 MHz.
+   * - ``rst_ni``
+     - in
+     - logic
+     - Active-low reset. Assertion is asynchronous, release is synchronized
+       inside the slice by two flops.
+   * - ``test_en_i``
+     - in
+     - logic
+     - Scan test enable. It forces every clock gate open and makes the reset
+       synchronizer pass ``rst_ni`` straight through. It must be low in
+       functional operation.
+   * - ``slice_id_i``
+     - in
+     - [2:0]
+     - The value of PA[8:6] that this slice owns. It must be stable from
+       before ``rst_ni`` rises until the next reset.
+
+.. list-table:: Agent channels
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``req_valid_i``
+     - in
+     - logic
+     - A REQ flit is present.
+   * - ``req_flit_i``
+     - in
+     - ``req_flit_t``
+     - REQ flit.
+   * - ``req_crd_o``
+     - out
+     - logic
+     - One REQ credit returned to the mesh.
+   * - ``snp_valid_o``
+     - out
+     - logic
+     - An SNP flit is present.
+   * - ``snp_flit_o``
+     - out
+     - ``snp_flit_t``
+     - SNP flit.
+   * - ``snp_crd_i``
+     - in
+     - logic
+     - One SNP credit returned to the slice.
+   * - ``rsp_in_valid_i``
+     - in
+     - logic
+     - An RSP flit from an agent is present.
+   * - ``rsp_in_flit_i``
+     - in
+     - ``rsp_flit_t``
+     - RSP flit (SnpResp, CompAck).
+   * - ``rsp_in_crd_o``
+     - out
+     - logic
+     - One RSP-in credit returned to the mesh.
+   * - ``rsp_out_valid_o``
+     - out
+     - logic
+     - An RSP flit to an agent is present.
+   * - ``rsp_out_flit_o``
+     - out
+     - ``rsp_flit_t``
+     - RSP flit (RetryAck, PCrdGrant, Comp, WbGrant).
+   * - ``rsp_out_crd_i``
+     - in
+     - logic
+     - One RSP-out credit returned to the slice.
+   * - ``dat_in_valid_i``
+     - in
+     - logic
+     - A DAT flit from an agent is present.
+   * - ``dat_in_flit_i``
+     - in
+     - ``dat_flit_t``
+     - DAT flit (SnpRespData, WbData).
+   * - ``dat_in_crd_o``
+     - out
+     - logic
+     - One DAT-in credit returned to the mesh.
+   * - ``dat_out_valid_o``
+     - out
+     - logic
+     - A DAT flit to an agent is present.
+   * - ``dat_out_flit_o``
+     - out
+     - ``dat_flit_t``
+     - DAT flit (CompData, AtomicData).
+   * - ``dat_out_crd_i``
+     - in
+     - logic
+     - One DAT-out credit returned to the slice.
+
+.. list-table:: Memory, I/O, APB and power ports
+   :header-rows: 1
+   :widths: 22 8 20 50
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``mem_req_o``
+     - out
+     - ``mem_axi_req_t``
+     - AXI4 master towards memory, AW, W, AR channels and the B and R
+       ready signals.
+   * - ``mem_rsp_i``
+     - in
+     - ``mem_axi_rsp_t``
+     - AXI4 master, B and R channels and the AW, W and AR ready signals.
+   * - ``io0_req_i``, ``io1_req_i``
+     - in
+     - ``io_axi_req_t``
+     - AXI4 slave ports 0 and 1, request side.
+   * - ``io0_rsp_o``, ``io1_rsp_o``
+     - out
+     - ``io_axi_rsp_t``
+     - AXI4 slave ports 0 and 1, response side.
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB4 completer, request side (12-bit address, 32-bit data).
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - APB4 completer, ``rdata``, ``ready`` and ``slverr``.
+   * - ``irq_o``
+     - out
+     - logic
+     - Level interrupt, high while any enabled bit of IRQ_STATUS is set.
+   * - ``way_power_off_o``
+     - out
+     - [NumWays-1:0]
+     - Bit *w* high asks the integrator to switch off the power of filter
+       way *w* in all four banks.
+   * - ``way_power_good_i``
+     - in
+     - [NumWays-1:0]
+     - Bit *w* high says way *w* is powered. Asynchronous, synchronized by two
+       flops. Tie it high where there are no power switches.
+
+Link layer
+==========
+
+Each of the six agent channels is a one-way link with credits. The receiver
+owns a buffer and hands the sender one credit per slot. The sender holds a
+counter of credits, drives ``valid`` for exactly one cycle per flit and only
+while it holds a credit, and spends one credit for each flit. The receiver
+returns at most one credit a cycle, as a one-cycle pulse on ``crd``, once the
+slot is free again. There is no ready signal, and a flit that is driven is
+taken.
+
+After a reset both sides start with no credits. Each receiver then returns
+all of its initial credits, one a cycle on consecutive cycles. The slice's
+receive buffers have the depths below, and its send counters hold at most the
+numbers below. The environment's own receive buffers for SNP, RSP-out and
+DAT-out must therefore hold at least one and at most that many flits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 45
+
+   * - Channel
+     - Configuration field
+     - Shipped value
+     - First credit
+   * - REQ in
+     - ``ReqLinkDepth``
+     - 4
+     - After the init walk, see `Reset`_.
+   * - RSP in
+     - ``RspLinkDepth``
+     - 8
+     - Cycle 3.
+   * - DAT in
+     - ``DatLinkDepth``
+     - 8
+     - Cycle 3.
+   * - SNP out
+     - ``SnpCredits``
+     - 16 at most
+     - Counted from cycle 2 on.
+   * - RSP out
+     - ``RspCredits``
+     - 16 at most
+     - Counted from cycle 2 on.
+   * - DAT out
+     - ``DatCredits``
+     - 16 at most
+     - Counted from cycle 2 on.
+
+The environment must not pulse ``snp_crd_i``, ``rsp_out_crd_i`` or
+``dat_out_crd_i`` before cycle 3, because a pulse sampled while the slice is
+still in reset is lost. The testbench may delay any credit return by any
+number of cycles (that is how it applies backpressure), but it must return
+every credit eventually.
+
+The slice always sinks RSP and DAT flits from agents, and agents must always
+sink RSP, DAT and SNP flits from the slice. An agent returns SNP credits
+without waiting on any request of its own, because snoops must never wait
+behind requests.
+
+Flits
+=====
+
+The flits are packed structs. The first field listed is the most significant.
+Agent numbers (``src``, ``node``, ``tgt``, ``fwd_tgt``) are 6 bits wide in
+both builds. In Full-map only agents 0 to 15 exist.
+
+``req_flit_t`` (197 bits), agent to slice:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``src``
+     - 6
+     - Requesting agent.
+   * - ``txn``
+     - 8
+     - The agent's transaction number. It is unique among the agent's
+       outstanding requests and is returned in every response to the request.
+   * - ``op``
+     - 4
+     - ``req_op_e``, see `Requests`_.
+   * - ``addr``
+     - 48
+     - Physical address. The slice uses PA[47:9] and ignores PA[8:6]. PA[5:0]
+       is used only by atomics.
+   * - ``allow_retry``
+     - 1
+     - 1 on a first send. 0 on a resend that spends a credit grant.
+   * - ``atomic_wide``
+     - 1
+     - Atomics only. 1 for a 64-bit operand, 0 for 32 bits.
+   * - ``atomic_signed``
+     - 1
+     - AtomicMin and AtomicMax only. 1 compares as two's complement.
+   * - ``operand``
+     - 64
+     - Atomics only. The add value, swap value, the value stored by a
+       successful CompareSwap, or the Min or Max operand. A 32-bit operation
+       uses bits [31:0].
+   * - ``compare``
+     - 64
+     - AtomicCompare only. The value that memory must hold for the swap to
+       happen. A 32-bit operation uses bits [31:0].
+
+``snp_flit_t`` (78 bits), slice to agent:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tgt``
+     - 6
+     - Snooped agent.
+   * - ``home_txn``
+     - 7
+     - Home transaction. 0 to 63 is a POC entry, 64 to 71 a back-invalidation
+       entry (``BiTxnBase`` plus its index). The answer carries it back.
+   * - ``op``
+     - 3
+     - ``snp_op_e``, see `Snoops`_.
+   * - ``addr``
+     - 48
+     - ``{line, slice_id_i, 6'b0}``.
+   * - ``fwd_tgt``
+     - 6
+     - Forwarding snoops only. The requester that gets the data.
+   * - ``fwd_txn``
+     - 8
+     - Forwarding snoops only. The requester's ``txn``. Zero otherwise, as is
+       ``fwd_tgt``.
+
+``rsp_flit_t`` (30 bits), both directions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``node``
+     - 6
+     - The target agent when the slice sends, the source agent when it
+       receives.
+   * - ``op``
+     - 3
+     - ``rsp_op_e``, see `Responses`_.
+   * - ``txn``
+     - 8
+     - The request's ``txn`` in RetryAck, Comp and WbGrant. Zero in PCrdGrant,
+       SnpResp and CompAck.
+   * - ``home_txn``
+     - 7
+     - See the response table.
+   * - ``state``
+     - 3
+     - ``line_state_e``. The granted state in Comp, the agent's state after
+       the snoop in SnpResp, ``StI`` otherwise.
+   * - ``fwded``
+     - 1
+     - SnpResp only. 1 when the agent sent the data to ``fwd_tgt``.
+   * - ``err``
+     - 2
+     - ``resp_err_e``. ``RespOkay`` in every RSP flit of this protocol.
+
+``dat_flit_t`` (286 bits), both directions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``node``
+     - 6
+     - The target agent when sent by the slice or forwarded by an agent, the
+       source agent when received by the slice.
+   * - ``op``
+     - 2
+     - ``dat_op_e``, see `Responses`_.
+   * - ``txn``
+     - 8
+     - The request's ``txn`` in CompData and AtomicData (the forwarding
+       snoop's ``fwd_txn`` in forwarded CompData). The agent's ``txn`` of its
+       WriteBackFull in WbData. Zero in SnpRespData.
+   * - ``home_txn``
+     - 7
+     - See the response table.
+   * - ``beat``
+     - 1
+     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63.
+   * - ``state``
+     - 3
+     - The granted state in CompData, the agent's state after the snoop in
+       SnpRespData, ``StI`` in AtomicData. The slice ignores it in WbData.
+   * - ``pass_dirty``
+     - 1
+     - SnpRespData only. 1 when the agent hands the responsibility for dirty
+       data to the home.
+   * - ``err``
+     - 2
+     - ``resp_err_e``. In CompData and AtomicData the memory's response for
+       the line. Agents drive ``RespOkay``, and the slice ignores it in what
+       it receives.
+   * - ``data``
+     - 256
+     - Little-endian, byte *i* of the half line in bits [8i+7:8i].
+
+A line always moves as two DAT flits, beat 0 first, except AtomicData, which
+is one flit with ``beat`` = 0. Both flits of a line carry the same header.
+The two flits need not be on consecutive cycles, and flits of other lines may
+come between them.
+
+Line and directory states
+=========================
+
+Agents keep MOESI state per line. The slice names the states as below when it
+grants them and when agents report them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 10 65
+
+   * - ``line_state_e``
+     - Code
+     - MOESI
+     - Meaning
+   * - ``StI``
+     - 0
+     - I
+     - Not held.
+   * - ``StSC``
+     - 1
+     - S
+     - Shared clean. Other agents may hold it, memory or an owner has the data.
+   * - ``StUC``
+     - 2
+     - E
+     - Unique clean. Writable without asking the home.
+   * - ``StUD``
+     - 3
+     - M
+     - Unique dirty.
+   * - ``StSD``
+     - 4
+     - O
+     - Shared dirty. This agent is the owner and must write the line back.
+
+Codes 5 to 7 are never used. The directory keeps one of four states per line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - ``dir_state_e``
+     - Code
+     - Meaning
+   * - ``DirI``
+     - 0
+     - No entry. No agent holds the line.
+   * - ``DirS``
+     - 1
+     - One or more agents hold it in SC, memory is up to date.
+   * - ``DirU``
+     - 2
+     - Exactly one agent (the recorded owner) holds it in UC or UD. The slice
+       cannot tell which.
+   * - ``DirO``
+     - 3
+     - The recorded owner holds it in SD, or in SC if it was clean when a
+       ReadShared was forwarded from it. Other holders have SC. Memory may be
+       stale.
+
+The directory is exact in Full-map. It may still list an agent whose Evict is
+on its way to the home, because that Evict is ordered behind the request that
+is being served. In Pointer an entry with more than four holders turns
+coarse. It then holds one bit per group of four agents (agents 4g to 4g+3 form
+group g), and every agent of a set group counts as a holder. A coarse entry
+never clears a group bit on an Evict, because another agent of the group may
+still hold the line. It goes back to pointer mode only when it is rewritten
+from an exact holder set, which happens after every flow that invalidates all
+holders but the requester and after an error broadcast. The owner is recorded
+exactly in both builds.
+
+Requests
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 25 45
+
+   * - ``req_op_e``
+     - Code
+     - Agent state when sent
+     - Purpose
+   * - ``ReqReadShared``
+     - 0
+     - I
+     - Read for sharing.
+   * - ``ReqReadUnique``
+     - 1
+     - I
+     - Read with write permission.
+   * - ``ReqCleanUnique``
+     - 2
+     - SC or SD
+     - Write permission for a copy it holds.
+   * - ``ReqMakeUnique``
+     - 3
+     - I or SC
+     - Write permission without data. The agent will write all 64 bytes.
+   * - ``ReqWriteBackFull``
+     - 4
+     - UD or SD
+     - Dirty eviction.
+   * - ``ReqEvict``
+     - 5
+     - UC or SC
+     - Clean eviction.
+   * - ``ReqAtomicAdd``
+     - 6
+     - I or SC
+     - Far atomic, new = old + operand, modulo the operand size.
+   * - ``ReqAtomicSwap``
+     - 7
+     - I or SC
+     - Far atomic, new = operand.
+   * - ``ReqAtomicCompare``
+     - 8
+     - I or SC
+     - Far CompareSwap, new = operand if old = compare, else old.
+   * - ``ReqAtomicMin``
+     - 9
+     - I or SC
+     - Far atomic, new = the smaller of old and operand.
+   * - ``ReqAtomicMax``
+     - 10
+     - I or SC
+     - Far atomic, new = the larger of old and operand.
+
+Codes 11 to 15 are never sent on REQ. Codes 12 to 14 name the line requests
+that the I/O ports make inside the slice. The agent rules are as follows.
+
+* An agent has at most one request outstanding per line. A request is
+  outstanding from its REQ flit until its last response has been received and
+  answered (CompAck sent, WbData sent, or AtomicData received).
+* Agents send Evict on every clean eviction and WriteBackFull on every dirty
+  one, so the directory stays exact.
+* A line with an Evict outstanding is no longer held. A line with a
+  WriteBackFull outstanding keeps its state (UD or SD) and its data until the
+  home answers, but the agent may not write it.
+* An agent that sends an atomic gives up its copy. The home invalidates it
+  with SnpUnique like any other holder.
+* An atomic operand sits at byte offset PA[5:0] and is aligned to its size.
+  The slice ignores PA[1:0] of a 32-bit and PA[2:0] of a 64-bit atomic.
+  Values are little-endian, and the returned old value sits in
+  ``data[63:0]``, zero-extended for 32 bits, with ``data[255:64]`` zero.
+
+Snoops
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - ``snp_op_e``
+     - Code
+     - Sent for
+   * - ``SnpOnce``
+     - 0
+     - I/O reads of an owned line, error broadcasts for I/O reads, and a
+       WriteBackFull that meets a damaged entry.
+   * - ``SnpShared``
+     - 1
+     - Error broadcasts for ReadShared.
+   * - ``SnpUnique``
+     - 2
+     - Invalidation with data return (ReadUnique, CleanUnique, atomics,
+       partial I/O writes, back-invalidation).
+   * - ``SnpMakeInvalid``
+     - 3
+     - Invalidation without data (MakeUnique, full-line I/O writes).
+   * - ``SnpSharedFwd``
+     - 4
+     - ReadShared of a line in U or O, to the owner only.
+   * - ``SnpUniqueFwd``
+     - 5
+     - ReadUnique of a line in U, to the owner only.
+
+An agent answers every snoop from the state it has when the snoop arrives,
+whatever requests of its own are outstanding. The table gives the answer and
+the state after the snoop. SnpResp goes on RSP and SnpRespData on DAT as two
+flits, both to the home with the snoop's ``home_txn``. "Pending WB" is a line
+whose WriteBackFull is outstanding, and it behaves like a line in its current
+state (UD or SD) until the home answers the WriteBackFull. "Pending Evict" is
+a line whose Evict is outstanding.
+
+.. list-table:: Required agent behaviour
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Snoop
+     - UD (also pending WB)
+     - SD (also pending WB)
+     - UC or SC
+     - I or pending Evict
+   * - SnpOnce
+     - SnpRespData UD, pass_dirty 0, stays UD
+     - SnpRespData SD, pass_dirty 0, stays SD
+     - SnpResp with its own state (UC or SC), state kept
+     - SnpResp I
+   * - SnpShared
+     - SnpRespData SD, pass_dirty 0, goes SD
+     - SnpRespData SD, pass_dirty 0, stays SD
+     - SnpResp SC, goes SC
+     - SnpResp I
+   * - SnpUnique
+     - SnpRespData I, pass_dirty 1, goes I
+     - SnpRespData I, pass_dirty 1, goes I
+     - SnpResp I, goes I
+     - SnpResp I
+   * - SnpMakeInvalid
+     - SnpResp I, data dropped, goes I
+     - SnpResp I, data dropped, goes I
+     - SnpResp I, goes I
+     - SnpResp I
+   * - SnpSharedFwd
+     - CompData SC to ``fwd_tgt``, SnpResp SD fwded 1, goes SD
+     - CompData SC to ``fwd_tgt``, SnpResp SD fwded 1, stays SD
+     - CompData SC to ``fwd_tgt``, SnpResp SC fwded 1, goes SC
+     - SnpResp I, fwded 0
+   * - SnpUniqueFwd
+     - CompData UD to ``fwd_tgt``, SnpResp I fwded 1, goes I
+     - CompData UD to ``fwd_tgt``, SnpResp I fwded 1, goes I
+     - CompData UC to ``fwd_tgt``, SnpResp I fwded 1, goes I
+     - SnpResp I, fwded 0
+
+A forwarded CompData is two DAT flits from the snooped agent to ``fwd_tgt``
+with ``node`` = ``fwd_tgt``, ``txn`` = ``fwd_txn``, ``home_txn`` = the
+snoop's ``home_txn``, ``pass_dirty`` = 0 and ``err`` = ``RespOkay``. It
+travels through the mesh and never reaches the slice. The requester answers
+it with CompAck to the home like any CompData. The forwarding agent may send
+its SnpResp before, between or after the two flits.
+
+A line with a WriteBackFull pending that loses its copy to SnpUnique,
+SnpMakeInvalid or SnpUniqueFwd answers later snoops with SnpResp I and still
+waits for the home's answer, which will then be Comp. A line that keeps its
+copy (SnpOnce, SnpShared, SnpSharedFwd) gets WbGrant and sends its current
+data. The home alone decides that a WriteBackFull is stale.
+
+Responses
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 7 7 18 50
+
+   * - Opcode
+     - Ch
+     - Code
+     - ``home_txn``
+     - Meaning
+   * - ``RspRetryAck``
+     - RSP
+     - 0
+     - 0
+     - No entry for the request. Resend it after a PCrdGrant, with
+       ``allow_retry`` = 0.
+   * - ``RspPCrdGrant``
+     - RSP
+     - 1
+     - 0
+     - One entry is reserved for this agent.
+   * - ``RspComp``
+     - RSP
+     - 2
+     - POC entry
+     - Completion without data. ``state`` is ``StUC`` or ``StUD`` for
+       CleanUnique and MakeUnique, ``StI`` for Evict and for a stale
+       WriteBackFull.
+   * - ``RspWbGrant``
+     - RSP
+     - 3
+     - POC entry
+     - Send the WriteBackFull data now. The entry index is the data buffer
+       identifier that both WbData flits must carry.
+   * - ``RspCompAck``
+     - RSP
+     - 4
+     - as received
+     - From the requester, after CompData and after a Comp that grants UC
+       or UD.
+   * - ``RspSnpResp``
+     - RSP
+     - 5
+     - the snoop's
+     - Snoop answer without data. ``state`` is the state after the snoop.
+   * - ``DatCompData``
+     - DAT
+     - 0
+     - POC entry, or the snoop's when forwarded
+     - Line data with the granted state, two flits.
+   * - ``DatSnpRespData``
+     - DAT
+     - 1
+     - the snoop's
+     - Snoop answer with data, two flits.
+   * - ``DatWbData``
+     - DAT
+     - 2
+     - the WbGrant's
+     - WriteBackFull data, two flits.
+   * - ``DatAtomicData``
+     - DAT
+     - 3
+     - POC entry
+     - Old value of a far atomic, one flit. No CompAck.
+
+Every CompData, forwarded or not, and every Comp that grants UC or UD is
+answered with exactly one CompAck that carries the ``home_txn`` it came with.
+An agent sends CompAck for CompData only when both flits have arrived. A Comp
+with ``StI`` (Evict, stale WriteBackFull), WbGrant, AtomicData, RetryAck and
+PCrdGrant are not acknowledged. A WriteBackFull ends at the agent
+when its second WbData flit is sent, and the line is then I.
+
+Transaction flows
+=================
+
+The home serves the requests for one line one at a time. A request is served
+in two steps. The lookup reads the region registers and, where needed, the
+directory, and decides what to do from the directory state. Then the snoops,
+memory accesses and responses of that decision run, and the request
+completes. The next request for the same line is looked up only after that.
+A line that no region register covers has no directory entry and is served
+as state I. In the tables R is the requester, "holders" are the agents the
+entry lists (every agent of a set group in a coarse entry), and "owner" is the
+recorded owner.
+
+Agent requests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 24 26 22
+
+   * - Request
+     - Directory
+     - Snoops
+     - Data and grant
+     - Directory after
+   * - ReadShared
+     - I
+     - none
+     - memory read, CompData UC
+     - U, owner R
+   * - ReadShared
+     - S
+     - none
+     - memory read, CompData SC
+     - S, R added
+   * - ReadShared
+     - U or O
+     - SnpSharedFwd to the owner, ``fwd_tgt`` = R
+     - the owner forwards CompData SC. If it answers SnpResp I with
+       ``fwded`` = 0, memory read and CompData SC from the home
+     - O, same owner, R added
+   * - ReadUnique
+     - I
+     - none
+     - memory read, CompData UC
+     - U, owner R
+   * - ReadUnique
+     - U, owner not R
+     - SnpUniqueFwd to the owner, ``fwd_tgt`` = R
+     - the owner forwards CompData UD or UC. If it answers SnpResp I with
+       ``fwded`` = 0, memory read and CompData UC from the home
+     - U, owner R
+   * - ReadUnique
+     - S or O
+     - SnpUnique to every holder but R
+     - after the last response, CompData UD with the data of a SnpRespData
+       that had ``pass_dirty`` = 1, otherwise memory read and CompData UC
+     - U, owner R
+   * - CleanUnique
+     - S or O, R a holder
+     - SnpUnique to every holder but R
+     - after the last response, Comp UD if R was the owner or a response had
+       ``pass_dirty`` = 1 (its data is dropped), otherwise Comp UC
+     - U, owner R
+   * - CleanUnique
+     - any other case
+     - served as ReadUnique
+     - CompData UC or UD
+     - U, owner R
+   * - MakeUnique
+     - any
+     - SnpMakeInvalid to every holder but R
+     - after the last response, Comp UD
+     - U, owner R
+   * - WriteBackFull
+     - U or O, R the owner
+     - none
+     - WbGrant, two WbData flits from R, memory write of the line
+     - R removed, O becomes S, I if no holder is left
+   * - WriteBackFull
+     - R not the owner
+     - none
+     - Comp I, nothing is written
+     - unchanged
+   * - Evict
+     - R a holder
+     - none
+     - Comp I
+     - R removed, O becomes S if R was the owner, I if no holder is left
+   * - Evict
+     - R not a holder
+     - none
+     - Comp I
+     - unchanged
+   * - Atomic
+     - I
+     - none
+     - memory read, ALU, AtomicData, memory write
+     - I
+   * - Atomic
+     - S, U or O
+     - SnpUnique to every holder, R included
+     - the data of a SnpRespData with ``pass_dirty`` = 1, otherwise memory
+       read, then ALU, AtomicData and memory write
+     - I
+
+In Pointer a coarse entry is served the same way with two differences.
+CleanUnique counts R as a holder only if R is the recorded owner, so any other
+CleanUnique on a coarse entry is served as ReadUnique, because a set group bit
+does not prove that R still holds the line. An Evict, or a WriteBackFull that
+removes the owner, leaves every group bit as it is. A pointer-mode entry that
+gets a fifth holder turns coarse, with the group bits of all five. The flows
+that end in "U, owner R" rewrite the entry from an exact holder set, so it
+leaves coarse mode.
+
+The grant is sent only when its data, where there is any, and every snoop
+response are in. The requester answers CompData and Comp UC or UD with
+CompAck. Memory writes are whole lines with every strobe set. An atomic whose
+memory read returns an error writes nothing, see `Errors`_.
+
+A forwarded read completes when both the owner's SnpResp and the requester's
+CompAck have arrived. These two may come in either order.
+
+I/O line requests
+-----------------
+
+Each I/O burst becomes one line request (see `I/O ports`_). These requests
+never get a directory entry of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 24 28 18
+
+   * - Request
+     - Directory
+     - Snoops
+     - Data
+     - Directory after
+   * - I/O read
+     - I or S
+     - none
+     - memory read
+     - unchanged
+   * - I/O read
+     - U or O
+     - SnpOnce to the owner
+     - the data of its SnpRespData, or a memory read if it answered SnpResp
+     - unchanged
+   * - I/O full-line write
+     - any
+     - SnpMakeInvalid to every holder
+     - memory write of the line
+     - I
+   * - I/O partial write
+     - I
+     - none
+     - memory write under the burst's strobes
+     - I
+   * - I/O partial write
+     - S, U or O
+     - SnpUnique to every holder
+     - if a SnpRespData had ``pass_dirty`` = 1, the burst's bytes are merged
+       over its data and the whole line is written, otherwise memory write
+       under the burst's strobes
+     - I
+
+A full-line write is one whose strobes cover all 64 bytes of the line.
+
+Completion
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Outcome
+     - The request completes when
+   * - CompData or Comp UC or UD from the home
+     - every snoop response and the CompAck are in
+   * - Forwarded CompData
+     - the owner's SnpResp and the requester's CompAck are in
+   * - WbGrant
+     - both WbData flits are in and the memory write has its B response
+   * - Comp I (Evict, stale WriteBackFull)
+     - the Comp has been sent
+   * - Atomic
+     - AtomicData has been sent and the memory write, if any, has its B
+       response
+   * - I/O read
+     - every snoop response and the line's data are in
+   * - I/O write
+     - the memory write has its B response and every earlier write of the
+       same port has completed
+
+Because the next request of a line is looked up only after this, a snoop
+never overtakes a grant, a memory read never overtakes a memory write of the
+same line, and the slice never has two memory transactions for one line
+outstanding. An agent never has two snoops for one line outstanding (a snoop
+is outstanding from its SNP flit until the home has its whole answer).
+
+Back-invalidation
+-----------------
+
+When a request needs a new entry in a full set, the slice moves a victim entry
+out of the set into a back-invalidation (BI) entry and reuses its way at
+once. The BI entry sends SnpUnique to every holder of the victim, with
+``home_txn`` = 64 plus the BI index, writes dirty data from a SnpRespData with
+``pass_dirty`` = 1 back to memory, and completes when the last response is in
+and the write, if any, has its B response. The same happens to every entry of
+a way being drained and to every entry during a flush.
+
+The victim is a valid entry of the set with the fewest holders, counting a
+coarse group as four. An entry whose line has a request past its lookup and
+not yet complete is never chosen, nor is an entry in a draining way or a
+damaged way (see `Errors`_). Ties are broken by a rotating pointer. The
+testbench should not predict the victim. It checks that each BI entry snoops
+exactly the holders the directory listed for that line and nothing else.
+
+A BI entry goes ahead of every request of its line that has not yet been
+looked up, and those requests wait until it completes. Such a request then
+finds no entry and is served as state I, or as a region miss.
+
+Retry and credit grants
+=======================
+
+The slice has ``PocEntries`` (64) transaction entries. ``IoReservedEntries``
+(2) of them belong to the I/O ports, one each, so agent requests hold at most
+62 entries at once. The ingress takes one REQ flit a cycle.
+
+A request with ``allow_retry`` = 1 gets an entry only if, after taking it, at
+least as many entries stay free and unreserved as there are RetryAcks still
+owed a PCrdGrant. Otherwise it gets RetryAck and
+nothing else happens to it. Every RetryAck is followed, sooner or later, by
+exactly one PCrdGrant to the same agent, and each PCrdGrant reserves one
+entry for that agent. When an entry is free and not reserved, the next grant
+goes to the first agent after the one granted last, in increasing agent
+number and wrapping around, that is owed a grant.
+
+An agent must answer every PCrdGrant by resending one of its retried requests
+with ``allow_retry`` = 0, and may send ``allow_retry`` = 0 only in that case.
+Such a request always gets the reserved entry. A retried request takes its
+place in the line order when its resend is accepted, not when it was first
+sent.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Meeting point
+     - Outcome
+   * - Same line, agent requests
+     - Served in the order of their accepted REQ flits on ``req_valid_i``
+       (a RetryAck'd flit has no place until its resend).
+   * - Same line, I/O and agent requests
+     - Served one at a time in the order they enter the slice's queue. The
+       order between a REQ flit and an I/O burst that arrive within a few
+       cycles of each other is free, and the result is that of one of the
+       two orders.
+   * - Same line, back-invalidation
+     - A BI entry goes ahead of every request of its line that has not yet
+       been looked up. It never runs beside a request that has been looked up
+       and has not completed.
+   * - Same set, other lines
+     - No order. Which entry becomes a victim is free within the rule of
+       `Back-invalidation`_.
+   * - Same agent, other lines
+     - No order. Responses to one agent come in any order.
+   * - Same data-buffer line
+     - Not visible at the ports, except that an AXI ID on the memory port is
+       never reused until its transaction has completed.
+   * - Same I/O port
+     - R bursts come back in AR order and B responses in AW order, whatever
+       their IDs. Writes become visible in AW order. A read and a write that
+       are in flight together are not ordered.
+   * - The two I/O ports
+     - Not ordered against each other.
+   * - Same region register
+     - Not visible at the ports. Counts and register state follow the
+       Region filter section of the microarchitecture document.
+   * - RetryAck and PCrdGrant
+     - As in `Retry and credit grants`_. Which waiting agent gets the next
+       free entry is fixed by the round-robin order.
+   * - Snoop and request of one agent
+     - An agent answers a snoop from its state at that moment, whatever it
+       has outstanding. A CleanUnique whose copy is snooped away is served as
+       ReadUnique, and the agent must accept CompData for it.
+   * - APB writes and traffic
+     - A register write takes effect within 4 cycles of its access phase.
+       Traffic keeps running during a flush, a drain and a way init.
+
+I/O ports
+=========
+
+Each I/O port is an AXI4 slave with 256-bit data and 4-bit IDs. It accepts
+INCR and WRAP bursts with narrow and unaligned transfers, and it takes full
+physical addresses. The system interconnect splits bursts at 64-byte
+boundaries and routes them to slices on PA[8:6], so every burst lies within
+one line and is served as one line request of the flows above. The port
+checks each burst and answers without any access or snoop in these cases, in
+this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Burst
+     - Response
+   * - ``burst`` = FIXED
+     - SLVERR on every R beat, or on B
+   * - A byte outside one 64-byte line, or PA[8:6] not equal to
+       ``slice_id_i``
+     - DECERR on every R beat, or on B
+   * - ``lock`` = 1 (exclusive)
+     - Performed as a normal access and answered OKAY, never EXOKAY
+
+The W beats of a refused write are taken and dropped, and refused bursts keep
+their place in the port's response order. ``cache``, ``prot`` and ``qos``
+are ignored. A port may hold ``w_ready`` low until the write's AW handshake.
+
+An R beat carries the whole aligned 32-byte half of the line that holds the
+transfer, so lanes outside the transfer carry line data too. A write applies
+its beats in order, so where two beats write the same byte the later one
+wins. ``aw_ready``, ``w_ready`` and ``ar_ready`` stay low until the init walk
+has finished.
+
+Memory port
+===========
+
+Every memory transaction moves one whole line. The fields of ``mem_ax_t``
+are driven as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Field
+     - Value
+   * - ``id``
+     - A data-buffer line, 0 to ``BufLines`` - 1. The IDs of all outstanding
+       reads and writes are different.
+   * - ``addr``
+     - ``{line, slice_id_i, 6'b0}``
+   * - ``len``
+     - 1 (two beats)
+   * - ``size``
+     - 5 (32 bytes)
+   * - ``burst``
+     - INCR (2'b01)
+   * - ``lock``
+     - 0
+   * - ``cache``
+     - 4'b0011
+   * - ``prot``
+     - 0
+   * - ``qos``
+     - 0
+
+Beat 0 carries bytes 0 to 31. W beats follow the order of their AWs and
+``last`` marks the second beat. Every strobe is set except in the partial
+I/O write without dirty data, which carries the burst's strobes. At most
+``MaxReads`` (48) reads are outstanding from AR handshake to last R beat, and
+at most ``MaxWrites`` (16) writes from AW handshake to B. R beats may come
+back in any order and interleaved between IDs. The slice may hold ``r_ready``
+and ``b_ready`` low. The memory must never answer EXOKAY.
+
+Errors
+======
+
+Filter ECC
+----------
+
+Both filter arrays carry SECDED. The narrow array holds, per set, a valid bit
+and a 6-bit partial tag (tag[5:0]) for each way. The wide array holds the full
+entries. An error is acted on only in the narrow word itself and in wide ways
+whose narrow valid bit is set, and it is counted and logged as given in
+`Registers`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Error
+     - What happens
+   * - Correctable, either array
+     - The word is corrected, written back and the operation is redone. The
+       ports see only a few extra cycles of latency. Each injected single
+       error is counted exactly once.
+   * - Uncorrectable, narrow word
+     - The operation reads every enabled way and rebuilds the narrow word from
+       the wide entries. The ports see only extra latency.
+   * - Uncorrectable, wide way
+     - See below. The way is damaged and stays so until the next reset.
+
+A damaged way is one whose wide word cannot be corrected. It stays valid,
+keeps its region count and is never chosen as a victim, so every line of its
+set that shares its partial tag stays covered. A request whose partial tag
+matches a damaged way and that finds no error-free way holding its line
+treats the line as held by every agent. In Full-map these snoops do not count
+against snoop accuracy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Request
+     - Flow on a damaged entry
+   * - ReadShared
+     - SnpShared to every agent but R. CompData SC if any other agent still
+       holds the line after the snoop, UC otherwise, with the data of a
+       SnpRespData or from memory.
+   * - ReadUnique, CleanUnique
+     - SnpUnique to every agent, R included. CompData UD with the data of a
+       SnpRespData that had ``pass_dirty`` = 1, otherwise CompData UC from
+       memory.
+   * - MakeUnique
+     - SnpMakeInvalid to every agent, R included, then Comp UD.
+   * - Atomic, I/O partial write
+     - SnpUnique to every agent, then as in the normal flow.
+   * - I/O full-line write
+     - SnpMakeInvalid to every agent, then as in the normal flow.
+   * - I/O read
+     - SnpOnce to every agent. Data from a SnpRespData, otherwise memory.
+   * - WriteBackFull
+     - SnpOnce to R alone. If R answers SnpRespData (it still holds the line
+       dirty), WbGrant and the normal writeback follow. If it answers
+       SnpResp, Comp I.
+   * - Evict
+     - Comp I, no snoop.
+
+After the responses, the slice writes an exact entry for the line into
+another way of the set, from the states the agents reported and the grant.
+An agent that reports UC or UD, or a requester granted UC or UD, becomes the
+owner of a U entry. Otherwise an agent that reports SD becomes the owner of an
+O entry. Otherwise any holders form an S entry. With no holder no entry is
+written. WriteBackFull and Evict write nothing. Later requests for that line
+hit the exact entry and take the normal flows.
+
+Memory errors
+-------------
+
+The error of a line read is the worse of its two R beats (DECERR over SLVERR
+over OKAY). It goes back in the ``err`` field of both CompData flits, of the
+AtomicData flit, or of every R beat of an I/O read, and the grant and the
+directory change as if there were no error. An atomic whose read failed
+returns the old value that was read, with the error, and does not write
+memory. A write error goes back in the B response of an I/O write. Every
+memory error, read or write, is recorded in the memory-error log, and every
+write error sets IRQ_STATUS.WB_ERR.
+
+Other errors
+------------
+
+An APB access to an address that the register map does not list gets
+PSLVERR, reads return 0 and writes do nothing. Agent behaviour that this
+document forbids (a request in a state the request table does not allow, two
+requests for one line, ``allow_retry`` = 0 without a grant, a flit without a
+credit, a CompAck that was not asked for) has no defined outcome. The
+slice's assertions flag the ones it can see.
+
+Reset
+=====
+
+The slice has one clock and one reset, so a reset always resets the whole
+slice. ``rst_ni`` must be held low for at least four clock cycles. Its fall
+takes effect at once, and its rise passes through a two-flop synchronizer,
+so the slice's flops leave reset at edge E3. While ``rst_ni`` is low and in
+cycles 1 and 2 every output is at its reset value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Outputs
+     - Reset value
+   * - ``snp_valid_o``, ``rsp_out_valid_o``, ``dat_out_valid_o``
+     - 0
+   * - ``req_crd_o``, ``rsp_in_crd_o``, ``dat_in_crd_o``
+     - 0
+   * - ``mem_req_o`` valids and ``r_ready``, ``b_ready``
+     - 0
+   * - I/O ``aw_ready``, ``w_ready``, ``ar_ready``, ``b_valid``, ``r_valid``
+     - 0
+   * - ``apb_rsp_o``
+     - ``ready``, ``slverr`` and ``rdata`` 0
+   * - ``irq_o``, ``way_power_off_o``
+     - 0
+
+Payload fields are undefined while their valid is low. After reset each port
+starts as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Port
+     - First transfer
+   * - APB
+     - ``ready`` is low in cycles 1 and 2. An access phase in cycle 3 or later
+       completes with no wait state. An access whose setup phase is in cycle
+       1 completes in cycle 3 with one wait state.
+   * - RSP in, DAT in
+     - The first credit pulse is in cycle 3 and the rest of the initial
+       credits follow on consecutive cycles.
+   * - SNP, RSP and DAT out
+     - Credit pulses from cycle 3 on are counted. The slice sends nothing
+       before it holds a credit.
+   * - REQ in, I/O ports
+     - After the init walk. The first REQ credit pulse comes no earlier than
+       cycle NumSets/NumBanks + 1 and no later than cycle NumSets/NumBanks +
+       32 (1,025 to 1,056 at full size), provided every bit of
+       ``way_power_good_i`` is high from cycle 1. The other ReqLinkDepth - 1
+       credits follow on consecutive cycles, and the I/O ports raise their
+       ready signals in the same cycle as the first REQ credit.
+   * - Memory port
+     - The slice starts no memory transaction before the init walk ends.
+
+The init walk starts only when the synchronized ``way_power_good_i`` is all
+ones, and it writes an invalid entry and narrow word into every way of every
+set, four banks in parallel. STATUS.INIT_DONE is set in the cycle of the first
+REQ credit pulse.
+
+A reset in mid-traffic loses every transaction, credit, directory entry and
+region register, and it returns every register to its reset value. The link
+partners, the agents, the memory and the I/O masters must be reset with the
+slice. Agents drop every line of this slice without writing it back, and the
+memory keeps its contents, except that a write whose B response had not been
+received may or may not have happened. After the reset, memory contents are
+the reference for every line.
+
+Way power
+=========
+
+Software or the automatic controller chooses which filter ways are enabled
+through WAY_ENABLE. Clearing a bit starts a drain of that way. The way takes
+no more allocations and the drain walk back-invalidates each of its entries,
+coming back later to an entry whose line has a request in progress. When the
+way holds no valid entry, its ``way_power_off_o`` bit goes high. Its contents
+are then lost.
+
+Setting the bit of a powered-off way clears its ``way_power_off_o`` bit. Once
+its ``way_power_good_i`` bit has been seen high through the two-flop
+synchronizer, the walk engine writes invalid entries into that way in every
+set (NumSets/NumBanks cycles, 1,024 at full size). The way takes no reads,
+writes or allocations from the power-off until that walk ends. Setting the
+bit of a way that is still draining stops the drain, and the way takes
+allocations again with the entries it still holds. A damaged entry cannot be
+drained, so a way that holds one stays in WAY_STATUS.DRAINING and is never
+powered off.
+
+A flush walk back-invalidates every valid entry of every enabled or draining
+way, except damaged entries, and comes back to entries whose line has a
+request in progress. Traffic goes on meanwhile, so entries created behind the
+walk stay. STATUS.FLUSH_BUSY clears when the walk has passed every set and
+its BI entries have completed.
+
+The walks (init, flush, drain and way init) run one at a time, in the order
+they were asked for. A write to WAY_ENABLE that would leave no way enabled is
+ignored, and so is a write while CTRL.AUTO_WAYS is set.
+
+In automatic mode (CTRL.AUTO_WAYS = 1) the controller acts whenever no walk
+is running and no way is waiting for power-good. Let E be the number of set bits of WAY_ENABLE and N the value of
+OCCUPANCY. If N < LOW_WM x E and E > MIN_WAYS, it clears the highest set bit of
+WAY_ENABLE. Otherwise, if N > HIGH_WM x E and E < NumWays, it sets the lowest
+clear bit. Values of MIN_WAYS below 1 act as 1. LOW_WM and HIGH_WM are thus
+entries per enabled way, and software must keep LOW_WM below HIGH_WM.
+
+Registers
+=========
+
+The registers sit on the APB4 port, 32 bits wide at word addresses within a
+4 KiB space. Address bits [1:0], ``strb`` and ``prot`` are ignored, so every
+write writes the whole register. Reserved bits read 0 and ignore writes.
+Writes to read-only registers are ignored without an error. Only addresses
+outside the map get PSLVERR.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 12 22 10 16 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x44484E01
+     - Identity and version
+   * - 0x004
+     - BUILD0
+     - RO
+     - see fields
+     - Agents, ways, region registers, directory kind
+   * - 0x008
+     - BUILD1
+     - RO
+     - see fields
+     - Sets, queue entries, buffer lines
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - Flush start, region-skip disable, automatic way control
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - Walk state
+   * - 0x020
+     - WAY_ENABLE
+     - RW
+     - all ways
+     - Ways that should be enabled
+   * - 0x024
+     - WAY_STATUS
+     - RO
+     - 0
+     - Ways enabled and ways draining
+   * - 0x028
+     - WAY_POWER
+     - RO
+     - 0
+     - Power-off outputs and synchronized power-good inputs
+   * - 0x030
+     - LOW_WM
+     - RW
+     - 0
+     - Drain watermark, entries per enabled way
+   * - 0x034
+     - HIGH_WM
+     - RW
+     - 0xFFFF
+     - Enable watermark, entries per enabled way
+   * - 0x038
+     - MIN_WAYS
+     - RW
+     - 1
+     - Fewest ways the automatic controller leaves enabled
+   * - 0x03C
+     - OCCUPANCY
+     - RO
+     - 0
+     - Valid directory entries
+   * - 0x040
+     - CLOCK_GATE
+     - RW
+     - 0xF
+     - Clock-gate enables
+   * - 0x050
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt causes
+   * - 0x054
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt enables
+   * - 0x060
+     - ECC_LOG
+     - RO, W1C
+     - 0
+     - First logged filter ECC error
+   * - 0x064
+     - ECC_CORR_COUNT
+     - RO, WC
+     - 0
+     - Correctable errors
+   * - 0x068
+     - ECC_UNCORR_COUNT
+     - RO, WC
+     - 0
+     - Uncorrectable errors
+   * - 0x06C
+     - ECC_INJECT
+     - RW
+     - 0
+     - Error injection
+   * - 0x070
+     - MEM_ERR_LOG
+     - RO, W1C
+     - 0
+     - First logged memory error
+   * - 0x074
+     - MEM_ERR_ADDR_LO
+     - RO
+     - 0
+     - Its address, PA[31:0]
+   * - 0x078
+     - MEM_ERR_ADDR_HI
+     - RO
+     - 0
+     - Its address, PA[47:32] in bits [15:0]
+   * - 0x080
+     - COUNTER_CTRL
+     - RW
+     - 0
+     - Counter freeze and clear
+   * - 0x100 to 0x22C
+     - counters
+     - RO
+     - 0
+     - 38 event counters of 64 bits
+
+Access types are RO (read only), RW (read and write), W1C (writing 1 clears
+the bit), W1S (writing 1 starts an action and the bit reads 0) and WC (any
+write clears the register).
+
+.. list-table:: Fields
+   :header-rows: 1
+   :widths: 18 18 10 10 44
+
+   * - Register
+     - Field
+     - Bits
+     - Access
+     - Meaning
+   * - ID
+     - IDENT
+     - 31:8
+     - RO
+     - 0x44484E (ASCII "DHN")
+   * - ID
+     - VERSION
+     - 7:0
+     - RO
+     - 0x01
+   * - BUILD0
+     - AGENTS
+     - 7:0
+     - RO
+     - ``NumAgents`` (16 or 64)
+   * - BUILD0
+     - WAYS
+     - 12:8
+     - RO
+     - ``NumWays`` (16)
+   * - BUILD0
+     - REGIONS
+     - 23:16
+     - RO
+     - ``NumRegions`` (64)
+   * - BUILD0
+     - POINTER
+     - 24
+     - RO
+     - 1 in the Pointer build, 0 in Full-map
+   * - BUILD1
+     - SETS
+     - 15:0
+     - RO
+     - ``NumSets`` (4,096)
+   * - BUILD1
+     - POC_ENTRIES
+     - 23:16
+     - RO
+     - ``PocEntries`` (64)
+   * - BUILD1
+     - BUF_LINES
+     - 31:24
+     - RO
+     - ``BufLines`` (64)
+   * - CTRL
+     - FLUSH
+     - 0
+     - W1S
+     - Start a flush walk. Ignored before INIT_DONE and while a flush is
+       running or queued.
+   * - CTRL
+     - SKIP_DISABLE
+     - 1
+     - RW
+     - While 1, every region lookup reports a hit, so every request reads
+       the directory. Region counting goes on as usual.
+   * - CTRL
+     - AUTO_WAYS
+     - 2
+     - RW
+     - Automatic way shutdown, see `Way power`_.
+   * - STATUS
+     - INIT_DONE
+     - 0
+     - RO
+     - The init walk has finished.
+   * - STATUS
+     - FLUSH_BUSY
+     - 1
+     - RO
+     - A flush walk is running or queued.
+   * - STATUS
+     - DRAIN_BUSY
+     - 2
+     - RO
+     - A drain walk is running or queued.
+   * - STATUS
+     - WAY_INIT_BUSY
+     - 3
+     - RO
+     - A powered-on way is waiting for power-good or being initialized.
+   * - WAY_ENABLE
+     - WAYS
+     - NumWays-1:0
+     - RW
+     - Bit *w* set asks for way *w* to be enabled. Reset value all ones.
+   * - WAY_STATUS
+     - ENABLED
+     - 15:0
+     - RO
+     - Way takes allocations (powered, initialized and not draining).
+   * - WAY_STATUS
+     - DRAINING
+     - 31:16
+     - RO
+     - Way is draining, or drained but held by a damaged entry.
+   * - WAY_POWER
+     - POWER_OFF
+     - 15:0
+     - RO
+     - The value of ``way_power_off_o``.
+   * - WAY_POWER
+     - POWER_GOOD
+     - 31:16
+     - RO
+     - ``way_power_good_i`` after its synchronizer.
+   * - LOW_WM
+     - VALUE
+     - 15:0
+     - RW
+     - Entries per enabled way
+   * - HIGH_WM
+     - VALUE
+     - 15:0
+     - RW
+     - Entries per enabled way
+   * - MIN_WAYS
+     - VALUE
+     - 4:0
+     - RW
+     - Ways
+   * - OCCUPANCY
+     - VALUE
+     - 16:0
+     - RO
+     - Valid entries in the directory arrays, damaged ways included and BI
+       entries excluded.
+   * - CLOCK_GATE
+     - ALU, IO0, IO1, WALK
+     - 0, 1, 2, 3
+     - RW
+     - 1 lets the gate of the atomics ALU, I/O port 0, I/O port 1 or the
+       walk engine stop its clock when idle. 0 keeps that clock running.
+   * - IRQ_STATUS
+     - ECC_CORR
+     - 0
+     - W1C
+     - A correctable filter error was seen.
+   * - IRQ_STATUS
+     - ECC_UNCORR
+     - 1
+     - W1C
+     - An uncorrectable filter error was seen.
+   * - IRQ_STATUS
+     - WB_ERR
+     - 2
+     - W1C
+     - A memory write got SLVERR or DECERR.
+   * - IRQ_ENABLE
+     - ECC_CORR, ECC_UNCORR, WB_ERR
+     - 0, 1, 2
+     - RW
+     - ``irq_o`` is high while a bit is set in both IRQ_STATUS and
+       IRQ_ENABLE, following them at most one cycle later. A cause that is
+       set in the cycle of a W1C write stays set.
+   * - ECC_LOG
+     - VALID
+     - 0
+     - W1C
+     - A record is held. Writing 1 clears the whole register.
+   * - ECC_LOG
+     - UNCORR
+     - 1
+     - RO
+     - The record is of an uncorrectable error.
+   * - ECC_LOG
+     - WIDE
+     - 2
+     - RO
+     - 1 for the wide array, 0 for the narrow array.
+   * - ECC_LOG
+     - WAY
+     - 7:4
+     - RO
+     - Way of a wide error, 0 for a narrow one.
+   * - ECC_LOG
+     - SET
+     - 31:16
+     - RO
+     - Set index (the bank is its two low bits).
+   * - ECC_CORR_COUNT
+     - VALUE
+     - 31:0
+     - RO, WC
+     - Correctable errors seen, saturating.
+   * - ECC_UNCORR_COUNT
+     - VALUE
+     - 31:0
+     - RO, WC
+     - Uncorrectable errors seen, saturating.
+   * - ECC_INJECT
+     - ARM
+     - 0
+     - RW
+     - Write 1 to arm. It reads 1 until the injection has happened.
+   * - ECC_INJECT
+     - WIDE
+     - 1
+     - RW
+     - 1 injects into the wide array, 0 into the narrow array.
+   * - ECC_INJECT
+     - DOUBLE
+     - 2
+     - RW
+     - 1 flips two bits, 0 flips one.
+   * - MEM_ERR_LOG
+     - VALID
+     - 0
+     - W1C
+     - A record is held. Writing 1 clears the log and both address
+       registers.
+   * - MEM_ERR_LOG
+     - WRITE
+     - 1
+     - RO
+     - 1 for a write, 0 for a read.
+   * - MEM_ERR_LOG
+     - RESP
+     - 3:2
+     - RO
+     - The AXI response (2 SLVERR, 3 DECERR).
+   * - COUNTER_CTRL
+     - FREEZE
+     - 0
+     - RW
+     - While 1 no counter changes.
+   * - COUNTER_CTRL
+     - CLEAR
+     - 1
+     - W1S
+     - Sets every counter to 0.
+
+Both logs keep the first error seen while VALID is 0, with one exception. An
+uncorrectable filter error replaces a held record of a correctable one. The
+two ECC counts go up on every detection, so a damaged way is counted again by
+every lookup that reads it. An armed injection inverts bit 0, or bits 0 and 1,
+of the next word written into the chosen array, by any operation or walk, and
+then ARM clears. Note that an injected error in a wide way whose narrow valid
+bit is clear is never seen.
+
+Event counters
+--------------
+
+Counter *n* has its low word at 0x100 + 8\ *n* and its high word at
+0x104 + 8\ *n*. Counters wrap at 2\ :sup:`64`. To read a consistent value,
+software freezes the counters or reads high, low and high again. Walk reads
+are never counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 26 64
+
+   * - *n*
+     - Name
+     - Counts
+   * - 0
+     - CYCLES
+     - Clock cycles.
+   * - 1 + *c*
+     - REQ\_\ *class*
+     - Requests of class *c* that got an entry. A RetryAck'd flit is not
+       counted, its accepted resend is.
+   * - 10 + *c*
+     - NO_ARRAY\_\ *class*
+     - Requests of class *c* whose first lookup read neither array.
+   * - 19 + *c*
+     - NO_WIDE\_\ *class*
+     - Requests of class *c* whose first lookup read no wide way (the
+       NO_ARRAY ones included).
+   * - 28
+     - NARROW_BITS
+     - Narrow word bits read by request lookups, every pass included (120 a
+       read at 16 ways).
+   * - 29
+     - WIDE_BITS
+     - Wide word bits read by request lookups, every pass included (62 a way
+       in Full-map, 77 in Pointer).
+   * - 30
+     - BASELINE_BITS
+     - NumWays wide words for every request counted in REQ (992 a request in
+       Full-map, 1,232 in Pointer).
+   * - 31
+     - SNOOPS
+     - SNP flits sent.
+   * - 32
+     - RETRY_ACKS
+     - RetryAck flits sent.
+   * - 33
+     - CREDIT_GRANTS
+     - PCrdGrant flits sent.
+   * - 34
+     - BI_ENTRIES
+     - BI entries allocated, for victims, drains and flushes.
+   * - 35
+     - DAT_FLITS_OUT
+     - DAT flits sent.
+   * - 36
+     - MEM_READS
+     - AR handshakes on the memory port.
+   * - 37
+     - MEM_WRITES
+     - AW handshakes on the memory port.
+
+The class number *c* is that of ``req_class_e``: 0 ReadShared, 1 ReadUnique,
+2 CleanUnique, 3 MakeUnique, 4 WriteBackFull, 5 Evict, 6 atomics, 7 I/O read,
+8 I/O write. A narrow word holds NumWays x 7 data bits plus their check bits,
+and a wide word is ``dhn_pkg::dir_payload_w`` plus its check bits.
+
+Completion bound
+================
+
+Every accepted request completes within the bound below, provided the
+environment keeps the rules of this document. Let
+
+* Lm be the longest time the memory takes from an AR or AW handshake to the
+  last R beat or the B handshake, ready stalls included,
+* Ls the longest time an agent takes from a SNP flit to the last flit of its
+  answer reaching the slice,
+* Lc the longest time a requester takes from the last flit of a grant to its
+  CompAck or last WbData flit reaching the slice, and the longest delay of
+  any credit return,
+* k the number of requests and BI entries ahead of the request on its line
+  when it is accepted. For an I/O burst, k also counts the earlier bursts of
+  the same port that have not completed.
+
+The request completes, and its last response leaves the slice, within T
+cycles::
+
+  T = (k + 1) * (3 Lm + 2 Ls + Lc + 2 NumAgents + 512)
+      + 4 Lm + 2 Ls + 4 NumSets/NumBanks + 4096
+
+counted from its acceptance (the cycle of its accepted REQ flit, or of the AR or
+last W handshake of an I/O burst). For example, with Lm = 200, Ls = 60 and
+Lc = 20 in Full-map, a request with nothing ahead of it completes within
+10,396 cycles. A PCrdGrant follows its RetryAck within T for k = 62.
+
+Targets and their measurement
+=============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Target
+     - Required
+     - Measurement
+   * - Tag reads avoided
+     - 70% on private streaming with 64 region registers
+     - 1 - (NARROW_BITS + WIDE_BITS) / BASELINE_BITS over the run, with the
+       counters cleared at its start. Reported for private streaming,
+       producer-consumer and the read-mostly table, at 16, 32 and 64 region
+       registers, together with NO_ARRAY\_\ *c* / REQ\_\ *c* and
+       NO_WIDE\_\ *c* / REQ\_\ *c* for every class.
+   * - Read bandwidth
+     - 0.45 lines a cycle
+     - Every agent reads lines that nobody holds, within its cache share.
+       The memory answers each read 100 cycles after its AR handshake. On
+       10% of cycles, chosen at random, the testbench withholds every ready
+       and every credit return it gives the slice, and returns the withheld
+       credits later. Lines are counted as CompData flit pairs sent, over at
+       least 20,000 cycles starting at the first R beat.
+   * - Accept to ARVALID
+     - 6 cycles on a region miss, 9 on a lookup with no snoop
+     - On an idle slice, the cycle in which ``ar_valid`` first goes high for
+       the line minus the cycle of its REQ flit on ``req_valid_i``. A lookup
+       with no snoop is a region hit whose directory state needs no snoop
+       (I, or S for ReadShared).
+   * - Snoop accuracy
+     - 0 in Full-map
+     - Snoops that reach an agent holding the line in I with no Evict or
+       WriteBackFull outstanding for it. Damaged-entry broadcasts are left
+       out. Pointer reports the same count as its overshoot.
+
+The workloads use one agent per cluster, each holding this slice's share of
+a 1 MiB L2 (2,048 lines). Private streaming reads this slice's share of
+4 MiB per agent (8,192 lines, in order). Producer-consumer hands 4 KiB tiles
+from one agent to the next. The read-mostly table is 256 KiB read by every
+agent, with 1% writes.
