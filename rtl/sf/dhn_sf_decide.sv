@@ -83,7 +83,7 @@ module dhn_sf_decide #(
       lookup_op = ReqReadUnique;
     end
 
-    unique case (lookup_op)
+    case (lookup_op)
       ReqReadShared: begin
         lookup.grant = GrantCompData;
         lookup.write_entry = 1'b1;
@@ -212,7 +212,7 @@ module dhn_sf_decide #(
     broadcast.broadcast = 1'b1;
     broadcast.next_entry = entry_i;
     broadcast = snoop(broadcast, SnpUnique, AllAgents);
-    unique case (op_i.op)
+    case (op_i.op)
       ReqReadShared: begin
         broadcast = snoop(broadcast, SnpShared, AllAgents & ~requester_bit);
         broadcast.grant = GrantCompData;
@@ -281,7 +281,7 @@ module dhn_sf_decide #(
     rewrite.grant_state = broadcast.grant_state;
     rewrite.mem_write = broadcast.mem_write;
     rewrite.next_entry = found_entry;
-    unique case (op_i.op)
+    case (op_i.op)
       ReqReadShared: begin
         if (found == '0) begin
           rewrite.grant_state = StUC;
@@ -317,7 +317,7 @@ module dhn_sf_decide #(
     end
   end
 
-  // The entry number and line pass by this module
+  // Not needed for the decision
   logic unused_fields;
   assign unused_fields = ^{op_i.poc_idx, op_i.line};
 

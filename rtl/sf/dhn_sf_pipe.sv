@@ -19,7 +19,8 @@ module dhn_sf_pipe #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Operations from the POC
+    // Operations from the POC. The POC picks afresh every cycle, so an
+    // operation that is not taken may be replaced by another in the next one.
     input  logic                op_valid_i,
     input  op_t                 op_i,
     output logic                op_ready_o,
@@ -226,10 +227,7 @@ module dhn_sf_pipe #(
   // Bank state
   logic [QueueCountW-1:0] queue_count[NumBanks];
   logic [QueueDepth-1:0] queue_slot_valid[NumBanks];
-  write_t queue_slot[NumBanks][QueueDepth];
-  logic [NumBanks-1:0] queue_head_valid;
-  write_t queue_head[NumBanks];
-  logic [NumBanks-1:0] queue_pop;
+  logic [RowW-1:0] queue_slot_row[NumBanks][QueueDepth];
   logic [NumBanks-1:0] narrow_read;
   logic [NumWays-1:0] wide_read[NumBanks];
   logic [NarrowCodeW-1:0] narrow_code[NumBanks];
@@ -256,7 +254,7 @@ module dhn_sf_pipe #(
     for (genvar d = 0; d < QueueDepth; d++) begin : g_slot
       localparam int unsigned Lock = FrontStages + 1 + b * QueueDepth + d;
       assign lock_valid_o[Lock] = queue_slot_valid[b][d];
-      assign lock_set_o[Lock]   = {queue_slot[b][d].row, BankW'(b)};
+      assign lock_set_o[Lock]   = {queue_slot_row[b][d], BankW'(b)};
     end
   end
 
@@ -409,56 +407,17 @@ module dhn_sf_pipe #(
   assign choose_line_o = f1_q.op.line;
   assign choose_advance_o = !stall;
 
-  // Exact holder set of a rewrite pass in Pointer form, two pointers a stage
+  // Exact holder set of a rewrite pass in Pointer form
   pointer_set_t f3_exact;
 
   if (CFG.PointerDir) begin : g_exact
-    logic [dhn_pkg::MaxAgents-1:0] f1_first;
-    logic [dhn_pkg::MaxAgents-1:0] f1_second;
-    logic [dhn_pkg::MaxAgents-1:0] f1_rest;
-    logic [dhn_pkg::MaxAgents-1:0] f2_third;
-    logic [dhn_pkg::MaxAgents-1:0] f2_fourth;
-    logic [dhn_pkg::MaxAgents-1:0] f2_rest;
-    logic [dhn_pkg::MaxAgents-1:0] f2_rest_q;
-    logic [dhn_pkg::NumGroups-1:0] f2_groups_q;
-    logic [1:0][dhn_pkg::PointerW-1:0] f2_low_q;
-    logic [1:0] f2_found_q;
-
-    assign f1_first  = dhn_sf_pkg::lowest_agent(f1_q.op.holders);
-    assign f1_second = dhn_sf_pkg::lowest_agent(f1_q.op.holders & ~f1_first);
-    assign f1_rest   = f1_q.op.holders & ~f1_first & ~f1_second;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        f2_rest_q   <= '0;
-        f2_groups_q <= '0;
-        f2_low_q    <= '0;
-        f2_found_q  <= '0;
-      end else if (!stall) begin
-        f2_rest_q   <= f1_rest;
-        f2_groups_q <= dhn_sf_pkg::groups_of(f1_q.op.holders);
-        f2_low_q    <= {dhn_sf_pkg::agent_index(f1_second), dhn_sf_pkg::agent_index(f1_first)};
-        f2_found_q  <= {f1_second != '0, f1_first != '0};
-      end
-    end
-
-    assign f2_third  = dhn_sf_pkg::lowest_agent(f2_rest_q);
-    assign f2_fourth = dhn_sf_pkg::lowest_agent(f2_rest_q & ~f2_third);
-    assign f2_rest   = f2_rest_q & ~f2_third & ~f2_fourth;
-
-    always_comb begin
-      f3_exact.fits = f2_rest == '0;
-      f3_exact.count = dhn_sf_pkg::PointerCountW'(f2_found_q[0]) +
-          dhn_sf_pkg::PointerCountW'(f2_found_q[1]) +
-          dhn_sf_pkg::PointerCountW'(f2_third != '0) + dhn_sf_pkg::PointerCountW'(f2_fourth != '0);
-      f3_exact.pointers = {
-        dhn_sf_pkg::agent_index(f2_fourth),
-        dhn_sf_pkg::agent_index(f2_third),
-        f2_low_q[1],
-        f2_low_q[0]
-      };
-      f3_exact.groups = f2_groups_q;
-    end
+    dhn_sf_exact_set u_exact_set (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .advance_i(!stall),
+        .holders_i(f1_q.op.holders),
+        .set_o    (f3_exact)
+    );
   end else begin : g_no_exact
     assign f3_exact = '0;
   end
@@ -945,109 +904,36 @@ module dhn_sf_pipe #(
   end
 
   //--------------------------------------------------------------------------
-  // F6 writes and bank queues
+  // F6 writes, bank queues and arrays
 
-  logic inject_pending_q;
-  logic inject_wide_q;
-  logic inject_double_q;
-  logic [NumBanks-1:0] writes_narrow;
-  logic [NumBanks-1:0] writes_wide;
-  logic [NumBanks-1:0] inject_narrow_here;
-  logic [NumBanks-1:0] inject_wide_here;
-  logic [1:0] flip_bits;
-
-  assign flip_bits = inject_double_q ? 2'b11 : 2'b01;
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic push;
-    logic narrow_busy;
-    logic head_fits;
-    logic [NumWays-1:0] write_ways;
-    logic write_narrow;
-    logic [RowW-1:0] write_row;
-
-    assign push = f6_write_q && bank_of(f6_set_q) == BankW'(b);
-
-    dhn_sf_write_queue #(
-        .T    (write_t),
-        .Depth(QueueDepth)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_i      (push),
-        .push_data_i (f6_data_q),
-        .pop_i       (queue_pop[b]),
-        .head_valid_o(queue_head_valid[b]),
-        .head_o      (queue_head[b]),
-        .slot_valid_o(queue_slot_valid[b]),
-        .slot_o      (queue_slot[b]),
-        .count_o     (queue_count[b])
-    );
-
-    // The head writes when none of its SRAMs is read this cycle
-    assign narrow_busy = narrow_read[b] && queue_head[b].narrow_we;
-    assign head_fits = !narrow_busy && ((queue_head[b].ways & wide_read[b]) == '0);
-    assign queue_pop[b] = queue_head_valid[b] && !stall && !walk_write_q.valid && head_fits;
-
-    assign write_narrow = walk_write_q.valid ? walk_write_q.init
-        : queue_pop[b] && queue_head[b].narrow_we;
-    assign write_ways = walk_write_q.valid ? walk_write_q.ways
-        : (queue_pop[b] ? queue_head[b].ways : '0);
-    assign write_row = walk_write_q.valid ? walk_write_q.row : queue_head[b].row;
-    assign writes_narrow[b] = write_narrow;
-    assign writes_wide[b] = write_ways != '0;
-
-    dhn_sf_array #(
-        .CFG(CFG)
-    ) u_array (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .narrow_read_i      (narrow_read[b]),
-        .narrow_read_row_i  (row_of(f1_q.set)),
-        .wide_read_i        (wide_read[b]),
-        .wide_read_row_i    (row_of(f3_q.set)),
-        .write_narrow_i     (write_narrow),
-        .write_ways_i       (write_ways),
-        .write_row_i        (write_row),
-        .write_narrow_data_i(walk_write_q.valid ? '0 : queue_head[b].narrow),
-        .write_wide_data_i  (walk_write_q.valid ? '0 : queue_head[b].wide),
-        .flip_narrow_i      (inject_narrow_here[b] ? flip_bits : 2'b00),
-        .flip_wide_i        (inject_wide_here[b] ? flip_bits : 2'b00),
-        .narrow_code_o      (narrow_code[b]),
-        .wide_code_o        (wide_code[b])
-    );
-  end
-
-  // Error injection goes into the lowest bank that writes that array next
-  logic [NumBanks-1:0] narrow_below;
-  logic [NumBanks-1:0] wide_below;
-
-  always_comb begin
-    narrow_below = '0;
-    wide_below   = '0;
-    for (int unsigned b = 1; b < NumBanks; b++) begin
-      narrow_below[b] = narrow_below[b-1] | writes_narrow[b-1];
-      wide_below[b]   = wide_below[b-1] | writes_wide[b-1];
-    end
-    inject_narrow_here = (inject_pending_q && !inject_wide_q) ? writes_narrow & ~narrow_below : '0;
-    inject_wide_here   = (inject_pending_q && inject_wide_q) ? writes_wide & ~wide_below : '0;
-  end
-
-  assign inject_done_o = (inject_narrow_here | inject_wide_here) != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_pending_q <= 1'b0;
-      inject_wide_q <= 1'b0;
-      inject_double_q <= 1'b0;
-    end else if (inject_valid_i) begin
-      inject_pending_q <= 1'b1;
-      inject_wide_q <= inject_wide_i;
-      inject_double_q <= inject_double_i;
-    end else if (inject_done_o) begin
-      inject_pending_q <= 1'b0;
-    end
-  end
+  dhn_sf_banks #(
+      .CFG    (CFG),
+      .write_t(write_t)
+  ) u_banks (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .hold_i         (stall),
+      .narrow_read_i  (narrow_read),
+      .narrow_row_i   (row_of(f1_q.set)),
+      .wide_read_i    (wide_read),
+      .wide_row_i     (row_of(f3_q.set)),
+      .push_i         (f6_write_q),
+      .push_bank_i    (bank_of(f6_set_q)),
+      .push_data_i    (f6_data_q),
+      .walk_write_i   (walk_write_q.valid),
+      .walk_init_i    (walk_write_q.init),
+      .walk_row_i     (walk_write_q.row),
+      .walk_ways_i    (walk_write_q.ways),
+      .inject_valid_i (inject_valid_i),
+      .inject_wide_i  (inject_wide_i),
+      .inject_double_i(inject_double_i),
+      .inject_done_o  (inject_done_o),
+      .narrow_code_o  (narrow_code),
+      .wide_code_o    (wide_code),
+      .slot_valid_o   (queue_slot_valid),
+      .slot_row_o     (queue_slot_row),
+      .count_o        (queue_count)
+  );
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -1085,7 +971,6 @@ module dhn_sf_pipe #(
   a_issue_unlocked: assert property (op_fire |-> !op_set_locked);
   a_issue_bank_room: assert property (op_fire |-> 32'(inflight[bank_of(op_set)]) < QueueDepth);
   a_issue_not_last: assert property (op_fire && last_issue_valid_q |-> op_set != last_issue_set_q);
-  a_op_stable: assert property (op_valid_i && !op_ready_o |=> op_valid_i && $stable(op_i));
 
   // Queue bounds
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_checks
