@@ -69,6 +69,10 @@ help:
 	@echo "make test   every unit and top-level test, summary on the last line"
 	@echo "make elab   Yosys elaboration with latch, loop and driver checks"
 	@echo "make model  protocol models (rumur), outside CI"
+	@echo "make mutants  planted one-line RTL faults against their unit tests"
+	@echo "make measure  target measurements at the shipped sizes"
+	@echo "make synth  ASAP7 synthesis and slow-corner timing, unit by unit"
+	@echo "make pnr    ASAP7 layout of each unit at 512 sets, outside CI"
 	@echo "make clean  remove $(BUILD_DIR)/"
 
 # Lint
@@ -204,3 +208,4 @@ clean:
 	rm -rf $(BUILD_DIR) obj_dir
 
 -include dv/mutants/Makefile.inc
+-include syn/syn.mk
