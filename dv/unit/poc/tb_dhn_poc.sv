@@ -214,6 +214,7 @@ module tb_dhn_poc #(
       .io_req_valid_i    (io_req_valid),
       .io_req_i          (io_req),
       .io_req_ready_o    (io_req_ready),
+      .mem_done_line_o   (),
       .region_line_o     (region_line),
       .region_hit_i      (region_hit),
       .bi_valid_i        (bi_valid),
@@ -407,6 +408,10 @@ module tb_dhn_poc #(
 
   function automatic bit is_read(req_op_e kind);
     return kind inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
+  endfunction
+
+  function automatic bit is_atomic(req_op_e kind);
+    return kind inside {ReqAtomicAdd, ReqAtomicSwap, ReqAtomicCompare, ReqAtomicMin, ReqAtomicMax};
   endfunction
 
   function automatic logic [Agents-1:0] onehot_agent(int agent);
@@ -965,6 +970,9 @@ module tb_dhn_poc #(
       observe();
       drive();
       cycle <= cycle + 1;
+
+      // The I/O ports are not built yet, so the POC admits no I/O line request
+      check(io_req_ready == 2'b00, "io_req_ready_o raised although I/O admission is not built");
     end
   end
   // verilator lint_on BLKSEQ
@@ -1029,6 +1037,8 @@ module tb_dhn_poc #(
           int t = busy_txn_by_tag(a, int'(ing_rsp_flit.txn));
           check(t >= 0 && !txns[t].retried && !txns[t].resent,
                 "RetryAck for an unknown or resent request");
+          check(ing_rsp_flit.err == RespOkay, $sformatf(
+                "RetryAck to agent %0d carries err %s", a, ing_rsp_flit.err.name()));
           if (t >= 0) begin
             txns[t].retried = 1'b1;
             retried_q[a].push_back(t);
@@ -1037,6 +1047,8 @@ module tb_dhn_poc #(
         end
         RspPCrdGrant: begin
           check(tb_pending[a] > 0, $sformatf("PCrdGrant to agent %0d with no retry pending", a));
+          check(ing_rsp_flit.err == RespOkay, $sformatf(
+                "PCrdGrant to agent %0d carries err %s", a, ing_rsp_flit.err.name()));
           for (int step = 1; step < Agents; step++) begin
             int other = (last_grant + step) % Agents;
             if (other == a) break;
@@ -1046,6 +1058,20 @@ module tb_dhn_poc #(
           last_grant = a;
           tb_pending[a]--;
           credits[a]++;
+        end
+        RspComp: begin
+          int t = busy_txn_by_tag(a, int'(ing_rsp_flit.txn));
+          check(t >= 0 && is_atomic(txns[t].op) && !txns[t].accepted && !txns[t].grant_sent,
+                "Comp from the ingress for a request that is not an atomic");
+          check(
+              ing_rsp_flit.err == RespSlvErr, $sformatf(
+              "Comp refusing an atomic carries err %s, expected RespSlvErr", ing_rsp_flit.err.name()
+              ));
+          if (t >= 0) begin
+            txns[t].grant_sent = 1'b1;
+            txns[t].retired = 1'b1;
+            finish_agent(t);
+          end
         end
         default: check(1'b0, "unexpected response from the ingress");
       endcase
@@ -1059,6 +1085,7 @@ module tb_dhn_poc #(
       check(t >= 0, "allocation of an unknown request");
       if (t >= 0) begin
         check(!alloc_flit.allow_retry || !txns[t].retried, "retried request allocated as new");
+        check(!is_atomic(txns[t].op), $sformatf("atomic txn %0d took an entry", t));
         txns[t].accepted = 1'b1;
         txns[t].entry = e;
         check(entry_txn[e] < 0, "allocation into a busy entry");
@@ -1266,6 +1293,8 @@ module tb_dhn_poc #(
       if (t >= 0) begin
         check(int'(rsp_flit.node) == txns[t].agent && int'(rsp_flit.txn) == txns[t].tag,
               "response fields");
+        check(rsp_flit.err == RespOkay, $sformatf(
+              "%s carries err %s", rsp_flit.op.name(), rsp_flit.err.name()));
         if (txns[t].grant == GrantWbGrant) begin
           event_t ev;
           check(rsp_flit.op == RspWbGrant, "expected WbGrant");
@@ -1761,6 +1790,29 @@ module tb_dhn_poc #(
     $display("test broadcast: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
 
+  // Written against the current stopgap (Comp with RespSlvErr, no entry)
+  task automatic test_atomic();
+    req_op_e kinds[5] = '{
+        ReqAtomicAdd,
+        ReqAtomicSwap,
+        ReqAtomicCompare,
+        ReqAtomicMin,
+        ReqAtomicMax
+    };
+    int first = next_txn;
+    int fail_before = failed;
+    replay_pct   = 0;
+    quiet_timing = 0;
+    foreach (kinds[k]) new_request(k % Agents, kinds[k], pool_line(40 + k));
+    wait_idle(1000, "atomic");
+    for (int t = first; t < next_txn; t++) begin
+      check(txns[t].grant_sent && !txns[t].accepted, $sformatf(
+            "%s was not refused with a Comp", txns[t].op.name()));
+    end
+    check_quiet("atomic");
+    $display("test atomic: %0s", failed == fail_before ? "ok" : "FAILED");
+  endtask
+
   // Full tracker: retries, grants and resends
   task automatic test_retry();
     int fail_before = failed;
@@ -1968,6 +2020,7 @@ module tb_dhn_poc #(
     test_bi_chain();
     test_writeback();
     test_broadcast();
+    test_atomic();
     test_retry();
     test_reset();
     test_random();
