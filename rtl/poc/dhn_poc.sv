@@ -101,7 +101,10 @@ module dhn_poc #(
     input  logic            wb_data_valid_i,
     input  logic [IdxW-1:0] wb_data_idx_i,
     input  logic [IdxW-1:0] wb_query_idx_i,
-    output logic [BufW-1:0] wb_query_buf_o
+    output logic [BufW-1:0] wb_query_buf_o,
+
+    // Line of a memory completion, for the error log
+    output logic [LineW-1:0] mem_done_line_o
 );
 
   import dhn_pkg::*;
@@ -772,7 +775,8 @@ module dhn_poc #(
     );
   end
 
-  assign wb_query_buf_o = buf_idx[wb_query_idx_i];
+  assign wb_query_buf_o  = buf_idx[wb_query_idx_i];
+  assign mem_done_line_o = entry_line_q[mem_done_i.home_txn[IdxW-1:0]];
 
   // Fields the entries do not use, and the I/O admission that is not built
   logic unused_inputs;

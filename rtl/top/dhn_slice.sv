@@ -453,11 +453,12 @@ module dhn_slice #(
   );
 
   // Memory master
-  logic      poc_mem_job_valid;
-  mem_job_t  poc_mem_job;
-  logic      poc_mem_job_ready;
-  logic      poc_mem_done_valid;
-  mem_done_t poc_mem_done;
+  logic                  poc_mem_job_valid;
+  mem_job_t              poc_mem_job;
+  logic                  poc_mem_job_ready;
+  logic                  poc_mem_done_valid;
+  mem_done_t             poc_mem_done;
+  logic      [LineW-1:0] poc_mem_done_line;
 
   dhn_mem_master #(
       .CFG      (CFG),
@@ -659,7 +660,8 @@ module dhn_slice #(
       .wb_data_valid_i   (wb_data_valid),
       .wb_data_idx_i     (wb_data_idx),
       .wb_query_idx_i    (wb_query_idx),
-      .wb_query_buf_o    (wb_query_buf)
+      .wb_query_buf_o    (wb_query_buf),
+      .mem_done_line_o   (poc_mem_done_line)
   );
 
   // RSP out: ingress and POC share the link
@@ -766,7 +768,7 @@ module dhn_slice #(
   assign mem_err_valid[0] = poc_mem_done_valid && (poc_mem_done.err inside {RespSlvErr, RespDecErr});
   assign mem_err_write[0] = poc_mem_done.write;
   assign mem_err_resp[0] = poc_mem_done.err;
-  assign mem_err_line[0] = '0;
+  assign mem_err_line[0] = poc_mem_done_line;
   assign mem_err_valid[1] = wb_err_valid;
   assign mem_err_write[1] = 1'b1;
   assign mem_err_resp[1] = RespSlvErr;
