@@ -47,6 +47,7 @@ SLANG_LINT := $(SLANG) -q -Werror -Wunassigned-variable
 #   fifo_basic_SOURCES := -f rtl/common.f dv/unit/common/tb_dhn_fifo.sv
 #   fifo_basic_VFLAGS := -GDepth=3           (optional Verilator options)
 #   fifo_basic_ARGS := +cycles=20000         (optional plusargs)
+#   fifo_basic_TIMEOUT := 1800               (optional, seconds of simulation)
 #   fifo_basic_BUILD := fifo                 (optional, a build shared by tests)
 # A test passes when the simulation exits with status 0 and its last summary
 # line reads "N passed, 0 failed" with N above zero.
@@ -165,7 +166,7 @@ test-$(1): sim-$(2)
 	@if [[ ! -f $(BUILD_DIR)/$(2)/build_ok ]]; then \
 	  echo "FAIL $(1) (build, see $(BUILD_DIR)/$(2)/build.log)"; \
 	  echo FAIL > $(BUILD_DIR)/$(1)/result; \
-	elif ! (cd $(BUILD_DIR)/$(1) && timeout 600 $(abspath $(BUILD_DIR))/$(2)/obj/sim \
+	elif ! (cd $(BUILD_DIR)/$(1) && timeout $$(or $$($(1)_TIMEOUT),600) $(abspath $(BUILD_DIR))/$(2)/obj/sim \
 	    $(SIM_ARGS) $$($(1)_ARGS) < /dev/null > run.log 2>&1); then \
 	  echo "FAIL $(1) (simulation exit status, see $(BUILD_DIR)/$(1)/run.log)"; \
 	  echo FAIL > $(BUILD_DIR)/$(1)/result; \

@@ -194,9 +194,12 @@ module dhn_poc_entry #(
       end
       GrantWbGrant: begin
         // A probe of a damaged entry that finds the requester clean ends in a
-        // plain Comp, because only a dirty requester still owns the line.
+        // plain Comp, because only a dirty requester still owns the line. A
+        // dirty agent answers SnpOnce with data but keeps the dirty state, so
+        // the data itself is the sign, not pass_dirty.
         plan_rsp = 1'b1;
-        plan_rsp_op = (snoop_done_i && snoop_op_q == SnpOnce && !dirty_d) ? RspComp : RspWbGrant;
+        plan_rsp_op = (snoop_done_i && snoop_op_q == SnpOnce && !snoop_done_data_i.data_valid)
+            ? RspComp : RspWbGrant;
       end
       default: ;
     endcase
