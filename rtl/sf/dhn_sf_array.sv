@@ -1,8 +1,8 @@
 // One snoop-filter bank: the narrow way-valid word of each set and one wide
-// SRAM per way, so a single way can be read or written on its own. Check bits
-// are added here on the way in, and a pending error injection flips the low
-// one or two bits of the codeword being written. Read data comes back raw and
-// is decoded by the pipeline after its bank select.
+// SRAM per way, so a single way can be read or written on its own. Writes
+// arrive as whole codewords, and a pending error injection flips the low one
+// or two bits of the codeword being written. Read data comes back raw and is
+// decoded by the pipeline after its bank select.
 module dhn_sf_array #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned NumWays = CFG.NumWays,
@@ -22,37 +22,19 @@ module dhn_sf_array #(
     input logic [   RowW-1:0] wide_read_row_i,
 
     // Writes
-    input logic                write_narrow_i,
-    input logic [ NumWays-1:0] write_ways_i,
-    input logic [    RowW-1:0] write_row_i,
-    input logic [ NarrowW-1:0] write_narrow_data_i,
-    input logic [PayloadW-1:0] write_wide_data_i,
-    input logic [         1:0] flip_narrow_i,
-    input logic [         1:0] flip_wide_i,
+    input logic                   write_narrow_i,
+    input logic [    NumWays-1:0] write_ways_i,
+    input logic [       RowW-1:0] write_row_i,
+    input logic [NarrowCodeW-1:0] write_narrow_code_i,
+    input logic [  WideCodeW-1:0] write_wide_code_i,
+    input logic [            1:0] flip_narrow_i,
+    input logic [            1:0] flip_wide_i,
 
     output logic [NarrowCodeW-1:0] narrow_code_o,
     output logic [  WideCodeW-1:0] wide_code_o  [NumWays]
 );
 
   localparam int unsigned Rows = CFG.NumSets / CFG.NumBanks;
-
-  // Encode
-  logic [NarrowCodeW-1:0] narrow_code;
-  logic [  WideCodeW-1:0] wide_code;
-
-  dhn_secded_enc #(
-      .DataW(NarrowW)
-  ) u_narrow_enc (
-      .data_i(write_narrow_data_i),
-      .code_o(narrow_code)
-  );
-
-  dhn_secded_enc #(
-      .DataW(PayloadW)
-  ) u_wide_enc (
-      .data_i(write_wide_data_i),
-      .code_o(wide_code)
-  );
 
   // Narrow word
   logic narrow_req;
@@ -61,7 +43,7 @@ module dhn_sf_array #(
 
   assign narrow_req   = narrow_read_i || write_narrow_i;
   assign narrow_addr  = narrow_read_i ? narrow_read_row_i : write_row_i;
-  assign narrow_wdata = narrow_code ^ NarrowCodeW'(flip_narrow_i);
+  assign narrow_wdata = write_narrow_code_i ^ NarrowCodeW'(flip_narrow_i);
 
   dhn_sram_1p #(
       .Width(NarrowCodeW),
@@ -76,15 +58,18 @@ module dhn_sf_array #(
   );
 
   // Wide ways
-  logic [WideCodeW-1:0] wide_wdata;
-  assign wide_wdata = wide_code ^ WideCodeW'(flip_wide_i);
-
   for (genvar w = 0; w < NumWays; w++) begin : g_way
     logic way_req;
     logic [RowW-1:0] way_addr;
+    logic [WideCodeW-1:0] way_wdata;
 
-    assign way_req  = wide_read_i[w] || write_ways_i[w];
-    assign way_addr = wide_read_i[w] ? wide_read_row_i : write_row_i;
+    assign way_req   = wide_read_i[w] || write_ways_i[w];
+    assign way_addr  = wide_read_i[w] ? wide_read_row_i : write_row_i;
+
+    // We apply the late flip per way, gated by the way's write enable so
+    // synthesis keeps the copies apart. One shared gate after the pop
+    // decision would drive the write data pins of every macro in the bank.
+    assign way_wdata = write_wide_code_i ^ WideCodeW'(flip_wide_i & {2{write_ways_i[w]}});
 
     dhn_sram_1p #(
         .Width(WideCodeW),
@@ -94,7 +79,7 @@ module dhn_sf_array #(
         .req_i  (way_req),
         .we_i   (!wide_read_i[w]),
         .addr_i (way_addr),
-        .wdata_i(wide_wdata),
+        .wdata_i(way_wdata),
         .rdata_o(wide_code_o[w])
     );
   end

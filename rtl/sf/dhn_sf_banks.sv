@@ -1,7 +1,8 @@
-// Bank write queues and arrays. A write leaves its queue in any cycle in
-// which none of its SRAMs is read, and a walk write of init rows goes to all
-// banks at once ahead of the queues. A pending error injection goes into the
-// next write of its array, in the lowest bank that writes it.
+// Bank write queues and arrays. Check bits are added as a write enters its
+// queue, and it leaves in any cycle in which none of its SRAMs is read. A
+// walk write of init rows goes to all banks at once ahead of the queues. A
+// pending error injection goes into the next write of its array, in the
+// lowest bank that writes it.
 module dhn_sf_banks #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type write_t = logic,
@@ -59,12 +60,58 @@ module dhn_sf_banks #(
 
   assign flip_bits = inject_double_q ? 2'b11 : 2'b01;
 
+  // Encode on push
+  typedef struct packed {
+    logic [RowW-1:0] row;
+    logic narrow_we;
+    logic [NarrowCodeW-1:0] narrow;
+    logic [NumWays-1:0] ways;
+    logic [WideCodeW-1:0] wide;
+  } coded_write_t;
+
+  coded_write_t push_coded;
+  logic [NarrowCodeW-1:0] init_narrow_code;
+  logic [WideCodeW-1:0] init_wide_code;
+
+  assign push_coded.row = push_data_i.row;
+  assign push_coded.narrow_we = push_data_i.narrow_we;
+  assign push_coded.ways = push_data_i.ways;
+
+  dhn_secded_enc #(
+      .DataW(NarrowW)
+  ) u_narrow_enc (
+      .data_i(push_data_i.narrow),
+      .code_o(push_coded.narrow)
+  );
+
+  dhn_secded_enc #(
+      .DataW(PayloadW)
+  ) u_wide_enc (
+      .data_i(push_data_i.wide),
+      .code_o(push_coded.wide)
+  );
+
+  // Init rows
+  dhn_secded_enc #(
+      .DataW(NarrowW)
+  ) u_init_narrow_enc (
+      .data_i('0),
+      .code_o(init_narrow_code)
+  );
+
+  dhn_secded_enc #(
+      .DataW(PayloadW)
+  ) u_init_wide_enc (
+      .data_i('0),
+      .code_o(init_wide_code)
+  );
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic push;
     logic pop;
     logic head_valid;
-    write_t head;
-    write_t slot[QueueDepth];
+    coded_write_t head;
+    coded_write_t slot[QueueDepth];
     logic narrow_busy;
     logic head_fits;
     logic [NumWays-1:0] write_ways;
@@ -74,13 +121,13 @@ module dhn_sf_banks #(
     assign push = push_i && push_bank_i == BankW'(b);
 
     dhn_sf_write_queue #(
-        .T    (write_t),
+        .T    (coded_write_t),
         .Depth(QueueDepth)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .push_i      (push),
-        .push_data_i (push_data_i),
+        .push_data_i (push_coded),
         .pop_i       (pop),
         .head_valid_o(head_valid),
         .head_o      (head),
@@ -116,8 +163,8 @@ module dhn_sf_banks #(
         .write_narrow_i     (write_narrow),
         .write_ways_i       (write_ways),
         .write_row_i        (write_row),
-        .write_narrow_data_i(walk_write_i ? '0 : head.narrow),
-        .write_wide_data_i  (walk_write_i ? '0 : head.wide),
+        .write_narrow_code_i(walk_write_i ? init_narrow_code : head.narrow),
+        .write_wide_code_i  (walk_write_i ? init_wide_code : head.wide),
         .flip_narrow_i      (inject_narrow_here[b] ? flip_bits : 2'b00),
         .flip_wide_i        (inject_wide_here[b] ? flip_bits : 2'b00),
         .narrow_code_o      (narrow_code_o[b]),

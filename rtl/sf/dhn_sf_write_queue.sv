@@ -21,9 +21,14 @@ module dhn_sf_write_queue #(
 
   logic [PtrW-1:0] write_ptr_q;
   logic [PtrW-1:0] read_ptr_q;
+  logic [PtrW-1:0] next_read_ptr;
   logic [CountW-1:0] count_q;
   logic [Depth-1:0] slot_valid_q;
   T [Depth-1:0] storage_q;
+  T head_q;
+  T head_d;
+
+  assign next_read_ptr = (read_ptr_q == LastSlot) ? '0 : read_ptr_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -37,7 +42,7 @@ module dhn_sf_write_queue #(
         slot_valid_q[write_ptr_q] <= 1'b1;
       end
       if (pop_i) begin
-        read_ptr_q <= (read_ptr_q == LastSlot) ? '0 : read_ptr_q + 1'b1;
+        read_ptr_q <= next_read_ptr;
         slot_valid_q[read_ptr_q] <= 1'b0;
       end
       count_q <= count_q + CountW'(push_i) - CountW'(pop_i);
@@ -50,8 +55,23 @@ module dhn_sf_write_queue #(
     end
   end
 
+  // The head is kept in its own register, a copy of the slot at the read
+  // pointer, so the SRAM write data leaves a flop rather than the slot mux.
+  always_comb begin
+    head_d = head_q;
+    if (pop_i) begin
+      head_d = (push_i && write_ptr_q == next_read_ptr) ? push_data_i : storage_q[next_read_ptr];
+    end else if (push_i && write_ptr_q == read_ptr_q) begin
+      head_d = push_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
+
   assign head_valid_o = slot_valid_q[read_ptr_q];
-  assign head_o = storage_q[read_ptr_q];
+  assign head_o = head_q;
   assign slot_valid_o = slot_valid_q;
   for (genvar d = 0; d < Depth; d++) begin : g_slot
     assign slot_o[d] = storage_q[d];
@@ -67,6 +87,7 @@ module dhn_sf_write_queue #(
   a_no_underflow: assert property (pop_i |-> head_valid_o);
   a_count_matches: assert property (32'(count_q) == $countones(slot_valid_q));
   a_count_bound: assert property (32'(count_q) <= Depth);
+  a_head_copy: assert property (head_valid_o |-> head_q == storage_q[read_ptr_q]);
   // verilog_format: on
 `endif
 
