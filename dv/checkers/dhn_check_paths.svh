@@ -1,0 +1,75 @@
+// Where the invariant checks find slice state, relative to the testbench top
+
+`define DHN_SLICE dhn_tb_top.u_dut
+`define DHN_REGION `DHN_SLICE.u_region_filter
+`define DHN_SF `DHN_SLICE.u_sf_pipe
+
+  localparam int unsigned PathRows = CFG.NumSets / CFG.NumBanks;
+  localparam int unsigned PathWideW = dhn_pkg::dir_payload_w(CFG)
+      + dhn_pkg::secded_check_w(dhn_pkg::dir_payload_w(CFG));
+  localparam int unsigned PathNarrowW = dhn_pkg::narrow_payload_w(CFG)
+      + dhn_pkg::secded_check_w(dhn_pkg::narrow_payload_w(CFG));
+
+  // Generate blocks take constant indices only, so the arrays are mirrored
+  logic [PathWideW-1:0] wide_mirror[CFG.NumBanks][CFG.NumWays][PathRows];
+  logic [PathNarrowW-1:0] narrow_mirror[CFG.NumBanks][PathRows];
+
+  for (genvar bank = 0; bank < CFG.NumBanks; bank++) begin : g_mirror_bank
+    for (genvar way = 0; way < CFG.NumWays; way++) begin : g_mirror_way
+      assign wide_mirror[bank][way] = `DHN_SF.u_banks.g_bank[bank].u_array.g_way[way].u_wide.memory_q;
+    end
+    assign narrow_mirror[bank] = `DHN_SF.u_banks.g_bank[bank].u_array.u_narrow.memory_q;
+  end
+
+  // Region registers
+  function automatic bit region_valid(int index);
+    return `DHN_REGION.valid_q[index];
+  endfunction
+
+  function automatic logic [dhn_pkg::LineW-1:0] region_base(int index);
+    return `DHN_REGION.base_q[index];
+  endfunction
+
+  function automatic logic [dhn_pkg::LineW-1:0] region_mask(int index);
+    return `DHN_REGION.mask_q[index];
+  endfunction
+
+  function automatic int unsigned region_count(int index);
+    return `DHN_REGION.count_q[index];
+  endfunction
+
+  // BI tracker entries, from the tracker's outputs
+  function automatic bit bi_valid(int index);
+    return `DHN_SLICE.bi_valid[index];
+  endfunction
+
+  function automatic logic [dhn_pkg::LineW-1:0] bi_line(int index);
+    return `DHN_SLICE.bi_line[index];
+  endfunction
+
+  function automatic int unsigned bi_region(int index);
+    return `DHN_SLICE.bi_region[index];
+  endfunction
+
+  // Stored wide word of one way of one set, check bits included
+  function automatic logic [127:0] wide_word(int set, int way);
+    return 128'(wide_mirror[set%CFG.NumBanks][way][set/CFG.NumBanks]);
+  endfunction
+
+  // The narrow valid bit of a way, the low bit of its seven-bit slot
+  function automatic bit narrow_valid(int set, int way);
+    logic [PathNarrowW-1:0] word = narrow_mirror[set%CFG.NumBanks][set/CFG.NumBanks];
+    return word[way*(1+dhn_pkg::PartialTagW)];
+  endfunction
+
+  // No operation in the filter pipeline or its write queues
+  function automatic bit slice_settled();
+    return `DHN_SF.pipe_empty;
+  endfunction
+
+  // Commit port of the region filter, for the cover of a count reaching zero
+  // in the cycle of a widening allocation
+  function automatic bit region_free_and_widen();
+    return `DHN_REGION.inc_valid_i && `DHN_REGION.inc_choice_i.kind == dhn_pkg::RegWiden
+        && `DHN_REGION.dec_valid_i[1] && `DHN_REGION.count_q[`DHN_REGION.dec_index_i[1]] == 1;
+  endfunction

@@ -1,0 +1,194 @@
+// Invariants of the directory, the region filter and the agents' copies
+module dhn_invariants #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg
+) (
+    input logic clk_i,
+    input logic rst_ni
+);
+  import dhn_pkg::*;
+  import dhn_tb_pkg::*;
+
+`include "dhn_check_paths.svh"
+
+  localparam int unsigned TagW = tag_w(CFG);
+  localparam int unsigned SetW = set_w(CFG);
+  localparam int unsigned PayloadW = dir_payload_w(CFG);
+  localparam int unsigned OwnerW = CFG.PointerDir ? AgentIdW : $clog2(CFG.NumAgents);
+
+  typedef struct {
+    line_t line;
+    dir_state_e state;
+    logic [MaxAgents-1:0] holders;
+    bit coarse;
+    int owner;
+    int region;
+  } entry_t;
+
+  // Fields from the tag (bit 0) up to the region index
+  function automatic entry_t decode(int set, logic [127:0] word);
+    entry_t entry;
+    int position = 0;
+    logic [23:0] sharers;
+    int pointers;
+    entry.line = line_t'({word[position+:TagW], SetW'(set)});
+    position += TagW;
+    entry.state = dir_state_e'(word[position+:2]);
+    position += 2;
+    entry.holders = '0;
+    entry.coarse = 1'b0;
+    if (CFG.PointerDir) begin
+      entry.coarse = word[position];
+      position += 1;
+      pointers = int'(word[position+:3]);
+      position += 3;
+      sharers = word[position+:24];
+      position += 24;
+      if (entry.coarse) begin
+        for (int group = 0; group < NumGroups; group++) begin
+          if (sharers[group]) entry.holders |= MaxAgents'(4'hF) << (group * GroupSize);
+        end
+      end else begin
+        for (int pointer = 0; pointer < pointers && pointer < NumPointers; pointer++) begin
+          entry.holders[sharers[pointer*PointerW+:PointerW]] = 1'b1;
+        end
+      end
+    end else begin
+      for (int agent = 0; agent < CFG.NumAgents; agent++) entry.holders[agent] = word[position+agent];
+      position += CFG.NumAgents;
+    end
+    entry.owner = int'(word[position+:OwnerW]);
+    position += OwnerW;
+    entry.region = int'(word[position+:RegionIdxW]);
+    return entry;
+  endfunction
+
+  longint checks_run;
+  longint entries_seen;
+
+  function automatic bit covers(int region, line_t line);
+    logic [LineW-1:0] value = LineW'(line);
+    return region_valid(region) && ((value ^ region_base(region)) & region_mask(region)) == '0;
+  endfunction
+
+  // Sets that hold a way damaged by an injected uncorrectable error. Their
+  // entries cannot be decoded, so they and the region counts are not checked.
+  bit damaged_sets[int];
+
+  // Run at a quiet point: no request or BI in flight and the pipeline empty
+  function automatic void check_all(string when, int skip_set = -1);
+    entry_t entries[line_t];
+    int counts[int];
+    bit bi_lines[line_t];
+    int errors_before = checks_failed;
+    checks_run++;
+
+    for (int set = 0; set < CFG.NumSets; set++) begin
+      if (set == skip_set || damaged_sets.exists(set)) continue;
+      for (int way = 0; way < CFG.NumWays; way++) begin
+        entry_t entry;
+        if (!narrow_valid(set, way)) continue;
+        entry = decode(set, wide_word(set, way));
+        entries_seen++;
+        if (entries.exists(entry.line)) tb_error($sformatf("%s: line %0h has two directory entries", when, entry.line));
+        entries[entry.line] = entry;
+        counts[entry.region] = counts.exists(entry.region) ? counts[entry.region] + 1 : 1;
+        if (entry.state == DirI || entry.holders == '0) begin
+          tb_error($sformatf("%s: set %0d way %0d is valid with state %s and holders %0h", when, set, way,
+                             entry.state.name(), entry.holders));
+        end
+        if (!covers(entry.region, entry.line)) begin
+          tb_error($sformatf("%s: line %0h points to region register %0d, which does not cover it", when, entry.line,
+                             entry.region));
+        end
+      end
+    end
+
+    for (int index = 0; index < CFG.BiEntries; index++) begin
+      if (!bi_valid(index)) continue;
+      bi_lines[bi_line(index)] = 1'b1;
+      counts[bi_region(index)] = counts.exists(bi_region(index)) ? counts[bi_region(index)] + 1 : 1;
+      if (!covers(bi_region(index), bi_line(index))) begin
+        tb_error($sformatf("%s: BI entry %0d of line %0h points to region register %0d, which does not cover it", when,
+                           index, bi_line(index), bi_region(index)));
+      end
+    end
+
+    // Each count is the entries plus BI entries that point to the register
+    for (int region = 0; region < CFG.NumRegions; region++) begin
+      int expected = counts.exists(region) ? counts[region] : 0;
+      if (skip_set >= 0 || damaged_sets.size() != 0) continue;
+      if (region_valid(region) ? region_count(region) != expected : expected != 0) begin
+        tb_error($sformatf("%s: region register %0d (valid %0d) counts %0d, %0d entries point to it", when, region,
+                           region_valid(region), region_count(region), expected));
+      end
+    end
+
+    // Inclusion, and one writer or many readers, from the agents' own states
+    foreach (holders[line]) begin
+      holders_t copies = holders[line];
+      if (copies.unique_copy != '0 && $countones(copies.valid) > 1) begin
+        tb_error($sformatf("%s: line %0h held unique by %0h and valid in %0h", when, line, copies.unique_copy,
+                           copies.valid));
+      end
+      if ($countones(copies.dirty) > 1) tb_error($sformatf("%s: line %0h dirty in %0h", when, line, copies.dirty));
+      if (int'(line[SetW-1:0]) == skip_set || damaged_sets.exists(int'(line[SetW-1:0]))) continue;
+      if (bi_lines.exists(line)) continue;
+      if (!entries.exists(line)) begin
+        tb_error($sformatf("%s: line %0h is held by agents %s and has no directory entry", when, line,
+                           dhn_ref_pkg::agents_text(copies.valid)));
+      end else if ((copies.valid & ~entries[line].holders) != '0) begin
+        tb_error($sformatf("%s: line %0h is held by agents %s, the entry lists %s", when, line,
+                           dhn_ref_pkg::agents_text(copies.valid), dhn_ref_pkg::agents_text(entries[line].holders)));
+      end else if (!CFG.PointerDir && copies.valid != entries[line].holders) begin
+        tb_error($sformatf("%s: line %0h is held by agents %s, the Full-map entry lists %s", when, line,
+                           dhn_ref_pkg::agents_text(copies.valid), dhn_ref_pkg::agents_text(entries[line].holders)));
+      end
+    end
+    if (checks_failed == errors_before) tb_pass();
+  endfunction
+
+  // Checks asked for by a test run in this module's own process
+  event check_request;
+  event check_done;
+  string check_when;
+  int check_skip_set;
+
+  initial begin
+    forever begin
+      @(check_request);
+      check_all(check_when, check_skip_set);
+      ->check_done;
+    end
+  end
+
+  task automatic check(string when, int skip_set = -1);
+    check_when = when;
+    check_skip_set = skip_set;
+    ->check_request;
+    @(check_done);
+  endtask
+
+  // Check whenever traffic has been quiet for a while
+  int unsigned quiet_cycles;
+  longint last_check;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || in_reset || !dhn_ref_pkg::ref_quiet() || !slice_settled()) begin
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+      if (quiet_cycles == 16 && cycle - last_check > 2000) begin
+        last_check <= cycle;
+        check_all("quiet slice");
+      end
+    end
+  end
+
+  // Cover: a register frees in the cycle of a widening allocation
+  longint free_and_widen;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && region_free_and_widen()) free_and_widen <= free_and_widen + 1;
+  end
+
+endmodule

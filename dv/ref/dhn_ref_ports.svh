@@ -1,0 +1,936 @@
+// Port monitors, agent calls and the line-ordered checks (included in ref_model)
+
+    // Open snoops by agent and home transaction, CompAcks expected likewise
+    static ref_service snoop_map[int];
+    static ref_service ack_map[int];
+    static ref_service read_map[int];
+    static ref_service write_map[int];
+    static int read_beats[int];
+    static resp_err_e read_resp[int];
+    static int write_order[$];
+    static line_data_t write_data;
+    static logic [LineBytes-1:0] write_strobes;
+    static int write_beat;
+
+    // Agent view: the request each agent has outstanding on each line
+    static req_op_e agent_line_op[longint];
+    static longint grants_owed[int][$];
+
+    static function bit agent_leaving(int agent, line_t line);
+      longint key = agent_line_key(agent, line);
+      return agent_line_op.exists(key) && agent_line_op[key] inside {ReqEvict, ReqWriteBackFull};
+    endfunction
+
+    // Completion bound of the specification, from the latencies seen so far
+    static function longint bound_for(int unsigned ahead);
+      longint lm = memory_latency_max;
+      longint ls = snoop_answer_max;
+      longint lc = (grant_answer_max > credit_delay_max) ? grant_answer_max : credit_delay_max;
+      return longint'(ahead + 1) * (3 * lm + 2 * ls + lc + 2 * longint'(cfg.NumAgents) + 512) + 4 * lm + 2 * ls
+          + 4 * longint'(cfg.NumSets / cfg.NumBanks) + 4096;
+    endfunction
+
+    static function void check_bound(string what, longint start, int unsigned ahead);
+      longint took = cycle - start;
+      longint bound = bound_for(ahead);
+      bound_checks++;
+      if (took > max_completion) max_completion = took;
+      tb_check(took <= bound, $sformatf("%s took %0d cycles with %0d ahead, bound %0d", what, took, ahead, bound));
+    endfunction
+
+    // Service bookkeeping
+    static function ref_service new_service(ref_line record, line_t line, svc_kind_e kind);
+      ref_service service = new(line, next_serial++);
+      service.kind = kind;
+      open_services++;
+      if (record.services.size() != 0) begin
+        ref_service last = record.services[$];
+        if (last.kind == SvcBi) last.complete = 1'b1;
+        else if (!last.complete) last.closed = 1'b1;
+      end
+      record.services.push_back(service);
+      return service;
+    endfunction
+
+    static function bit snoop_allowed(req_op_e op, snp_op_e snoop);
+      case (op)
+        ReqReadShared: return snoop inside {SnpSharedFwd, SnpShared};
+        ReqReadUnique, ReqCleanUnique: return snoop inside {SnpUniqueFwd, SnpUnique};
+        ReqMakeUnique: return snoop == SnpMakeInvalid;
+        ReqWriteBackFull: return snoop == SnpOnce;
+        ReqEvict: return 1'b0;
+        ReqIoRead: return snoop == SnpOnce;
+        ReqIoWriteFull: return snoop == SnpMakeInvalid;
+        ReqIoWritePart: return snoop == SnpUnique;
+        default: return snoop == SnpUnique;
+      endcase
+    endfunction
+
+    static function bit compatible(ref_service service, request_t request, int home_txn);
+      if (service.kind != SvcUnknown) return 1'b0;
+      if (home_txn >= 0 && service.home_txn >= 0 && service.home_txn != home_txn) return 1'b0;
+      if (service.writes != 0 && !(is_atomic(request.op) || request.op inside {ReqIoWriteFull, ReqIoWritePart})) return 1'b0;
+      if (service.reads != 0 && !(request.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqIoRead}
+                                  || is_atomic(request.op))) begin
+        return 1'b0;
+      end
+      foreach (service.snoop_op[agent]) if (!snoop_allowed(request.op, service.snoop_op[agent])) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Attach a request to a service
+    static function void claim(ref_service service, int id, int home_txn);
+      service.kind = (requests[id].agent < 0) ? SvcIo : SvcAgent;
+      service.request = id;
+      if (home_txn >= 0) service.home_txn = home_txn;
+      if (requests[id].status inside {ReqRetried, ReqBegun}) begin
+        tb_error($sformatf("the slice answers %s, which it did not accept", request_text(id)));
+      end
+      if (requests[id].must_retry) begin
+        tb_error($sformatf("%s is served after a later request of its line", request_text(id)));
+        requests[id].must_retry = 1'b0;
+      end
+      if (requests[id].status != ReqDone) requests[id].status = ReqServed;
+    endfunction
+
+    // The service of a request, found from its first response. A response that
+    // may leave the slice after the next request of the line has started
+    // (Comp I, AtomicData, I/O responses) takes the oldest service it fits,
+    // every other response the latest.
+    static function ref_service identify(int id, int home_txn, bit may_lag);
+      request_t request = requests[id];
+      ref_line record = line_of(request.line);
+      ref_service service;
+      foreach (record.services[index]) begin
+        if (record.services[index].request == id) return record.services[index];
+      end
+      if (may_lag) begin
+        foreach (record.services[index]) begin
+          if (service == null && compatible(record.services[index], request, home_txn)) service = record.services[index];
+        end
+      end else if (record.services.size() != 0 && !record.services[$].closed
+                   && compatible(record.services[$], request, home_txn)) begin
+        service = record.services[$];
+      end
+      if (service == null) begin
+        service = new_service(record, request.line, SvcAgent);
+        service.started = -1;
+      end
+      claim(service, id, home_txn);
+      return service;
+    endfunction
+
+    // Service for a snoop, memory read or memory write of a line
+    static function ref_service service_for(line_t line, int home_txn, bit is_bi, bit is_read, bit is_write);
+      ref_line record = line_of(line);
+      ref_service last = (record.services.size() != 0) ? record.services[$] : null;
+      if (last != null && !last.complete && !last.closed) begin
+        if (is_bi) begin
+          if (last.kind == SvcBi && last.home_txn == home_txn) return last;
+        end else if (last.kind != SvcBi) begin
+          if (is_write && last.writes == 0) return last;
+          if (is_read && last.reads == 0 && last.writes == 0) return last;
+          if (!is_read && !is_write && last.writes == 0 && (last.home_txn < 0 || last.home_txn == home_txn)) return last;
+        end else if (is_write && last.writes == 0) begin
+          return last;
+        end
+      end
+
+      // A BI entry never runs beside a request that was looked up and is open
+      if (is_bi) begin
+        foreach (record.services[index]) begin
+          if (record.services[index].kind inside {SvcAgent, SvcIo} && !record.services[index].complete) begin
+            tb_error($sformatf("BI %0d of line %0h starts while %s is open", home_txn, line,
+                               request_text(record.services[index].request)));
+          end
+        end
+        foreach (record.queue[index]) begin
+          if (requests[record.queue[index]].status == ReqAtPort) begin
+            note_crossing("BI with a request waiting");
+            break;
+          end
+        end
+      end
+      return new_service(record, line, is_bi ? SvcBi : SvcUnknown);
+    endfunction
+
+    static function bit service_done(ref_service service);
+      if (service.snoops_open != 0 || service.reads != service.reads_done || service.writes != service.writes_done) begin
+        return 1'b0;
+      end
+      case (service.kind)
+        SvcAgent: begin
+          case (service.grant)
+            GrantNoneSeen: return service.forwarded != '0 && service.compack;
+            GrantSeenCompData: return service.grant_flits == 2 && service.compack;
+            GrantSeenComp: return service.grant_state == StI || service.compack;
+            GrantSeenWbGrant: return service.wb_beats == 2 && service.writes_done != 0;
+            default: return service.grant_err != RespOkay || service.writes_done != 0;
+          endcase
+        end
+        SvcIo: return service.io_response;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    static function void progress(ref_service service);
+      if (service.kind inside {SvcAgent, SvcIo} && !service.complete && service_done(service)) begin
+        request_t request = requests[service.request];
+        service.complete = 1'b1;
+        if (request.status != ReqDone) begin
+          check_bound(request_text(service.request), request.accepted, request.ahead);
+          requests[service.request].status = ReqDone;
+        end
+      end
+      evaluate_line(service.line);
+    endfunction
+
+    // Checks, one service at a time in line order
+    static function void evaluate_line(line_t line);
+      ref_line record = line_of(line);
+      while (record.services.size() != 0) begin
+        ref_service service = record.services[0];
+        if (service.kind == SvcUnknown || !service.complete) break;
+        void'(record.services.pop_front());
+        open_services--;
+        if (service.started >= 0 && service.started <= record.inbound) begin
+          tb_error($sformatf("line %0h: a service started in cycle %0d, before the previous one completed in cycle %0d",
+                             line, service.started, record.inbound));
+        end
+        if (service.kind == SvcBi) evaluate_bi(record, service);
+        else evaluate_request(record, service);
+        if (service.last_inbound > record.inbound) record.inbound = service.last_inbound;
+      end
+      if (record.services.size() == 0 && record.queue.size() == 0 && record.dir.state == DirI
+          && record.evicts_pending == '0 && record.memory_open == 0) begin
+        lines.delete(line);
+      end
+    endfunction
+
+    // Holders that may or may not still be listed: their Evict is in flight
+    static function dir_t without(dir_t dir, agent_set_t optional, int unsigned choice);
+      int position = 0;
+      for (int agent = 0; agent < MaxAgents && position < 3; agent++) begin
+        if (optional[agent]) begin
+          if (choice[position]) dir = dir_remove(dir, agent);
+          position++;
+        end
+      end
+      return dir;
+    endfunction
+
+    static function void evaluate_request(ref_line record, ref_service service);
+      request_t request = requests[service.request];
+      agent_set_t optional;
+      int unsigned choices;
+      flow_t chosen;
+      string first_problem = "";
+      bit found = 1'b0;
+      int position = -1;
+
+      // Requests accepted ahead of this one must have been retried
+      foreach (record.queue[index]) if (record.queue[index] == service.request) position = index;
+      for (int index = 0; index < position; index++) begin
+        int other = record.queue[index];
+        if (requests[other].status == ReqAtPort && requests[other].agent >= 0
+            && !(requests[other].op inside {ReqEvict, ReqWriteBackFull})) begin
+          requests[other].must_retry = 1'b1;
+        end
+      end
+      if (position >= 0) record.queue.delete(position);
+      if (request.op == ReqEvict && request.agent >= 0) record.evicts_pending[request.agent] = 1'b0;
+
+      optional = record.evicts_pending & record.dir.holders;
+      choices = 1 << (($countones(optional) > 3) ? 3 : $countones(optional));
+      for (int unsigned choice = 0; choice < choices && !found; choice++) begin
+        dir_t dir = without(record.dir, optional, choice);
+        flow_t flow = expected_flow(dir, service, request);
+        string problem = flow_mismatch(flow, service, request);
+        if (problem == "") begin
+          chosen = flow;
+          found = 1'b1;
+        end else if (choice == 0) begin
+          first_problem = problem;
+        end
+        if (!found && damage_possible) begin
+          flow = broadcast_flow(dir, service, request);
+          if (flow_mismatch(flow, service, request) == "") begin
+            chosen = flow;
+            found = 1'b1;
+          end
+        end
+      end
+
+      services_checked++;
+      if (request.agent < 0) io_checked++;
+      if (!found) begin
+        tb_error($sformatf("%s on directory %s:%s (seen: %s)", request_text(service.request), dir_text(record.dir),
+                           first_problem, service.text()));
+        return;
+      end
+      tb_pass();
+      note_row(chosen.row);
+      if (chosen.broadcast) broadcasts++;
+      record.dir = chosen.after;
+      account_snoops(service, chosen.broadcast);
+      class_served[req_class(request.op)]++;
+      requests[service.request].evaluated = 1'b1;
+      if (request.agent_done) requests.delete(service.request);
+    endfunction
+
+    static function void evaluate_bi(ref_line record, ref_service service);
+      agent_set_t optional = record.evicts_pending & record.dir.holders;
+      int unsigned choices = 1 << (($countones(optional) > 3) ? 3 : $countones(optional));
+      bit found = 1'b0;
+      string problem = "";
+      for (int unsigned choice = 0; choice < choices && !found; choice++) begin
+        dir_t dir = without(record.dir, optional, choice);
+        if (service.snooped == dir.holders && dir.holders != '0) found = 1'b1;
+      end
+      if (!found) problem = $sformatf(" snooped %s, directory lists %s;", agents_text(service.snooped),
+                                      agents_text(record.dir.holders));
+      foreach (service.snoop_op[agent]) begin
+        if (service.snoop_op[agent] != SnpUnique) problem = {problem, $sformatf(" agent %0d got %s;", agent,
+                                                                                service.snoop_op[agent].name())};
+      end
+      if (service.reads != 0) problem = {problem, " memory read;"};
+      if (service.writes != ((service.pass_dirty != '0) ? 1 : 0)) begin
+        problem = {problem, $sformatf(" %0d memory writes with dirty data from %s;", service.writes,
+                                      agents_text(service.pass_dirty))};
+      end
+      if (service.snoops_open != 0 || service.writes != service.writes_done) problem = {problem, " not complete;"};
+      bi_checked++;
+      if (problem != "") begin
+        tb_error($sformatf("BI %0d of line %0h on directory %s:%s", service.home_txn, service.line,
+                           dir_text(record.dir), problem));
+      end else begin
+        tb_pass();
+        note_row("BI");
+      end
+      record.dir = DirEmpty;
+      account_snoops(service, 1'b0);
+    endfunction
+
+    // Snoops to agents that held nothing and had no Evict or WriteBackFull
+    // in flight. Full-map must have none outside error broadcasts.
+    static function void account_snoops(ref_service service, bit broadcast);
+      if (broadcast || service.nonholder == '0) return;
+      inaccurate_snoops += $countones(service.nonholder);
+      if (!cfg.PointerDir) begin
+        tb_error($sformatf("line %0h: snoops to agents %s, which held nothing", service.line,
+                           agents_text(service.nonholder)));
+      end
+    endfunction
+
+    // Agent calls
+    static function void ref_begin(int agent, int txn, req_op_e op, line_t line, logic [5:0] offset, logic wide,
+                                   logic sgn, logic [63:0] operand, logic [63:0] compare);
+      int key = agent_key(agent, txn);
+      longint line_key = agent_line_key(agent, line);
+      if (current_request.exists(key) && requests.exists(current_request[key])
+          && requests[current_request[key]].status == ReqRetried) begin
+        requests[current_request[key]].status = ReqBegun;
+        return;
+      end
+      if (current_request.exists(key) && requests.exists(current_request[key])
+          && !requests[current_request[key]].agent_done) begin
+        tb_error($sformatf("agent %0d reuses txn %0d while %s is open", agent, txn, request_text(current_request[key])));
+      end
+      current_request[key] = next_request_id;
+      requests[next_request_id] = '{agent: agent, txn: txn, op: op, line: line, offset: offset, wide: wide, sgn: sgn,
+                                    operand: operand, compare: compare, status: ReqBegun, accepted: -1,
+                                    old_value: '0, io_port: -1, io_burst: -1, default: '0};
+      if (is_atomic(op)) atomics_pending[line].push_back(next_request_id);
+      if (op == ReqEvict) line_of(line).evicts_pending[agent] = 1'b1;
+      next_request_id++;
+      if (agent_line_op.exists(line_key)) begin
+        tb_error($sformatf("agent %0d has two requests for line %0h", agent, line));
+      end
+      agent_line_op[line_key] = op;
+    endfunction
+
+    static function void ref_retry(int agent, int txn);
+    endfunction
+
+    static function void ref_complete(int agent, int txn, line_state_e state);
+      int key = agent_key(agent, txn);
+      if (!current_request.exists(key) || !requests.exists(current_request[key])) return;
+      requests[current_request[key]].agent_done = 1'b1;
+      agent_line_op.delete(agent_line_key(agent, requests[current_request[key]].line));
+      if (requests[current_request[key]].evaluated) requests.delete(current_request[key]);
+    endfunction
+
+    static function bit ref_read_check(int agent, line_t line, line_data_t data);
+      line_data_t expected = value_of(line);
+      if (data === expected) begin
+        tb_pass();
+        return 1'b1;
+      end
+      tb_error($sformatf("agent %0d read line %0h: %s%s", agent, line, first_word_difference(data, expected),
+                         version_hint(line, data)));
+      return 1'b0;
+    endfunction
+
+    static function void ref_store(int agent, line_t line, line_data_t data);
+      shadow_write(line, data, $sformatf("a store of agent %0d", agent));
+    endfunction
+
+    static function bit ref_atomic_check(int agent, int txn, logic [63:0] old_value);
+      int key = agent_key(agent, txn);
+      int id = current_request.exists(key) ? current_request[key] : -1;
+      if (id < 0 || !requests.exists(id) || !requests[id].applied) begin
+        tb_error($sformatf("agent %0d txn %0d: AtomicData that the model never saw applied", agent, txn));
+        return 1'b0;
+      end
+      tb_check(old_value === requests[id].old_value, $sformatf("agent %0d txn %0d: atomic returned %016h, line held %016h",
+                                                               agent, txn, old_value, requests[id].old_value));
+      return old_value === requests[id].old_value;
+    endfunction
+
+    static function void ref_snoop(int agent, int home_txn, snp_op_e op, line_t line, line_state_e state_before,
+                                   line_state_e state_after, logic data_to_home, logic dirty, logic forwarded);
+      int key = node_key(agent, home_txn);
+      longint line_key = agent_line_key(agent, line);
+      snoops_seen++;
+      if (agent_line_op.exists(line_key) && agent_line_op[line_key] inside {ReqEvict, ReqWriteBackFull}) begin
+        note_crossing($sformatf("%s %s", agent_line_op[line_key].name(), op.name()));
+      end
+      if (state_before == StI && !agent_leaving(agent, line) && snoop_map.exists(key)) begin
+        snoop_map[key].nonholder[agent] = 1'b1;
+      end
+    endfunction
+
+    static function void ref_agent_drop(int agent);
+    endfunction
+
+    // Reset: every transaction is lost and memory is the reference again
+    static function void ref_reset();
+      requests.delete();
+      current_request.delete();
+      lines.delete();
+      open_services = 0;
+      atomics_pending.delete();
+      versions.delete();
+      snoop_map.delete();
+      ack_map.delete();
+      read_map.delete();
+      write_map.delete();
+      read_beats.delete();
+      read_resp.delete();
+      write_order.delete();
+      write_beat = 0;
+      agent_line_op.delete();
+      grants_owed.delete();
+      damage_possible = 1'b0;
+      io_reset();
+    endfunction
+
+    static function void ref_set_line(line_t line, line_data_t data);
+      versions[line].delete();
+      versions[line].push_back('{data: data, written: cycle, why: "memory at reset"});
+    endfunction
+
+    // REQ port
+    static function void ref_port_req(req_flit_t flit);
+      int key = agent_key(flit.src, flit.txn);
+      int id;
+      ref_line record;
+      if (!current_request.exists(key) || !requests.exists(current_request[key])
+          || requests[current_request[key]].status != ReqBegun) begin
+        tb_error($sformatf("REQ flit from agent %0d txn %0d that the agent never began", flit.src, flit.txn));
+        return;
+      end
+      id = current_request[key];
+      record = line_of(requests[id].line);
+      if (addr_line(flit.addr) != requests[id].line || flit.op != requests[id].op) begin
+        tb_error($sformatf("REQ flit of agent %0d txn %0d does not match its request", flit.src, flit.txn));
+      end
+      requests[id].status = ReqAtPort;
+      requests[id].accepted = cycle;
+      requests[id].ahead = 0;
+      foreach (record.queue[index]) begin
+        if (requests[record.queue[index]].status inside {ReqAtPort, ReqServed}) requests[id].ahead++;
+      end
+      foreach (record.services[index]) begin
+        if (record.services[index].kind == SvcBi && !record.services[index].complete) requests[id].ahead++;
+      end
+      record.queue.push_back(id);
+      requests_accepted++;
+    endfunction
+
+    // SNP port
+    static function void ref_port_snp(snp_flit_t flit);
+      line_t line = addr_line(flit.addr);
+      int key = node_key(flit.tgt, flit.home_txn);
+      bit is_bi = flit.home_txn >= BiTxnBase;
+      bit forward = flit.op inside {SnpSharedFwd, SnpUniqueFwd};
+      ref_service service;
+
+      if (flit.addr[LineOffW-1:0] != '0 || flit.addr[LineOffW+:SliceIdW] != slice_id[SliceIdW-1:0]) begin
+        tb_error($sformatf("snoop address %0h is not {line, slice_id, 0}", flit.addr));
+      end
+      if (flit.tgt >= cfg.NumAgents) tb_error($sformatf("snoop to agent %0d, which does not exist", flit.tgt));
+      if (is_bi && flit.home_txn >= BiTxnBase + cfg.BiEntries) tb_error($sformatf("snoop home_txn %0d", flit.home_txn));
+      if (!is_bi && flit.home_txn >= cfg.PocEntries) tb_error($sformatf("snoop home_txn %0d", flit.home_txn));
+      if (snoop_map.exists(key)) begin
+        tb_error($sformatf("second snoop to agent %0d with home_txn %0d while the first is open", flit.tgt,
+                           flit.home_txn));
+      end
+      foreach (snoop_map[other]) begin
+        if (snoop_map[other].line == line && other / 128 == int'(flit.tgt)) begin
+          tb_error($sformatf("agent %0d gets a second snoop for line %0h while one is open", flit.tgt, line));
+        end
+      end
+
+      // A forwarding snoop names the requester
+      service = service_for(line, flit.home_txn, is_bi, 1'b0, 1'b0);
+      if (forward) begin
+        int requester_key = agent_key(flit.fwd_tgt, flit.fwd_txn);
+        int id = current_request.exists(requester_key) ? current_request[requester_key] : -1;
+        if (id < 0 || !requests.exists(id) || requests[id].line != line) begin
+          tb_error($sformatf("%s for line %0h forwards to agent %0d txn %0d, which has no request for it",
+                             flit.op.name(), line, flit.fwd_tgt, flit.fwd_txn));
+        end else if (service.request != id) begin
+          if (compatible(service, requests[id], flit.home_txn)) claim(service, id, flit.home_txn);
+          else service = identify(id, flit.home_txn, 1'b0);
+          ack_map[node_key(flit.fwd_tgt, flit.home_txn)] = service;
+        end
+      end
+
+      if (service.snooped[flit.tgt]) begin
+        tb_error($sformatf("line %0h: agent %0d snooped twice by one request", line, flit.tgt));
+      end
+      service.home_txn = flit.home_txn;
+      service.snooped[flit.tgt] = 1'b1;
+      service.snoop_op[flit.tgt] = flit.op;
+      service.fwd_tgt[flit.tgt] = flit.fwd_tgt;
+      service.fwd_txn[flit.tgt] = flit.fwd_txn;
+      service.snoops_open++;
+      snoop_map[key] = service;
+    endfunction
+
+    // Answers to snoops, CompAcks and writeback data
+    static function void snoop_answered(int key, line_state_e state, bit data, bit dirty, bit fwded);
+      ref_service service = snoop_map[key];
+      int agent = key / 128;
+      snoop_map.delete(key);
+      service.answered[agent] = 1'b1;
+      service.answer_state[agent] = state;
+      service.with_data[agent] = data;
+      service.pass_dirty[agent] = dirty;
+      service.forwarded[agent] = fwded;
+      service.snoops_open--;
+      service.last_inbound = cycle;
+      progress(service);
+    endfunction
+
+    static function void ref_port_rsp_in(rsp_flit_t flit);
+      int key = node_key(flit.node, flit.home_txn);
+      case (flit.op)
+        RspSnpResp: begin
+          if (!snoop_map.exists(key)) begin
+            tb_error($sformatf("SnpResp from agent %0d home_txn %0d with no snoop open", flit.node, flit.home_txn));
+          end else begin
+            if (flit.fwded && !(snoop_map[key].snoop_op[flit.node] inside {SnpSharedFwd, SnpUniqueFwd})) begin
+              tb_error($sformatf("SnpResp fwded from agent %0d to a snoop that does not forward", flit.node));
+            end
+            snoop_answered(key, flit.state, 1'b0, 1'b0, flit.fwded);
+          end
+        end
+        RspCompAck: begin
+          if (!ack_map.exists(key)) begin
+            tb_error($sformatf("CompAck from agent %0d home_txn %0d that nothing asked for", flit.node, flit.home_txn));
+          end else begin
+            ref_service service = ack_map[key];
+            ack_map.delete(key);
+            service.compack = 1'b1;
+            service.last_inbound = cycle;
+            progress(service);
+          end
+        end
+        default: tb_error($sformatf("RSP-in opcode %s from agent %0d", flit.op.name(), flit.node));
+      endcase
+    endfunction
+
+    static function void ref_port_dat_in(dat_flit_t flit);
+      int key = node_key(flit.node, flit.home_txn);
+      case (flit.op)
+        DatSnpRespData: begin
+          if (!snoop_map.exists(key)) begin
+            tb_error($sformatf("SnpRespData from agent %0d home_txn %0d with no snoop open", flit.node, flit.home_txn));
+            return;
+          end
+          if (!snoop_map[key].data_beats.exists(int'(flit.node))) snoop_map[key].data_beats[int'(flit.node)] = 0;
+          snoop_map[key].data_beats[int'(flit.node)]++;
+          if (snoop_map[key].data_beats[int'(flit.node)] == 2) begin
+            snoop_answered(key, flit.state, 1'b1, flit.pass_dirty, 1'b0);
+          end
+        end
+        DatWbData: begin
+          int request_key = agent_key(flit.node, flit.txn);
+          ref_service service;
+          if (!current_request.exists(request_key) || !requests.exists(current_request[request_key])) begin
+            tb_error($sformatf("WbData from agent %0d txn %0d, which has no WriteBackFull", flit.node, flit.txn));
+            return;
+          end
+          service = identify(current_request[request_key], -1, 1'b0);
+          if (service.grant != GrantSeenWbGrant) begin
+            tb_error($sformatf("WbData from agent %0d txn %0d before its WbGrant", flit.node, flit.txn));
+          end else if (int'(flit.home_txn) != service.grant_home_txn) begin
+            tb_error($sformatf("WbData from agent %0d carries home_txn %0d, WbGrant gave %0d", flit.node,
+                               flit.home_txn, service.grant_home_txn));
+          end
+          service.wb_beats++;
+          service.last_inbound = cycle;
+          progress(service);
+        end
+        default: tb_error($sformatf("DAT-in opcode %s from agent %0d", flit.op.name(), flit.node));
+      endcase
+    endfunction
+
+    // Responses to requesters
+    static function int responder(int node, int txn, string what);
+      int key = agent_key(node, txn);
+      if (!current_request.exists(key) || !requests.exists(current_request[key])) begin
+        tb_error($sformatf("%s to agent %0d txn %0d, which has no request", what, node, txn));
+        return -1;
+      end
+      return current_request[key];
+    endfunction
+
+    static function void ref_port_rsp_out(rsp_flit_t flit);
+      int id;
+      ref_service service;
+      if (flit.err != RespOkay) tb_error($sformatf("RSP-out %s with err %0d", flit.op.name(), flit.err));
+      case (flit.op)
+        RspRetryAck: begin
+          id = responder(flit.node, flit.txn, "RetryAck");
+          if (id < 0) return;
+          retries_seen++;
+          if (requests[id].status != ReqAtPort) begin
+            tb_error($sformatf("RetryAck for %s, which the slice %s", request_text(id),
+                               (requests[id].status inside {ReqServed, ReqDone}) ? "served" : "never saw"));
+          end else begin
+            ref_line record = line_of(requests[id].line);
+            foreach (record.queue[index]) begin
+              if (record.queue[index] == id) begin
+                record.queue.delete(index);
+                break;
+              end
+            end
+          end
+          requests[id].status = ReqRetried;
+          requests[id].must_retry = 1'b0;
+          grants_owed[int'(flit.node)].push_back(cycle);
+        end
+        RspPCrdGrant: begin
+          grants_seen++;
+          if (!grants_owed.exists(int'(flit.node)) || grants_owed[int'(flit.node)].size() == 0) begin
+            tb_error($sformatf("PCrdGrant to agent %0d, which is owed none", flit.node));
+          end else begin
+            check_bound($sformatf("PCrdGrant to agent %0d", flit.node), grants_owed[int'(flit.node)].pop_front(),
+                        cfg.PocEntries - cfg.IoReservedEntries);
+          end
+        end
+        RspComp, RspWbGrant: begin
+          id = responder(flit.node, flit.txn, flit.op.name());
+          if (id < 0) return;
+          service = identify(id, (flit.op == RspComp) ? int'(flit.home_txn) : -1,
+                             flit.op == RspComp && flit.state == StI);
+          if (service.grant != GrantNoneSeen) begin
+            tb_error($sformatf("%s for %s, which was already answered", flit.op.name(), request_text(id)));
+          end
+          if (flit.op == RspComp && !(flit.state inside {StI, StUC, StUD})) begin
+            tb_error($sformatf("Comp with state %s", state_name(flit.state)));
+          end
+          service.grant = (flit.op == RspComp) ? GrantSeenComp : GrantSeenWbGrant;
+          service.grant_state = flit.state;
+          service.grant_home_txn = flit.home_txn;
+          if (flit.op == RspWbGrant && flit.home_txn >= cfg.BufLines) begin
+            tb_error($sformatf("WbGrant home_txn %0d is not a buffer line", flit.home_txn));
+          end
+          if (flit.op == RspComp && flit.state != StI) ack_map[node_key(flit.node, flit.home_txn)] = service;
+          if (service.snoops_open != 0) begin
+            tb_error($sformatf("%s for %s before every snoop answer", flit.op.name(), request_text(id)));
+          end
+          progress(service);
+        end
+        default: tb_error($sformatf("RSP-out opcode %s", flit.op.name()));
+      endcase
+    endfunction
+
+    static function void ref_port_dat_out(dat_flit_t flit);
+      int id = responder(flit.node, flit.txn, flit.op.name());
+      ref_service service;
+      if (id < 0) return;
+      case (flit.op)
+        DatCompData: begin
+          service = identify(id, flit.home_txn, 1'b0);
+          if (service.grant == GrantNoneSeen) begin
+            service.grant = GrantSeenCompData;
+            service.grant_state = flit.state;
+            service.grant_err = flit.err;
+            service.grant_home_txn = flit.home_txn;
+            ack_map[node_key(flit.node, flit.home_txn)] = service;
+            if (service.snoops_open != 0) tb_error($sformatf("CompData for %s before every snoop answer", request_text(id)));
+          end else if (service.grant != GrantSeenCompData || service.grant_flits >= 2 || flit.state != service.grant_state
+                       || flit.err != service.grant_err || int'(flit.home_txn) != service.grant_home_txn) begin
+            tb_error($sformatf("CompData flit %0d for %s does not follow its first", service.grant_flits, request_text(id)));
+          end
+          if (flit.beat != 1'(service.grant_flits)) begin
+            tb_error($sformatf("CompData for %s: beat %0d out of order", request_text(id), flit.beat));
+          end
+          if (flit.home_txn >= cfg.PocEntries) tb_error($sformatf("CompData home_txn %0d", flit.home_txn));
+          service.grant_flits++;
+          progress(service);
+        end
+        DatAtomicData: begin
+          logic [63:0] old_value;
+          service = identify(id, flit.home_txn, 1'b1);
+          if (service.grant != GrantNoneSeen) tb_error($sformatf("second AtomicData for %s", request_text(id)));
+          service.grant = GrantSeenAtomic;
+          service.grant_state = flit.state;
+          service.grant_err = flit.err;
+          service.grant_home_txn = flit.home_txn;
+          service.grant_flits = 1;
+          if (flit.beat != 1'b0 || flit.state != StI) begin
+            tb_error($sformatf("AtomicData for %s with beat %0d state %s", request_text(id), flit.beat,
+                               state_name(flit.state)));
+          end
+          if (flit.err == RespOkay) begin
+            if (!requests[id].applied) apply_atomic(id);
+            old_value = requests[id].old_value;
+            tb_check(flit.data[63:0] === old_value && flit.data[FlitW-1:64] == '0,
+                     $sformatf("AtomicData for %s carries %016h, the line held %016h", request_text(id),
+                               flit.data[63:0], old_value));
+          end else begin
+            requests[id].applied = 1'b1;
+            requests[id].old_value = flit.data[63:0];
+            drop_atomic(id);
+          end
+          if (service.snoops_open != 0) tb_error($sformatf("AtomicData for %s before every snoop answer", request_text(id)));
+          progress(service);
+        end
+        default: tb_error($sformatf("DAT-out opcode %s", flit.op.name()));
+      endcase
+    endfunction
+
+    static function void drop_atomic(int id);
+      line_t line = requests[id].line;
+      if (!atomics_pending.exists(line)) return;
+      foreach (atomics_pending[line][index]) begin
+        if (atomics_pending[line][index] == id) begin
+          atomics_pending[line].delete(index);
+          break;
+        end
+      end
+    endfunction
+
+    static function void apply_atomic(int id);
+      request_t request = requests[id];
+      line_data_t data = value_of(request.line);
+      requests[id].old_value = atomic_old_value(data, request.offset, request.wide);
+      requests[id].applied = 1'b1;
+      shadow_write(request.line, atomic_apply(data, request.op, request.offset, request.wide, request.sgn,
+                                              request.operand, request.compare), request_text(id));
+      atomics_applied++;
+      drop_atomic(id);
+    endfunction
+
+    // Memory port
+    static function void check_ax(string channel, mem_ax_t ax);
+      tb_check(ax.len == 8'd1 && ax.size == 3'd5 && ax.burst == 2'b01 && ax.lock == 1'b0 && ax.cache == 4'b0011
+               && ax.prot == '0 && ax.qos == '0 && ax.addr[LineOffW-1:0] == '0
+               && ax.addr[LineOffW+:SliceIdW] == slice_id[SliceIdW-1:0] && ax.id < cfg.BufLines,
+               $sformatf("memory %s id %0d addr %0h len %0d size %0d burst %0d lock %0d cache %0h prot %0d qos %0d",
+                         channel, ax.id, ax.addr, ax.len, ax.size, ax.burst, ax.lock, ax.cache, ax.prot, ax.qos));
+      if (read_map.exists(int'(ax.id)) || write_map.exists(int'(ax.id))) begin
+        tb_error($sformatf("memory %s reuses id %0d while it is outstanding", channel, ax.id));
+      end
+    endfunction
+
+    static function void memory_opened(line_t line);
+      ref_line record = line_of(line);
+      record.memory_open++;
+      if (record.memory_open > 1) tb_error($sformatf("two memory transactions open for line %0h", line));
+    endfunction
+
+    static function void memory_closed(line_t line);
+      ref_line record = line_of(line);
+      record.memory_open--;
+    endfunction
+
+    static function void ref_port_mem_ar(mem_ax_t ax);
+      line_t line = addr_line(ax.addr);
+      ref_service service;
+      check_ax("AR", ax);
+      service = service_for(line, -1, 1'b0, 1'b1, 1'b0);
+      service.reads++;
+      read_map[int'(ax.id)] = service;
+      read_beats[int'(ax.id)] = 0;
+      read_resp[int'(ax.id)] = RespOkay;
+      memory_opened(line);
+      if (read_map.size() > cfg.MaxReads) tb_error($sformatf("%0d memory reads outstanding", read_map.size()));
+    endfunction
+
+    static function void ref_port_mem_r(mem_r_t beat);
+      int id = int'(beat.id);
+      ref_service service;
+      if (!read_map.exists(id)) begin
+        tb_error($sformatf("memory R beat on id %0d with no read open", id));
+        return;
+      end
+      service = read_map[id];
+      read_beats[id]++;
+      if (beat.resp > read_resp[id]) read_resp[id] = beat.resp;
+      if (beat.last != (read_beats[id] == 2)) tb_error($sformatf("memory R id %0d: RLAST on beat %0d", id, read_beats[id]));
+      if (read_beats[id] == 2) begin
+        service.read_err = read_resp[id];
+        service.reads_done++;
+        service.last_inbound = cycle;
+        read_map.delete(id);
+        memory_closed(service.line);
+        progress(service);
+      end
+    endfunction
+
+    static function void ref_port_mem_aw(mem_ax_t ax);
+      line_t line = addr_line(ax.addr);
+      ref_service service;
+      check_ax("AW", ax);
+      service = service_for(line, -1, 1'b0, 1'b0, 1'b1);
+      service.writes++;
+      write_map[int'(ax.id)] = service;
+      write_order.push_back(int'(ax.id));
+      memory_opened(line);
+      if (write_map.size() > cfg.MaxWrites) tb_error($sformatf("%0d memory writes outstanding", write_map.size()));
+    endfunction
+
+    static function void ref_port_mem_w(mem_w_t beat);
+      ref_service service;
+      if (write_order.size() == 0) begin
+        tb_error("memory W beat ahead of its AW");
+        return;
+      end
+      write_data[write_beat*FlitW+:FlitW] = beat.data;
+      write_strobes[write_beat*FlitBytes+:FlitBytes] = beat.strb;
+      write_beat++;
+      if (beat.last != (write_beat == 2)) tb_error($sformatf("memory W: WLAST on beat %0d", write_beat));
+      if (write_beat < 2) return;
+      write_beat = 0;
+      service = write_map[write_order.pop_front()];
+      service.write_full = (write_strobes == '1);
+      service.write_mask = write_strobes;
+      check_write(service, write_data, write_strobes);
+    endfunction
+
+    static function void ref_port_mem_b(mem_b_t response);
+      int id = int'(response.id);
+      ref_service service;
+      if (!write_map.exists(id)) begin
+        tb_error($sformatf("memory B on id %0d with no write open", id));
+        return;
+      end
+      service = write_map[id];
+      write_map.delete(id);
+      foreach (write_order[index]) if (write_order[index] == id) tb_error($sformatf("memory B on id %0d before its W", id));
+      service.write_err = response.resp;
+      service.writes_done++;
+      service.last_inbound = cycle;
+      memory_closed(service.line);
+      progress(service);
+    endfunction
+
+    // A memory write carries the latest value of its line, a far atomic's
+    // result, or an I/O write merged over the latest value
+    static function void check_write(ref_service service, line_data_t data, logic [LineBytes-1:0] strobes);
+      line_t line = service.line;
+      line_data_t latest = value_of(line);
+      line_data_t bit_mask = byte_mask(strobes);
+      memory_writes_checked++;
+
+      if (strobes == '1 && data === latest) begin
+        tb_pass();
+        return;
+      end
+      if (atomics_pending.exists(line)) begin
+        foreach (atomics_pending[line][index]) begin
+          int id = atomics_pending[line][index];
+          request_t request = requests[id];
+          if (strobes == '1 && data === atomic_apply(latest, request.op, request.offset, request.wide, request.sgn,
+                                                     request.operand, request.compare)) begin
+            apply_atomic(id);
+            tb_pass();
+            return;
+          end
+        end
+      end
+      if (io_write_applies(line, data, strobes)) begin
+        tb_pass();
+        return;
+      end
+      tb_error($sformatf("memory write of line %0h with strobes %016h: %s%s", line, strobes,
+                         first_word_difference(data & bit_mask, latest & bit_mask), version_hint(line, data)));
+    endfunction
+
+    // APB: an armed uncorrectable wide injection may damage any entry
+    static function void ref_port_apb(logic write, logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data,
+                                      logic slverr);
+      if (write && !slverr && addr[ApbAddrW-1:2] == 10'(12'h06C >> 2) && data[2:0] == 3'b111) damage_possible = 1'b1;
+    endfunction
+
+`include "dhn_ref_io.svh"
+
+    // Nothing in flight at the ports
+    static function bit ref_quiet();
+      if (snoop_map.size() != 0 || read_map.size() != 0 || write_map.size() != 0 || open_services != 0) return 1'b0;
+      foreach (requests[id]) if (requests[id].status inside {ReqBegun, ReqAtPort, ReqServed}) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // End of test: nothing may be left open
+    static function void ref_final();
+      foreach (lines[line]) begin
+        foreach (lines[line].services[index]) begin
+          ref_service service = lines[line].services[index];
+          if (service.kind == SvcBi && service.snoops_open == 0 && service.writes == service.writes_done) begin
+            service.complete = 1'b1;
+          end
+        end
+        evaluate_line(line);
+      end
+      foreach (lines[line]) begin
+        foreach (lines[line].services[index]) begin
+          ref_service service = lines[line].services[index];
+          tb_error($sformatf("line %0h: %s never completed (%s)", line,
+                             (service.request >= 0) ? request_text(service.request) : service.kind.name(),
+                             service.text()));
+        end
+      end
+      foreach (requests[id]) begin
+        if (requests[id].status inside {ReqAtPort, ReqServed} && requests[id].agent >= 0) begin
+          tb_error($sformatf("%s was accepted and never completed", request_text(id)));
+        end
+        if (requests[id].must_retry) tb_error($sformatf("%s was passed by a later request and never retried",
+                                                        request_text(id)));
+      end
+      foreach (grants_owed[agent]) begin
+        if (grants_owed[agent].size() != 0) tb_error($sformatf("agent %0d is owed %0d PCrdGrants", agent,
+                                                               grants_owed[agent].size()));
+      end
+      if (snoop_map.size() != 0) tb_error($sformatf("%0d snoops never answered", snoop_map.size()));
+      if (read_map.size() != 0 || write_map.size() != 0) begin
+        tb_error($sformatf("%0d memory reads and %0d writes never finished", read_map.size(), write_map.size()));
+      end
+      io_final();
+      $display("model: %0d services checked (%0d BI, %0d I/O, %0d broadcasts), %0d memory writes, %0d atomics, %0d bound checks (longest %0d cycles)",
+               services_checked, bi_checked, io_checked, broadcasts, memory_writes_checked, atomics_applied,
+               bound_checks, max_completion);
+      begin
+        string seen = "";
+        foreach (rows_seen[row]) seen = {seen, (seen == "") ? "" : ", ", $sformatf("%s %0d", row, rows_seen[row])};
+        $display("flows seen: %s", (seen == "") ? "none" : seen);
+      end
+      $display("snoop accuracy: %0d of %0d snoops reached an agent that held nothing%s", inaccurate_snoops,
+               snoops_seen, cfg.PointerDir ? string'(" (Pointer overshoot)") : string'(""));
+    endfunction

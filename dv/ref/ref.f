@@ -1,0 +1,2 @@
++incdir+dv/ref
+dv/ref/dhn_ref_pkg.sv

@@ -1,0 +1,1047 @@
+// Top-level tests of the slice, run inside dhn_tb_top
+module dhn_top_tests #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg
+) ();
+  import dhn_pkg::*;
+  import dhn_tb_pkg::*;
+  import dhn_ref_pkg::*;
+
+  localparam int unsigned NumAgents = CFG.NumAgents;
+  localparam int unsigned SetW = set_w(CFG);
+
+  // Registers
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegWayEnable = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegWayStatus = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegWayPower = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h050;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h054;
+  localparam logic [ApbAddrW-1:0] RegEccLog = 12'h060;
+  localparam logic [ApbAddrW-1:0] RegEccCorrCount = 12'h064;
+  localparam logic [ApbAddrW-1:0] RegEccUncorrCount = 12'h068;
+  localparam logic [ApbAddrW-1:0] RegEccInject = 12'h06C;
+  localparam logic [ApbAddrW-1:0] RegCounterCtrl = 12'h080;
+  localparam logic [ApbAddrW-1:0] RegCounters = 12'h100;
+
+  localparam int unsigned CounterReq = 1;
+  localparam int unsigned CounterNoArray = 10;
+  localparam int unsigned CounterNoWide = 19;
+  localparam int unsigned CounterNarrowBits = 28;
+  localparam int unsigned CounterWideBits = 29;
+  localparam int unsigned CounterBaselineBits = 30;
+
+  localparam int unsigned WideWordBits = dir_payload_w(CFG) + secded_check_w(dir_payload_w(CFG));
+
+  dhn_invariants #(
+      .CFG(CFG)
+  ) u_invariants (
+      .clk_i (dhn_tb_top.clk),
+      .rst_ni(dhn_tb_top.rst_n)
+  );
+
+  // Harness shorthands
+  task automatic cycles(int unsigned count);
+    repeat (count) @(posedge dhn_tb_top.clk);
+  endtask
+
+  // The harness tasks run in one process each and are called through events,
+  // because Verilator compiles a task body into every place that calls it.
+  event settle_request;
+  event settle_done;
+
+  initial begin
+    forever begin
+      @(settle_request);
+      dhn_tb_top.drain(dhn_tb_top.max_cycles, 50000);
+      cycles(20);
+      ->settle_done;
+    end
+  end
+
+  task automatic settle();
+    ->settle_request;
+    @(settle_done);
+  endtask
+
+  event apb_request;
+  event apb_done;
+  bit apb_write;
+  logic [ApbAddrW-1:0] apb_addr;
+  logic [ApbDataW-1:0] apb_data;
+
+  initial begin
+    forever begin
+      @(apb_request);
+      if (apb_write) dhn_tb_top.u_apb.write(apb_addr, apb_data);
+      else dhn_tb_top.u_apb.read(apb_addr, apb_data);
+      ->apb_done;
+    end
+  end
+
+  task automatic apb_read(logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data);
+    apb_write = 1'b0;
+    apb_addr = addr;
+    ->apb_request;
+    @(apb_done);
+    data = apb_data;
+  endtask
+
+  task automatic apb_write_reg(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);
+    apb_write = 1'b1;
+    apb_addr = addr;
+    apb_data = data;
+    ->apb_request;
+    @(apb_done);
+  endtask
+
+  // Wait until the bits under mask read as expected
+  task automatic apb_poll(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] expected, logic [ApbDataW-1:0] mask,
+                          int unsigned reads);
+    logic [ApbDataW-1:0] data;
+    for (int unsigned attempt = 0; attempt < reads; attempt++) begin
+      apb_read(addr, data);
+      if ((data & mask) == (expected & mask)) return;
+    end
+    tb_error($sformatf("APB register %03h never read %08h under mask %08h (last %08h)", addr, expected, mask, data));
+  endtask
+
+  task automatic restart();
+    dhn_tb_top.reset_system(8);
+    dhn_tb_top.wait_ready();
+    u_invariants.damaged_sets.delete();
+  endtask
+
+  // Fresh lines, spread over the sets or in one chosen set
+  int unsigned next_line[int];
+
+  function automatic line_t fresh(int set = -1);
+    int chosen = (set >= 0) ? set : $urandom_range(CFG.NumSets - 1, 0);
+    int unsigned index = next_line.exists(chosen) ? next_line[chosen] : 0;
+    next_line[chosen] = index + 1;
+    return (line_t'(1) << 30) + (line_t'(index) << SetW) + line_t'(chosen);
+  endfunction
+
+  // Lines of one set that share their partial tag
+  function automatic line_t alias_of(line_t line, int unsigned step);
+    return line + (line_t'(step) << (SetW + PartialTagW));
+  endfunction
+
+  function automatic longint row_count(string row);
+    return ref_model::row_count(row);
+  endfunction
+
+  task automatic expect_row(string row, longint count_before);
+    tb_check(row_count(row) > count_before, $sformatf("flow \"%s\" was not seen", row));
+  endtask
+
+  task automatic expect_crossing(string what, longint count_before);
+    tb_check(ref_model::crossing_count(what) > count_before, $sformatf("crossing \"%s\" was not seen", what));
+  endtask
+
+  // Every agent gives up the lines, so the next flow starts from an empty set
+  task automatic clean(line_t lines[$]);
+    foreach (lines[index]) for (int agent = 0; agent < NumAgents; agent++) push_evict(agent, lines[index]);
+    settle();
+  endtask
+
+  task automatic load(int agent, line_t line);
+    push_load(agent, line);
+    settle();
+  endtask
+
+  task automatic store(int agent, line_t line);
+    push_store(agent, line, 8 * $urandom_range(7, 0), {$urandom, $urandom});
+    settle();
+  endtask
+
+  task automatic fixed_mesh(int unsigned latency);
+    dhn_tb_top.u_mesh.latency_min = latency;
+    dhn_tb_top.u_mesh.latency_max = latency;
+  endtask
+
+  // States to start a flow from. Agents a, b, c are distinct.
+  task automatic make_unique_clean(line_t line, int owner);
+    load(owner, line);
+  endtask
+
+  task automatic make_owned(line_t line, int owner, int sharer);
+    store(owner, line);
+    load(sharer, line);
+  endtask
+
+  task automatic make_shared(line_t line, int first, int second);
+    load(first, line);
+    load(second, line);
+    push_evict(first, line);
+    settle();
+    load(first, line);
+  endtask
+
+  // Rows of the agent request table, each from a fresh line
+  task automatic run_row(string row, int unsigned variant);
+    line_t line = fresh();
+    longint count_before = row_count(row);
+    int a = 0;
+    int b = 1 % NumAgents;
+    int c = 2 % NumAgents;
+    fixed_mesh(4);
+    case (variant)
+      0: load(a, line);
+      1: begin
+        make_shared(line, a, b);
+        load(c, line);
+      end
+      2: begin
+        make_unique_clean(line, a);
+        load(b, line);
+      end
+      3: begin
+        make_owned(line, a, b);
+        load(c, line);
+      end
+      4: begin
+        make_unique_clean(line, a);
+        push_load(b, line);
+        cycles(2);
+        push_evict(a, line);
+        settle();
+      end
+      5: begin
+        push_read_unique(a, line);
+        settle();
+      end
+      6: begin
+        make_unique_clean(line, a);
+        push_read_unique(b, line);
+        settle();
+      end
+      7: begin
+        make_unique_clean(line, a);
+        push_read_unique(b, line);
+        cycles(2);
+        push_evict(a, line);
+        settle();
+      end
+      8: begin
+        make_shared(line, a, b);
+        push_read_unique(c, line);
+        settle();
+      end
+      9: begin
+        make_owned(line, a, b);
+        push_read_unique(c, line);
+        settle();
+      end
+      10: begin
+        make_shared(line, a, b);
+        store(a, line);
+      end
+      11: begin
+        make_owned(line, a, b);
+        store(b, line);
+      end
+      12: begin
+        make_owned(line, a, b);
+        store(a, line);
+      end
+      13: begin
+        make_shared(line, a, b);
+        push_read_unique(c, line);
+        cycles(2);
+        push_store(a, line, 0, 64'h5A5A);
+        settle();
+      end
+      14: begin
+        make_shared(line, a, b);
+        push_store_full(c, line, {$urandom, $urandom});
+        settle();
+      end
+      15: begin
+        store(a, line);
+        push_evict(a, line);
+        settle();
+      end
+      16: begin
+        store(a, line);
+        push_read_unique(b, line);
+        cycles(2);
+        push_evict(a, line);
+        settle();
+      end
+      17: begin
+        make_shared(line, a, b);
+        push_evict(a, line);
+        settle();
+      end
+      default: begin
+        make_shared(line, a, b);
+        push_read_unique(c, line);
+        cycles(2);
+        push_evict(a, line);
+        settle();
+      end
+    endcase
+    expect_row(row, count_before);
+    clean('{line});
+    fixed_mesh(1);
+  endtask
+
+  typedef struct {
+    string row;
+    int unsigned variant;
+  } row_case_t;
+
+  localparam int unsigned NumReadRows = 10;
+  localparam int unsigned NumWriteRows = 9;
+
+  function automatic row_case_t read_row(int unsigned index);
+    case (index)
+      0: return '{"ReadShared I", 0};
+      1: return '{"ReadShared S", 1};
+      2: return '{"ReadShared U", 2};
+      3: return '{"ReadShared O", 3};
+      4: return '{"ReadShared U not forwarded", 4};
+      5: return '{"ReadUnique I", 5};
+      6: return '{"ReadUnique U", 6};
+      7: return '{"ReadUnique U not forwarded", 7};
+      8: return '{"ReadUnique S", 8};
+      default: return '{"ReadUnique O", 9};
+    endcase
+  endfunction
+
+  function automatic row_case_t write_row(int unsigned index);
+    case (index)
+      0: return '{"CleanUnique S", 10};
+      1: return '{"CleanUnique O", 11};
+      2: return '{"CleanUnique O", 12};
+      3: return '{"CleanUnique as ReadUnique U", 13};
+      4: return '{"MakeUnique", 14};
+      5: return '{"WriteBackFull owner", 15};
+      6: return '{"WriteBackFull stale", 16};
+      7: return '{"Evict holder", 17};
+      default: return '{"Evict not holder", 18};
+    endcase
+  endfunction
+
+  task automatic test_flows(bit writes);
+    int unsigned rows = writes ? NumWriteRows : NumReadRows;
+    for (int unsigned index = 0; index < rows; index++) begin
+      row_case_t row = writes ? write_row(index) : read_row(index);
+      run_row(row.row, row.variant);
+    end
+  endtask
+
+  // Far atomics from I, S, U and O, and to a line Modified in another agent
+  task automatic test_flows_atomic();
+    string states[4] = '{"I", "S", "U", "O"};
+    for (int variant = 0; variant < 4; variant++) begin
+      line_t line = fresh();
+      longint count_before = row_count({"Atomic ", states[variant]});
+      case (variant)
+        1: make_shared(line, 0, 1 % NumAgents);
+        2: make_unique_clean(line, 1 % NumAgents);
+        3: make_owned(line, 1 % NumAgents, 2 % NumAgents);
+        default: ;
+      endcase
+      push_atomic(0, line, 8 * $urandom_range(7, 0), ReqAtomicAdd, {$urandom, $urandom});
+      settle();
+      expect_row({"Atomic ", states[variant]}, count_before);
+      clean('{line});
+    end
+    test_atomic_modified();
+  endtask
+
+  task automatic test_atomic_modified();
+    line_t line = fresh();
+    longint count_before = row_count("Atomic U");
+    longint applied = ref_model::atomics_applied;
+    store(1 % NumAgents, line);
+    push_atomic(0, line, 0, ReqAtomicMax, 64'h7FFF_0000_0000_0000, 0, 1'b1, 1'b1);
+    push_atomic(2 % NumAgents, line, 4, ReqAtomicCompare, 64'hFEED, 64'h0, 1'b0);
+    settle();
+    expect_row("Atomic U", count_before);
+    tb_check(ref_model::atomics_applied >= applied + 2, "the atomics to a Modified line did not both take effect");
+    load(1 % NumAgents, line);
+    clean('{line});
+  endtask
+
+  // A clean eviction crossing an invalidating snoop and a forwarding one
+  task automatic test_evict_cross();
+    longint unique_before = ref_model::crossing_count("ReqEvict SnpUnique");
+    longint forward_before = ref_model::crossing_count("ReqEvict SnpSharedFwd");
+    run_row("Evict not holder", 18);
+    run_row("ReadShared U not forwarded", 4);
+    run_row("ReadUnique U not forwarded", 7);
+    expect_crossing("ReqEvict SnpUnique", unique_before);
+    expect_crossing("ReqEvict SnpSharedFwd", forward_before);
+  endtask
+
+  // WriteBackFull crossing each snoop an agent request can send, and a
+  // back-invalidation
+  task automatic test_wb_cross();
+    string kinds[4] = '{"SnpSharedFwd", "SnpUniqueFwd", "SnpUnique", "SnpMakeInvalid"};
+    fixed_mesh(4);
+    foreach (kinds[kind]) begin
+      line_t line = fresh();
+      longint count_before = ref_model::crossing_count({"ReqWriteBackFull ", kinds[kind]});
+      int a = 0;
+      int b = 1 % NumAgents;
+      int c = 2 % NumAgents;
+      case (kind)
+        0: begin
+          store(a, line);
+          push_load(b, line);
+        end
+        1: begin
+          store(a, line);
+          push_read_unique(b, line);
+        end
+        2: begin
+          make_owned(line, a, b);
+          push_read_unique(c, line);
+        end
+        default: begin
+          store(a, line);
+          push_store_full(b, line, {$urandom, $urandom});
+        end
+      endcase
+      cycles(2);
+      push_evict(a, line);
+      settle();
+      expect_crossing({"ReqWriteBackFull ", kinds[kind]}, count_before);
+      load(c, line);
+      clean('{line});
+    end
+    fixed_mesh(1);
+  endtask
+
+  // Back-invalidation of a line that has a request in flight. The set is
+  // filled with lines of two holders and X, which one agent holds Modified,
+  // so X is the victim when a fifth line arrives. The request for X and the
+  // fifth line are sent a few cycles apart, over a range of offsets.
+  task automatic victim_sweep(req_op_e op, string crossing);
+    longint count_before = ref_model::crossing_count(crossing);
+    longint waiting_before = ref_model::crossing_count("BI with a request waiting");
+    int owner = 0;
+    int requester = (NumAgents > 3) ? 3 : 1;
+    fixed_mesh(2);
+    for (int offset = -4; offset <= 8; offset++) begin
+      int set = $urandom_range(CFG.NumSets - 1, 0);
+      line_t victim = fresh(set);
+      line_t others[$];
+      restart();
+      fixed_mesh(2);
+      store(owner, victim);
+      for (int way = 1; way < CFG.NumWays; way++) begin
+        line_t line = fresh(set);
+        others.push_back(line);
+        load(1 % NumAgents, line);
+        load(2 % NumAgents, line);
+      end
+      others.push_back(fresh(set));
+      if (offset < 0) begin
+        request_for(op, requester, owner, victim);
+        cycles(-offset);
+        push_load(1 % NumAgents, others[$]);
+      end else begin
+        push_load(1 % NumAgents, others[$]);
+        cycles(offset);
+        request_for(op, requester, owner, victim);
+      end
+      settle();
+      load(2 % NumAgents, victim);
+      clean(others);
+      clean('{victim});
+      u_invariants.check($sformatf("after the victim sweep at offset %0d", offset));
+    end
+    fixed_mesh(1);
+    expect_crossing(crossing, count_before);
+    expect_crossing("BI with a request waiting", waiting_before);
+  endtask
+
+  task automatic request_for(req_op_e op, int requester, int owner, line_t line);
+    case (op)
+      ReqReadShared: push_load(requester, line);
+      ReqWriteBackFull: push_evict(owner, line);
+      ReqIoRead: fork
+        io_read_line(0, line);
+      join_none
+      default: push_atomic(requester, line, 8, ReqAtomicAdd, 64'd1);
+    endcase
+  endtask
+
+  // I/O line requests
+  task automatic io_read_line(int port, line_t line);
+    logic [7:0] data[$];
+    resp_err_e resp;
+    if (port == 0) dhn_tb_top.u_io0.read_burst(4'(port), line_addr(line), 5, 64, data, resp);
+    else dhn_tb_top.u_io1.read_burst(4'(port), line_addr(line), 5, 64, data, resp);
+  endtask
+
+  task automatic io_write(int port, line_t line, int unsigned offset, int unsigned length);
+    logic [7:0] data[$];
+    resp_err_e resp;
+    repeat (length) data.push_back(8'($urandom));
+    if (port == 0) dhn_tb_top.u_io0.write_burst(4'(port), line_addr(line, offset), 5, data, resp);
+    else dhn_tb_top.u_io1.write_burst(4'(port), line_addr(line, offset), 5, data, resp);
+  endtask
+
+  task automatic test_flows_io();
+    string states[4] = '{"I", "S", "U", "O"};
+    for (int variant = 0; variant < 4; variant++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        line_t line = fresh();
+        string row = (kind == 0) ? {"IoRead ", states[variant]} :
+            (kind == 1) ? {"I/O full write ", states[variant]} : {"I/O partial write ", states[variant]};
+        longint count_before = row_count(row);
+        case (variant)
+          1: make_shared(line, 0, 1 % NumAgents);
+          2: make_unique_clean(line, 1 % NumAgents);
+          3: make_owned(line, 1 % NumAgents, 2 % NumAgents);
+          default: ;
+        endcase
+        case (kind)
+          0: io_read_line(variant % 2, line);
+          1: io_write(variant % 2, line, 0, 64);
+          default: io_write(variant % 2, line, 5, 19);
+        endcase
+        settle();
+        expect_row(row, count_before);
+        load(0, line);
+        clean('{line});
+      end
+    end
+
+    // Refused bursts: another slice's line and a burst leaving its line
+    begin
+      logic [7:0] data[$];
+      resp_err_e resp;
+      longint bursts = ref_model::io_bursts_checked;
+      dhn_tb_top.u_io0.read_burst(4'd1, line_addr(fresh()) ^ (PaW'(1) << LineOffW), 5, 32, data, resp);
+      tb_check(resp == RespDecErr, $sformatf("read of another slice's line answered %0d", resp));
+      dhn_tb_top.u_io1.read_burst(4'd2, line_addr(fresh(), 48), 5, 32, data, resp);
+      tb_check(resp == RespDecErr, $sformatf("read across a line answered %0d", resp));
+      tb_check(ref_model::io_bursts_checked >= bursts + 2, "refused bursts were not seen at the port");
+    end
+  endtask
+
+  // WriteBackFull crossing the SnpOnce of an I/O read
+  task automatic test_wb_cross_io();
+    line_t line = fresh();
+    longint count_before = ref_model::crossing_count("ReqWriteBackFull SnpOnce");
+    store(0, line);
+    fork
+      io_read_line(0, line);
+    join_none
+    cycles(3);
+    push_evict(0, line);
+    settle();
+    expect_crossing("ReqWriteBackFull SnpOnce", count_before);
+    clean('{line});
+  endtask
+
+  // A register frees in the cycle of a widening allocation. Every register
+  // holds one line. A new line V fills the set of Z, the only line of its
+  // register, so Z is back-invalidated and its register frees when the BI
+  // completes. V itself widens the register of D, one bit away. W, one bit
+  // away from Z, is sent a chosen number of cycles after V and widens Z's
+  // register, so over the sweep its commit meets the BI's decrement.
+  task automatic test_region_widen();
+    longint hits_before = u_invariants.free_and_widen;
+    int unsigned span = arg_int("widen_span", 48);
+    for (int offset = 0; offset < span && u_invariants.free_and_widen == hits_before; offset++) begin
+      int set = $urandom_range(CFG.NumSets / 2 - 1, 0) * 2;
+      line_t z = fresh(set);
+      line_t mates[$];
+      line_t fillers[$];
+      line_t v;
+      line_t d;
+      line_t w;
+      restart();
+      fixed_mesh(2);
+      load(0, z);
+      for (int way = 1; way < CFG.NumWays; way++) begin
+        line_t line = fresh(set);
+        mates.push_back(line);
+        load(1 % NumAgents, line);
+        load(2 % NumAgents, line);
+      end
+      v = fresh(set);
+      d = v ^ line_t'(1);
+      w = z ^ line_t'(1);
+      load(3 % NumAgents, d);
+      for (int index = CFG.NumWays + 1; index < CFG.NumRegions; index++) begin
+        line_t line = fresh((set + 3 + 2 * (index - CFG.NumWays - 1)) % CFG.NumSets);
+        fillers.push_back(line);
+        load(index % NumAgents, line);
+      end
+      u_invariants.check("with every region register in use");
+      push_load(1 % NumAgents, v);
+      cycles(offset);
+      push_load(2 % NumAgents, w);
+      settle();
+      u_invariants.check($sformatf("after a BI beside a widening %0d cycles later", offset));
+      if (u_invariants.free_and_widen != hits_before) begin
+        $display("region register freed in the cycle of a widening allocation, W sent %0d cycles after V", offset);
+      end
+      clean('{z, v, d, w});
+      clean(mates);
+      clean(fillers);
+    end
+    fixed_mesh(1);
+    tb_check(u_invariants.free_and_widen > hits_before, "no register freed in the cycle of a widening allocation");
+  endtask
+
+  // Random mixes of every request type with backpressure on every channel
+  task automatic test_random();
+    int unsigned rounds = arg_int("rounds", 2);
+    longint bi_before = ref_model::bi_checked;
+    for (int round = 0; round < rounds; round++) begin
+      dhn_tb_top.start_traffic(arg_int("ops", 400), line_t'(1) << 28, arg_int("lines", 4 * CFG.NumSets * CFG.NumWays),
+                               1'b0);
+      settle();
+      u_invariants.check($sformatf("after random round %0d", round));
+    end
+    tb_check(ref_model::bi_checked > bi_before, "random traffic caused no back-invalidation");
+    tb_check(ref_model::retries_seen != 0, "random traffic caused no RetryAck");
+  endtask
+
+  // Reset in mid-traffic, then the first access each port allows
+  task automatic test_reset();
+    int unsigned resets = arg_int("resets", 3);
+    for (int round = 0; round < resets; round++) begin
+      longint ops_before = stats_total(NumAgents).ops_done;
+      logic [ApbDataW-1:0] data;
+      dhn_tb_top.start_traffic(arg_int("ops", 200), line_t'(1) << 28, 8 * CFG.NumSets, 1'b0);
+      cycles($urandom_range(3000, 300));
+      tb_check(stats_total(NumAgents).ops_done != ops_before, "no traffic before the reset");
+      dhn_tb_top.reset_system($urandom_range(12, 4));
+      dhn_tb_top.start_traffic(arg_int("ops", 200), line_t'(1) << 28, 8 * CFG.NumSets, 1'b0);
+
+      // Setup phase in cycle 1, so the access completes in cycle 3
+      apb_read(RegId, data);
+      tb_check(dhn_tb_top.u_apb.last_wait_states == 1 && data == 32'h4448_4E01,
+               $sformatf("ID read from cycle 1 after reset: %08h after %0d wait states", data,
+                         dhn_tb_top.u_apb.last_wait_states));
+      apb_read(RegStatus, data);
+      tb_check(dhn_tb_top.u_apb.last_wait_states == 0, "second APB access after reset waited");
+      dhn_tb_top.wait_ready();
+      cycles(4);
+      tb_check(dhn_tb_top.first_req_flit == dhn_tb_top.first_req_credit + 1,
+               $sformatf("first REQ flit in cycle %0d, first REQ credit in cycle %0d", dhn_tb_top.first_req_flit,
+                         dhn_tb_top.first_req_credit));
+      settle();
+      u_invariants.check($sformatf("after reset %0d", round));
+    end
+  endtask
+
+  // I/O read in the cycle of the first REQ credit after reset
+  task automatic test_reset_io();
+    longint first_ar = -1;
+    dhn_tb_top.start_traffic(200, line_t'(1) << 28, 64, 1'b0);
+    cycles(500);
+    dhn_tb_top.reset_system(6);
+    fork
+      io_read_line(0, fresh());
+      begin
+        while (!(dhn_tb_top.io0_req.ar_valid && dhn_tb_top.io0_rsp.ar_ready)) @(posedge dhn_tb_top.clk);
+        first_ar = dhn_tb_top.edge_count;
+      end
+    join
+    tb_check(first_ar >= 0 && first_ar == dhn_tb_top.first_req_credit,
+             $sformatf("first I/O AR handshake in cycle %0d, first REQ credit in cycle %0d", first_ar,
+                       dhn_tb_top.first_req_credit));
+    settle();
+  endtask
+
+  // Uncorrectable error in a wide way: broadcast, exact rewrite and the log
+  task automatic test_ecc_double();
+    line_t line = fresh();
+    line_t other = alias_of(line, 1);
+    logic [ApbDataW-1:0] data;
+    longint broadcasts = ref_model::broadcasts;
+    apb_write_reg(RegIrqEnable, 32'h2);
+    apb_write_reg(RegEccInject, 32'h7);
+    load(0, line);
+    apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
+    u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
+    load(1 % NumAgents, line);
+    tb_check(ref_model::broadcasts > broadcasts, "a request on the damaged entry was not broadcast");
+    tb_check(dhn_tb_top.irq === 1'b1, "irq_o is low after an uncorrectable error");
+    apb_read(RegEccLog, data);
+    tb_check(data[0] && data[1] && data[2] && data[31:16] == 16'(line[SetW-1:0]),
+             $sformatf("ECC_LOG %08h after an uncorrectable wide error in set %0d", data, line[SetW-1:0]));
+    apb_read(RegEccUncorrCount, data);
+    tb_check(data != 0, "ECC_UNCORR_COUNT is zero after an uncorrectable error");
+    apb_read(RegIrqStatus, data);
+    tb_check(data[1], $sformatf("IRQ_STATUS %08h without ECC_UNCORR", data));
+
+    // The rewritten exact entry serves the line. A line of the same set and
+    // partial tag reaches the damaged way only as a region hit.
+    broadcasts = ref_model::broadcasts;
+    store(2 % NumAgents, line);
+    load(0, line);
+    tb_check(ref_model::broadcasts == broadcasts, "the rewritten entry did not serve its line");
+    apb_write_reg(RegCtrl, 32'h2);
+    load(0, other);
+    apb_write_reg(RegCtrl, 32'h0);
+    tb_check(ref_model::broadcasts > broadcasts, "a line sharing the damaged partial tag was not broadcast");
+    apb_write_reg(RegIrqStatus, 32'h7);
+    apb_write_reg(RegEccLog, 32'h1);
+    dhn_tb_top.start_traffic(100, line_t'(1) << 28, 4 * CFG.NumSets, 1'b0);
+    settle();
+    u_invariants.check("after an uncorrectable error");
+  endtask
+
+  // Single-bit errors in both arrays under traffic: every request completes,
+  // nothing is counted twice and nothing is treated as uncorrectable
+  task automatic test_ecc_single();
+    int unsigned injections = arg_int("injections", 8);
+    logic [ApbDataW-1:0] count;
+    logic [ApbDataW-1:0] uncorrectable;
+    dhn_tb_top.start_traffic(arg_int("ops", 400), line_t'(1) << 28, 4 * CFG.NumSets, 1'b0);
+    for (int unsigned index = 0; index < injections; index++) begin
+      cycles(300);
+      apb_write_reg(RegEccInject, (index % 2 == 0) ? 32'h3 : 32'h1);
+      apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
+    end
+    settle();
+    apb_read(RegEccCorrCount, count);
+    apb_read(RegEccUncorrCount, uncorrectable);
+    $display("ecc: %0d single-bit injections, ECC_CORR_COUNT %0d, ECC_UNCORR_COUNT %0d", injections, count,
+             uncorrectable);
+    tb_check(count != 0 && count <= injections, $sformatf("%0d correctable errors counted for %0d injections", count,
+                                                          injections));
+    tb_check(uncorrectable == 0, $sformatf("%0d uncorrectable errors after single-bit injections", uncorrectable));
+    tb_check(ref_model::broadcasts == 0, "a single-bit error caused a broadcast");
+
+    // Corrected words were written back, so the same traffic adds at most
+    // the errors that were not read yet
+    dhn_tb_top.start_traffic(arg_int("ops", 400), line_t'(1) << 28, 4 * CFG.NumSets, 1'b0);
+    settle();
+    apb_read(RegEccCorrCount, count);
+    tb_check(count <= injections, $sformatf("%0d correctable errors counted for %0d injections", count, injections));
+    u_invariants.check("after single-bit errors");
+  endtask
+
+  // Flush walk under traffic while one agent holds back its CompAcks, so
+  // the walk meets entries whose grant is still on its way
+  task automatic test_flush();
+    longint bi_before = ref_model::bi_checked;
+    logic [ApbDataW-1:0] data;
+    dhn_tb_top.start_traffic(arg_int("ops", 300), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
+    cycles(1500);
+    for (int round = 0; round < 3; round++) begin
+      hold_acks[1 % NumAgents] = 1'b1;
+      apb_write_reg(RegCtrl, 32'h1);
+      cycles(200);
+      hold_acks[1 % NumAgents] = 1'b0;
+      apb_poll(RegStatus, 32'h0, 32'h2, 5000);
+      cycles(300);
+    end
+    settle();
+    apb_read(RegStatus, data);
+    tb_check(data[1] == 1'b0, $sformatf("STATUS %08h still shows a flush", data));
+    tb_check(ref_model::bi_checked > bi_before, "the flush back-invalidated nothing");
+    u_invariants.check("after flushes under traffic");
+  endtask
+
+  // Drain a way under traffic, let it power off, enable it again with its
+  // power-good late, then make the narrow word of a set be rebuilt
+  task automatic test_drain();
+    logic [ApbDataW-1:0] data;
+    logic [ApbDataW-1:0] all_ways = (32'h1 << CFG.NumWays) - 1;
+    int way = CFG.NumWays - 1;
+    longint bi_before = ref_model::bi_checked;
+    dhn_tb_top.power_delay = 60;
+    dhn_tb_top.start_traffic(arg_int("ops", 400), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
+    cycles(1500);
+    apb_write_reg(RegWayEnable, all_ways & ~(32'h1 << way));
+    apb_poll(RegWayPower, 32'h1 << way, 32'h1 << way, 5000);
+    apb_read(RegWayStatus, data);
+    tb_check(data[way] == 1'b0 && data[16+way] == 1'b0, $sformatf("WAY_STATUS %08h after way %0d powered off", data,
+                                                                  way));
+    tb_check(ref_model::bi_checked > bi_before, "the drain back-invalidated nothing");
+    apb_write_reg(RegWayEnable, all_ways);
+    apb_poll(RegWayStatus, all_ways, all_ways, 5000);
+    apb_poll(RegStatus, 32'h0, 32'h8, 5000);
+    apb_write_reg(RegEccInject, 32'h5);
+    settle();
+    apb_read(RegEccUncorrCount, data);
+    $display("drain: way %0d off and on again, %0d uncorrectable errors seen after a narrow double injection", way,
+             data);
+    u_invariants.check("after a drain, a power cycle and a narrow rebuild");
+    dhn_tb_top.power_delay = 20;
+  endtask
+
+  // Pointer: a fifth sharer turns the entry coarse, and CleanUnique on a
+  // coarse entry is served as ReadUnique unless the requester is the owner
+  task automatic test_ptr_coarse();
+    line_t line = fresh();
+    longint count_before = row_count("CleanUnique as ReadUnique S");
+    longint overshoot = ref_model::inaccurate_snoops;
+    if (!CFG.PointerDir || NumAgents < 8) begin
+      tb_error("the coarse test needs the Pointer build");
+      return;
+    end
+    make_shared(line, 0, 1);
+    for (int agent = 2; agent < 7; agent++) load(agent, line);
+    push_evict(4, line);
+    settle();
+    store(5, line);
+    expect_row("CleanUnique as ReadUnique S", count_before);
+    for (int agent = 0; agent < 8; agent++) load(agent, line);
+    push_read_unique(9, line);
+    settle();
+    tb_check(ref_model::inaccurate_snoops > overshoot, "the coarse entry caused no overshoot");
+    clean('{line});
+  endtask
+
+  // Accept to ARVALID on an idle slice, per request
+  longint req_cycle[line_t];
+  longint ar_cycle[line_t];
+  bit latency_watch;
+  logic clk;
+
+  assign clk = dhn_tb_top.clk;
+
+  always @(posedge clk) begin
+    if (latency_watch && dhn_tb_top.rst_n && dhn_tb_top.req_valid) begin
+      req_cycle[addr_line(dhn_tb_top.req_flit.addr)] = dhn_tb_top.edge_count;
+    end
+    if (latency_watch && dhn_tb_top.rst_n && dhn_tb_top.mem_req.ar_valid
+        && req_cycle.exists(addr_line(dhn_tb_top.mem_req.ar.addr))
+        && !ar_cycle.exists(addr_line(dhn_tb_top.mem_req.ar.addr))) begin
+      ar_cycle[addr_line(dhn_tb_top.mem_req.ar.addr)] = dhn_tb_top.edge_count;
+    end
+  end
+
+  task automatic measure_latency(string what, line_t line, int unsigned limit, req_op_e op, int agent);
+    settle();
+    cycles(50);
+    latency_watch = 1'b1;
+    req_cycle.delete(line);
+    ar_cycle.delete(line);
+    case (op)
+      ReqReadUnique: push_read_unique(agent, line);
+      ReqReadShared: push_load(agent, line);
+      default: push_atomic(agent, line, 0, op, 64'd1);
+    endcase
+    settle();
+    latency_watch = 1'b0;
+    if (!req_cycle.exists(line) || !ar_cycle.exists(line)) begin
+      tb_error($sformatf("%s: no REQ flit or no AR seen for line %0h", what, line));
+    end else begin
+      longint latency = ar_cycle[line] - req_cycle[line];
+      $display("accept to ARVALID, %s: %0d cycles (limit %0d)", what, latency, limit);
+      tb_check(latency <= limit, $sformatf("%s: accept to ARVALID %0d cycles, limit %0d", what, latency, limit));
+    end
+  endtask
+
+  task automatic test_latency();
+    line_t shared = fresh();
+    dhn_tb_top.stall_pct = 0;
+    dhn_tb_top.u_mem.fixed_latency = 100;
+    fixed_mesh(1);
+    measure_latency("region miss, ReadShared", fresh(), 6, ReqReadShared, 0);
+    measure_latency("region miss, ReadUnique", fresh(), 6, ReqReadUnique, 1);
+    make_shared(shared, 1, 2);
+    measure_latency("lookup without snoop, ReadShared on S", shared, 9, ReqReadShared, 3);
+    apb_write_reg(RegCtrl, 32'h2);
+    measure_latency("lookup without snoop, ReadShared on I", fresh(), 9, ReqReadShared, 0);
+    measure_latency("lookup without snoop, ReadUnique on I", fresh(), 9, ReqReadUnique, 1);
+    apb_write_reg(RegCtrl, 32'h0);
+  endtask
+
+  task automatic test_latency_atomic();
+    dhn_tb_top.stall_pct = 0;
+    dhn_tb_top.u_mem.fixed_latency = 100;
+    fixed_mesh(1);
+    measure_latency("region miss, atomic", fresh(), 6, ReqAtomicAdd, 0);
+    apb_write_reg(RegCtrl, 32'h2);
+    measure_latency("lookup without snoop, atomic on I", fresh(), 9, ReqAtomicAdd, 0);
+    apb_write_reg(RegCtrl, 32'h0);
+  endtask
+
+  // Read bandwidth: every agent reads lines nobody holds, within its share
+  // of its cache, from a 100-cycle memory with 10% backpressure
+  task automatic test_bandwidth();
+    int unsigned lines = arg_int("bw_lines", 1200);
+    int unsigned window = 20000;
+    longint pairs = 0;
+    longint first_r;
+    real rate;
+    dhn_tb_top.stall_pct = 10;
+    dhn_tb_top.u_mem.fixed_latency = 100;
+    comp_data_pair_cycles.delete();
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      traffic[agent] = '{enable: 1'b1, ops: lines, base: (line_t'(agent) << 20) + 3, lines: lines, sequential: 1'b1,
+                         load_pct: 100, default: 0};
+    end
+    settle();
+    first_r = dhn_tb_top.first_r_beat;
+    foreach (comp_data_pair_cycles[index]) begin
+      if (comp_data_pair_cycles[index] >= first_r && comp_data_pair_cycles[index] < first_r + window) pairs++;
+    end
+    tb_check(first_r >= 0 && comp_data_pair_cycles.size() != 0 && comp_data_pair_cycles[$] >= first_r + window,
+             "the reads ended before the measurement window did");
+    rate = real'(pairs) / real'(window);
+    $display("read bandwidth: %0.3f lines a cycle (%0d lines in %0d cycles from the first R beat, 100-cycle memory, 10%% backpressure)",
+             rate, pairs, window);
+    tb_check(rate >= 0.45, $sformatf("read bandwidth %0.3f lines a cycle, target 0.45", rate));
+  endtask
+
+  // Tag reads avoided, from the event counters
+  task automatic counter_read(int unsigned index, output longint unsigned value);
+    logic [ApbDataW-1:0] low;
+    logic [ApbDataW-1:0] high;
+    apb_read(RegCounters + ApbAddrW'(8 * index), low);
+    apb_read(RegCounters + ApbAddrW'(8 * index + 4), high);
+    value = {high, low};
+  endtask
+
+  task automatic report_filtering(string workload, longint served[NumReqClasses]);
+    longint unsigned narrow_bits;
+    longint unsigned wide_bits;
+    longint unsigned baseline_bits;
+    longint unsigned requests;
+    longint unsigned total = 0;
+    longint unsigned no_array;
+    longint unsigned no_wide;
+    real avoided;
+    apb_write_reg(RegCounterCtrl, 32'h1);
+    counter_read(CounterNarrowBits, narrow_bits);
+    counter_read(CounterWideBits, wide_bits);
+    counter_read(CounterBaselineBits, baseline_bits);
+    avoided = (baseline_bits == 0) ? 0.0 : 1.0 - real'(narrow_bits + wide_bits) / real'(baseline_bits);
+    $display("tag reads avoided, %s, %0d region registers: %0.1f%% (narrow %0d, wide %0d, baseline %0d bits)", workload,
+             CFG.NumRegions, 100.0 * avoided, narrow_bits, wide_bits, baseline_bits);
+    for (int class_index = 0; class_index < NumReqClasses; class_index++) begin
+      longint expected = ref_model::class_served[class_index] - served[class_index];
+      counter_read(CounterReq + class_index, requests);
+      total += requests;
+      tb_check(requests == longint'(expected), $sformatf("%s: REQ_%0d counts %0d, %0d requests were served", workload,
+                                                           class_index, requests, expected));
+      if (requests == 0) continue;
+      counter_read(CounterNoArray + class_index, no_array);
+      counter_read(CounterNoWide + class_index, no_wide);
+      tb_check(no_array <= no_wide && no_wide <= requests, $sformatf("%s: class %0d NO_ARRAY %0d NO_WIDE %0d REQ %0d",
+                                                                     workload, class_index, no_array, no_wide,
+                                                                     requests));
+      $display("  %s class %0d: %0d requests, no array %0.1f%%, no wide way %0.1f%%", workload, class_index, requests,
+               100.0 * real'(no_array) / real'(requests), 100.0 * real'(no_wide) / real'(requests));
+    end
+    tb_check(total != 0 && baseline_bits == total * CFG.NumWays * WideWordBits,
+             $sformatf("%s: BASELINE_BITS %0d for %0d requests", workload, baseline_bits, total));
+    apb_write_reg(RegCounterCtrl, 32'h0);
+    if (workload == "private streaming" && CFG.NumRegions == 64) begin
+      tb_check(avoided >= 0.70, $sformatf("private streaming avoided %0.1f%% of tag reads, target 70%%", 100.0 * avoided));
+    end
+  endtask
+
+  task automatic start_workload(output longint served[NumReqClasses]);
+    restart();
+    apb_write_reg(RegCounterCtrl, 32'h2);
+    foreach (served[index]) served[index] = ref_model::class_served[index];
+  endtask
+
+  task automatic test_filtering();
+    longint served[NumReqClasses];
+    int unsigned stream_lines = arg_int("stream_lines", 8192);
+    int unsigned tile_rounds = arg_int("tile_rounds", 8);
+    int unsigned table_ops = arg_int("table_ops", 2000);
+
+    start_workload(served);
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      traffic[agent] = '{enable: 1'b1, ops: stream_lines, base: line_t'(agent) << 20, lines: stream_lines,
+                         sequential: 1'b1, load_pct: 100, default: 0};
+    end
+    settle();
+    report_filtering("private streaming", served);
+
+    // 4 KiB tiles are 8 lines of this slice, handed from each agent to the next
+    start_workload(served);
+    for (int round = 0; round < tile_rounds; round++) begin
+      for (int agent = 0; agent < NumAgents; agent++) begin
+        for (int line = 0; line < 8; line++) push_store_full(agent, (line_t'(1) << 24) + line_t'(agent * 8 + line),
+                                                            {$urandom, $urandom});
+      end
+      settle();
+      for (int agent = 0; agent < NumAgents; agent++) begin
+        for (int line = 0; line < 8; line++) push_load(agent, (line_t'(1) << 24) + line_t'(((agent + NumAgents - 1)
+                                                                                             % NumAgents) * 8 + line));
+      end
+      settle();
+    end
+    report_filtering("producer-consumer", served);
+
+    // 256 KiB table, 512 lines of this slice, read by every agent with 1% writes
+    start_workload(served);
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      traffic[agent] = '{enable: 1'b1, ops: table_ops, base: line_t'(1) << 26, lines: 512, sequential: 1'b0,
+                         load_pct: 99, store_pct: 1, default: 0};
+    end
+    settle();
+    report_filtering("read-mostly table", served);
+  endtask
+
+  // Snoop accuracy over a random mix
+  task automatic test_accuracy();
+    longint count_before = ref_model::inaccurate_snoops;
+    longint snoops = ref_model::snoops_seen;
+    dhn_tb_top.start_traffic(arg_int("ops", 1000), line_t'(1) << 28, arg_int("lines", 2048), 1'b0);
+    settle();
+    $display("snoop accuracy, %s: %0d of %0d snoops reached an agent that held nothing",
+             CFG.PointerDir ? "Pointer" : "Full-map", ref_model::inaccurate_snoops - count_before,
+             ref_model::snoops_seen - snoops);
+    tb_check(ref_model::snoops_seen > snoops, "no snoop was sent");
+    if (!CFG.PointerDir) tb_check(ref_model::inaccurate_snoops == count_before, "Full-map sent snoops to non-holders");
+  endtask
+
+`include "dhn_counterexamples.svh"
+
+  task automatic run(input string name, output bit known);
+    req_op_e sweep = ReqEvict;
+    known = 1'b1;
+    max_errors_printed = arg_int("max_errors", 20);
+    dhn_tb_top.wait_ready();
+    case (name)
+      "flows_read": test_flows(1'b0);
+      "flows_write": test_flows(1'b1);
+      "flows_atomic": test_flows_atomic();
+      "atomic_modified": test_atomic_modified();
+      "flows_io": test_flows_io();
+      "evict_cross": test_evict_cross();
+      "wb_cross": begin
+        test_wb_cross();
+        sweep = ReqWriteBackFull;
+      end
+      "wb_cross_io": test_wb_cross_io();
+      "victim_rs": sweep = ReqReadShared;
+      "victim_atomic": sweep = ReqAtomicAdd;
+      "victim_ioread": sweep = ReqIoRead;
+      "region_widen": test_region_widen();
+      "mix": test_random();
+      "reset_traffic": test_reset();
+      "reset_io": test_reset_io();
+      "ecc_double": test_ecc_double();
+      "ecc_single": test_ecc_single();
+      "ptr_coarse": test_ptr_coarse();
+      "flush": test_flush();
+      "drain": test_drain();
+      "accept_latency": test_latency();
+      "accept_latency_atomic": test_latency_atomic();
+      "read_bandwidth": test_bandwidth();
+      "tag_reads": test_filtering();
+      "snoop_accuracy": test_accuracy();
+      default: run_counterexample(name, known);
+    endcase
+    if (sweep != ReqEvict) begin
+      victim_sweep(sweep, (sweep == ReqWriteBackFull) ? "ReqWriteBackFull SnpUnique" : "BI with a request waiting");
+    end
+    if (known) settle();
+  endtask
+
+endmodule
