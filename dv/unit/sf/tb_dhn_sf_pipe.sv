@@ -522,7 +522,7 @@ module tb_dhn_sf_pipe #(
 
   // Rewrite pass: an exact entry from the holders the snoops reported
   function automatic expect_t expect_rewrite(req_op_e kind, int r, logic [MaxAgents-1:0] after,
-                                             bit owner_valid, int owner);
+                                             bit owner_valid, int owner, bit had_entry);
     expect_t e;
     mentry_t n;
     e = expect_damaged(kind, r);
@@ -559,7 +559,10 @@ module tb_dhn_sf_pipe #(
         end
       end
     endcase
+    // An exact set with no holder leaves the line without an entry, so a
+    // clean entry that the pass finds is freed rather than rewritten.
     e.allocate = n.present;
+    e.freed = had_entry && !n.present;
     e.next = n;
     return e;
   endfunction
@@ -853,7 +856,7 @@ module tb_dhn_sf_pipe #(
     may_alloc = allocates(o.kind) || o.pass == PassRewrite;
 
     if (o.pass == PassRewrite) begin
-      e = expect_rewrite(o.kind, o.requester, o.holders, o.owner_valid, o.owner);
+      e = expect_rewrite(o.kind, o.requester, o.holders, o.owner_valid, o.owner, d.present);
     end else if (!d.present && o.region_hit && damaged_match(set, o.line)) begin
       e = expect_damaged(o.kind, o.requester);
     end else begin
@@ -980,7 +983,7 @@ module tb_dhn_sf_pipe #(
     end
     d = dir.exists(o.line) ? dir[o.line] : no_entry();
     if (o.pass == PassRewrite) begin
-      e = expect_rewrite(o.kind, o.requester, o.holders, o.owner_valid, o.owner);
+      e = expect_rewrite(o.kind, o.requester, o.holders, o.owner_valid, o.owner, d.present);
     end else if (!d.present && o.region_hit && damaged_match(set, o.line)) begin
       e = expect_damaged(o.kind, o.requester);
     end else begin
@@ -1588,6 +1591,44 @@ module tb_dhn_sf_pipe #(
   endtask
 
 
+  // Rewrite pass over a clean entry of its line. The POC never sends one,
+  // because a broadcast follows only a miss and the line is served one
+  // request at a time, so we force the pass to reach this rule of F5.
+  task automatic rewrite_over_entry();
+    int set = 15;
+    longint line;
+    int way;
+    int id;
+
+    line = line_at(set, 'h700);
+    run(ReqReadShared, line, 1);
+    way = entry_of(line).way;
+
+    // Holder left: rewritten in place
+    id = add_op(ReqIoRead, line, 0);
+    ops[id].pass = PassRewrite;
+    ops[id].holders = bit_of(2);
+    wait_idle();
+    check(ops[id].last_outcome == OutProceed && !ops[id].last_result.entry_freed,
+          "rewrite with a holder keeps the entry");
+    check(entry_of(line).present && entry_of(line).way == way && entry_of(line).owner == 2,
+          "exact entry written over the old one");
+
+    // No holder left: entry freed
+    id = add_op(ReqIoRead, line, 0);
+    ops[id].pass = PassRewrite;
+    wait_idle();
+    check(ops[id].last_outcome == OutProceed && ops[id].last_result.entry_freed
+          && int'(ops[id].last_result.way) == way, "rewrite with no holder frees the entry");
+    check(!entry_of(line).present && way_line[set][way] < 0, "freed way is empty");
+
+    // Next request misses
+    id = add_op(ReqReadShared, line, 2);
+    wait_idle();
+    check(!ops[id].last_result.dir_hit && entry_of(line).present,
+          "line allocated again after the free");
+  endtask
+
   // Drain and flush walks move entries into BI
   task automatic walks();
     int set = 14;
@@ -1822,6 +1863,9 @@ module tb_dhn_sf_pipe #(
     check_regions();
     $display("errors");
     errors();
+    check_regions();
+    $display("rewrite over an entry");
+    rewrite_over_entry();
     check_regions();
     $display("walks");
     walks();
