@@ -1,0 +1,282 @@
+=====================
+Synthesis and layout
+=====================
+
+The slice is implemented on ASAP7 with the stock OpenROAD flow
+(OpenROAD-flow-scripts), which lives outside the repository and is found
+through ``$FLOW_HOME``. What is ours sits in ``syn/``: one flow configuration
+(``config.mk``), one SDC (``constraint.sdc``), the make fragment ``syn.mk``
+that the Makefile includes, and two short OpenSTA scripts, ``sta.tcl`` for
+timing after synthesis and ``pnr_check.tcl`` for the sign-off check after
+layout. The flow reads the RTL through ``rtl/asap7.f`` in place of
+``rtl/common.f``, so arrays over 4,096 bits become fakeram and fakeregfile
+macros and the clock gate becomes the platform's ICG cell.
+
+Running the flow
+================
+
+``make synth`` takes every unit through the flow's Yosys synthesis (slang
+front end, ``abc_speed`` mapped at the 1,739 ps clock) at full size, in both
+builds, and then times the netlist with OpenSTA at the slow corner (SS,
+0.63 V, 100 C). We synthesize unit by unit because the slice top level is not
+complete yet, and because the largest units alone (``dhn_poc`` at 122,000
+cells, ``dhn_region_filter`` and ``dhn_sf_pipe`` at 82,000) add up to far more
+than the 40,000 cells that the flow takes in one piece. ``make synth-<unit>``
+runs one unit. The target fails when a unit does not synthesize or has
+negative setup slack, after all units have run.
+
+``make pnr`` runs each unit at 512 sets (``DhnFullPnrCfg``) through the whole
+flow to a routed and reported design, and then checks it: every net routed,
+no detailed-route DRC violation, and no negative setup or hold slack at the
+slow (WC) or fast (BC) corner with extracted parasitics. It runs outside CI.
+``make pnr-<unit>`` runs one unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SYN_UNITS``
+     - all units
+     - Units for ``make synth``
+   * - ``SYN_CFGS``
+     - ``DhnFullCfg DhnPtrCfg``
+     - Configurations from ``dhn_pkg`` for ``make synth``
+   * - ``PNR_UNITS``
+     - ``SYN_UNITS``
+     - Units for ``make pnr``
+   * - ``PNR_CFG``
+     - ``DhnFullPnrCfg``
+     - Configuration for ``make pnr``
+   * - ``NUM_CORES``
+     - 4
+     - Threads given to OpenROAD
+
+Each unit works in ``build/syn/<unit>/`` or ``build/pnr/<unit>/``, with the
+flow's own ``logs``, ``reports`` and ``results`` folders there. Our reports go
+to a folder named after the configuration beside them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``summary.txt``
+     - Cells, flops, macros, area, worst slack of each path group and of the
+       unit, with start, end and logic levels
+   * - ``setup_paths.rpt``
+     - The five worst paths of each group in full
+   * - ``setup_ends.rpt``
+     - The worst endpoints of each group
+   * - ``ports.rpt``
+     - Worst slack through each port, by bus
+   * - ``check_setup.rpt``
+     - Unclocked registers, ports without delays and loops (empty when
+       clean)
+   * - ``WC_setup.rpt`` and the like
+     - After layout, the worst paths at each corner
+
+``build/syn/summary.txt`` holds one line per unit and configuration.
+
+A unit's top module is found by name under ``rtl/*/``, and its file list is
+the ``.f`` file named after its folder (``rtl/pm/pm.f`` for ``dhn_pm``).
+
+Constraints
+===========
+
+Every unit and the slice share one SDC. The port budgets stand for the
+neighbouring unit's share of a cycle, so a unit can be timed alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``clk_i``
+     - 1,739 ps
+     - 575 MHz
+   * - Maximum input and output delay
+     - 348 ps
+     - 20% of the period for logic in the neighbouring unit
+   * - Minimum input delay
+     - 40 ps
+     - Clock-to-output of a flop at the fast corner
+   * - Minimum output delay
+     - 0 ps
+     - No credit taken for the receiving flop's hold time
+   * - Input driver and output load
+     - ``BUFx2``, 2.3 fF
+     - About four gate inputs
+   * - False path from ``way_power_good_i``
+     -
+     - The power switches answer asynchronously, and ``dhn_sync`` samples
+       them
+
+``rst_ni`` keeps the port delays, because inside the slice it comes from the
+reset synchronizer's flop. Until placement the reset net is unbuffered (one
+net to every flop), so ``sta.tcl`` turns recovery and removal checks off and
+times data pins only. The layout flow buffers the reset tree and times it
+like any other path.
+
+Reading the synthesis timing
+============================
+
+Timing after synthesis has no wires and no buffer trees beyond what abc
+inserted. It is optimistic on long nets and pessimistic on nets with many
+loads, because a net that drives 64 macro pins is seen as one gate into
+320 fF. ``summary.txt`` counts the nets with more than 32 loads, and a path
+through one of them should be judged by its logic, not its slack.
+
+Paths are grouped by where they start and end (``reg2reg``, ``in2reg``,
+``reg2out``, ``in2out``, and ``to_mem`` and ``from_mem`` for macro pins).
+The port budgets are estimates until the slice is timed as a whole, so
+``reg2reg`` is the figure to trust. A path from one unit into another has at
+least the sum of the two slacks that ``ports.rpt`` lists for its ends, less
+1,043 ps (the period less both port budgets), and a path that passes through
+a third unit's in-to-out logic loses another 1,043 ps. For example, the
+region match in the allocation cycle runs from the POC's ``region_line_o``
+(+799 ps) through the region filter's lookup (+399 ps) to the POC's
+``region_hit_i`` (+976 ps), so it has at least 799 + 399 + 976 - 2,086 =
++88 ps before wires.
+
+Results
+=======
+
+Measured by ``make synth`` on ``DhnFullCfg`` (slow corner, before placement).
+Slacks are in picoseconds and area is in square micrometres, macros included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 8 8 10 10 10 24
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area
+     - Worst slack
+     - reg2reg slack
+     - Worst path (levels)
+   * - ``dhn_region_filter``
+     - 82,010
+     - 7,110
+     - 0
+     - 11,114
+     - +399
+     - +755
+     - ``lookup_line_i`` to ``lookup_hit_o`` (12)
+   * - ``dhn_victim_bi``
+     - 9,570
+     - 1,232
+     - 0
+     - 1,294
+     - +295
+     - +777
+     - ``vsel_entries_i`` to ``rotate_q`` (21)
+   * - ``dhn_pm``
+     - 18,350
+     - 3,078
+     - 0
+     - 2,631
+     - +450
+     - +728
+     - ``apb_req_i`` to ``u_counters.low_q`` (17)
+   * - ``dhn_data_buffer``
+     - 3,904
+     - 108
+     - 8
+     - 2,214
+     - +755
+     - +1,090
+     - ``wr_beat_i`` to ``wr_ready_o`` (7)
+   * - ``dhn_dat_egress``
+     - 4,611
+     - 979
+     - 0
+     - 674
+     - +1,068
+     - +1,373
+     - ``u_flits.read_ptr_q`` to ``dat_flit_o`` (7)
+   * - ``dhn_mem_master``
+     - 19,164
+     - 3,664
+     - 0
+     - 2,680
+     - +764
+     - +1,021
+     - ``poc_job_i`` to ``bi_job_ready_o`` (7)
+   * - ``dhn_sf_pipe``
+     - 81,862
+     - 5,663
+     - 272
+     - 207,143
+     - -2,641
+     - +589
+     - Write queue ``read_ptr_q`` to a wide macro's ``wd_in`` (15)
+   * - ``dhn_poc``
+     - 122,461
+     - 10,087
+     - 0
+     - 15,533
+     - +274
+     - +718
+     - ``bi_new_valid_i`` to ``buf_rsv_req_o`` (16)
+   * - ``dhn_ingress``
+     - 1,969
+     - 395
+     - 0
+     - 300
+     - +716
+     - +1,009
+     - ``rsp_ready_i`` to ``req_ready_o`` (7)
+   * - ``dhn_snoop``
+     - 23,289
+     - 3,911
+     - 0
+     - 3,276
+     - +423
+     - +802
+     - ``buf_query_txn_i`` to ``buf_query_idx_o`` (14)
+
+The one failing path is the write data of the wide filter arrays. A raw data
+bit and then its SECDED check bit each drive the 64 wide macros of a bank
+(16 ways of four fakeram_256x64 rows) with no buffering, and those two nets
+take 3.1 ns of the 4.3 ns. The logic on the path is about 700 ps, so
+placement will recover most of it, but a net across 64 macros will still
+cost a buffer tree and long wires. At 512 sets each bank has only 16 wide
+macros, so ``make pnr`` does not show the full-size fan-out.
+
+The split of F4 and F5 holds at synthesis. The region filter's covering
+choice (``choice_o``, +485 ps) meets the pipeline's ``choice_i`` with at
+least +772 ps, and the commit path from the pipeline through the filter and
+back has at least +907 ps. The F0 pick leaves the POC about 990 ps after the
+clock (``op_o``, 18 levels) and meets the pipeline's ``op_i`` with at least
++603 ps. The thinnest path between units is the allocation-cycle region match
+above, at +88 ps before wires.
+
+Layout
+======
+
+The layout flow uses the same configuration and SDC at 512 sets. Macros are
+placed by the flow with a 2 um halo, pins go one track apart because the units
+have thousands of ports on a small die, and hold is repaired after clock tree
+synthesis against the 40 ps minimum input delay.
+
+What has been run and what has not
+==================================
+
+``make synth`` has been run on ``DhnFullCfg`` for the ten units in the table.
+``dhn_atomic_alu``, ``dhn_io_port`` and the slice top level do not exist yet,
+and the whole slice has not been synthesized. The Pointer build
+(``DhnPtrCfg``) has not been synthesized. ``make pnr`` has been run on
+``dhn_victim_bi`` only. ``dhn_poc`` and ``dhn_region_filter`` do not shrink
+at 512 sets and stay past 40,000 cells, so they need a reduced layout
+configuration (fewer POC entries and region registers), which does not exist
+yet. The
+synthesized netlist has not been simulated, and no layout has been checked
+with KLayout DRC or LVS.

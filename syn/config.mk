@@ -1,0 +1,52 @@
+# OpenROAD flow configuration for one Duncannon-HN unit on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= dhn_region_filter
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DHN_CFG ?= DhnFullCfg
+
+DHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Sources
+#
+# The ASAP7 list replaces the generic common list, so the RAM and clock-gate
+# wrappers map onto macros and the platform's gate. A unit's own list sits
+# beside its module and is named after its folder (rtl/pm/pm.f).
+DHN_UNIT_DIR = $(patsubst %/,%,$(dir $(firstword $(wildcard $(DHN_ROOT)/rtl/*/$(DESIGN_NAME).sv))))
+DHN_FILE_LIST ?= $(DHN_UNIT_DIR)/$(notdir $(DHN_UNIT_DIR)).f
+dhn_read_list = $(addprefix $(DHN_ROOT)/,$(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
+DHN_COMMON_FILES = $(call dhn_read_list,$(DHN_ROOT)/rtl/asap7.f)
+DHN_UNIT_FILES = $(call dhn_read_list,$(DHN_FILE_LIST))
+
+export VERILOG_FILES = $(DHN_COMMON_FILES) \
+  $(filter-out $(addprefix %/,$(notdir $(DHN_COMMON_FILES))),$(DHN_UNIT_FILES))
+export VERILOG_TOP_PARAMS = CFG dhn_pkg::$(DHN_CFG)
+export SDC_FILE = $(DHN_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Macros behind dhn_sram_1p and dhn_sram_1r1w
+DHN_MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram_256x64 \
+  fakeram_256x128 fakeram7_2048x39 fakeram7_64x256 fakeram_512x8 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(DHN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Units have thousands of ports on a small die, so pins go one track apart.
+# The router needs extra iterations to clear the pins' spacing at the edge.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -18,7 +18,49 @@ Duncannon-HN is a directory home-node slice for a 64-core server processor. It o
 
 ## Features
 
+What works today, in both builds, and is exercised by `make test`:
+
+- The coherent main path end to end: ReadShared, ReadUnique, CleanUnique, MakeUnique, WriteBackFull and Evict in every directory state, with direct forwarding from a lone owner, snoop multicast and response collection, and dirty writeback.
+- Request ingress with RetryAck, per-agent retry counts and round-robin credit grants.
+- 64 counting region registers in front of the filter, with the covering, free and widening choice, one increment and two decrements a cycle, and region-miss reads that go to memory from the allocation cycle.
+- The F0 to F6 snoop-filter pipeline over four banks, with the narrow way-valid array, reads of only the partially matching wide ways, the set interlock, per-bank write queues, SECDED on both arrays with write-back of corrected words, the narrow rebuild after an uncorrectable error, and the all-present broadcast with an exact rewrite after a wide uncorrectable error.
+- Victim choice by fewest sharers and the 8-entry back-invalidation tracker, with BI entries at the head of their line's chain.
+- The 64-entry POC with the hazard CAM, per-line sleep chains, buffer reservation by awake entries only, and completion on CompAck and on the memory B response.
+- The 64-line data buffer, the DAT egress, the DAT-in router and the 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
+- APB registers with the whole register map decoded, the init walk, the way-init walk gated by the way's power-good input, event counters, the ECC error log with interrupt, and error injection.
+
+Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the flush and drain walks, automatic way shutdown and the clock gates of the ALU and I/O ports.
+
 ## Measured results
+
+| Target | Requirement | Measured | How |
+|---|---|---|---|
+| Accept to ARVALID, region miss | at most 6 cycles | 4 cycles (ReadShared, ReadUnique) | `make test`, test `top_full_latency` (small Full-map build, idle slice) |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) | `make test`, test `top_full_latency` |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.337 lines a cycle (missed) | full-size harness test `+test=bandwidth`, run directly with the simulator; the same measurement is `measure_bandwidth` in `make measure`, which has not completed yet |
+| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 38.4% (missed) | full-size harness test `+test=private_streaming`, run directly; `make measure` (`measure_filter_r64`) has not completed yet |
+| Tag-array bits avoided at 16 and 32 registers, producer-consumer and read-mostly table | reported | not measured yet | `make measure` (`measure_filter_r16`, `measure_filter_r32`) |
+| Snoops to non-holders, Full-map | zero outside error broadcasts | 0 in every passing top-level test | `make test` (every top-level test counts them) |
+| Snoops to non-holders, Pointer | reported | 197 of 2,449 snoops in a small-build random run | small Pointer harness, `+test=random`, run directly |
+
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`. Layout (`make pnr`) has not been run to completion.
+
+## Known issues
+
+Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it.
+
+| Issue | Failing tests | Reason |
+|---|---|---|
+| Far atomics are not built | `top_full_flows_atomic`, `top_full_atomic_modified`, `top_full_victim_atomic`, `top_full_latency_atomic`, `top_full_mix`, `top_full_reset_traffic`, `top_ptr_mix` | The ingress answers every atomic with Comp and SLVERR and gives it no entry. This is a stopgap, not the specified behaviour. The mixes include atomics, so they fail on that alone; the same mixes without atomics (`*_mix_coherent`, `top_full_reset_coherent`) pass. |
+| The I/O-coherent ports are not built | `top_full_flows_io`, `top_full_victim_ioread`, `top_full_wb_cross_io`, `top_full_reset_io` | Both AXI4 slave ports refuse every transfer. |
+| The drain walk and automatic way shutdown are not built | `top_full_drain` | A way that software disables while it holds valid entries is powered off after a fixed wait and its entries are lost, which breaks inclusion. Until the drain walk lands a way may be disabled only when it holds no valid entry. The flush walk is not built either. |
+| Snoop accuracy is counted during error broadcasts | `top_full_ecc_double`, `top_full_cx_damaged_wbf` | The specification exempts uncorrectable-error broadcasts from the accuracy count, but the tests count them. The tests must be fixed, not the design. Every other check in both tests passes. |
+| Read bandwidth is missed | none in `make test` | 0.337 lines a cycle against 0.45. About half of all REQ flits get RetryAck under this load. No fix has been tried yet. |
+| Tag-read filtering is missed | none in `make test` | 38.4% of tag-array bits avoided on private streaming against 70%. Every request reads the narrow array. No fix has been tried yet. |
+| Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
+| The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
+| Thin cross-unit timing paths | none | Synthesis estimates leave about 88 ps before wires on the allocation-cycle region lookup (POC to region filter and back) and 128 ps on the F5 BI compare. Layout has not been run. |
+| Clock gates of the ALU and I/O ports | none | Their enables are computed in `dhn_pm` but drive nothing, because the units are not built. |
 
 ## Repository
 
@@ -36,8 +78,10 @@ Duncannon-HN is a directory home-node slice for a 64-core server processor. It o
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, GNU make and a C++ compiler, and for `make model` the Debian package rumur. The ASAP7 checks read the platform's Liberty files from the OpenROAD flow in `$FLOW_HOME`.
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
+
+This is what CI runs (`.ci/run`). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make model` runs the protocol models and is not part of CI.
 
