@@ -6,8 +6,8 @@ The slice architecture was reviewed before design work began by reviewers
 who had only the requirements and the plan, and who worked concrete cases
 through it. A second review of the integration plan added five cases that
 the interface specification had to settle. Every fault below was fixed in the
-plan before the RTL was written. The last column names the test or run that
-covers it, or says that it is not yet written.
+plan or in the specification. The last column names the test or run that
+covers it and its result, or says what is not yet covered.
 
 First review
 ============
@@ -31,8 +31,9 @@ First review
      - A new BI entry goes to the head of its line's chain. An operation that
        meets a BI entry in F5 sleeps in its place, and a completing BI entry
        wakes only the next entry of its chain.
-     - Not yet written: directed top-level test of this sequence, and the
-       same case in the pipeline model.
+     - Top-level test ``victim_rs`` (passes) and the exact sequence in the
+       POC unit test ``poc_small`` (passes). The pipeline model is described
+       in the protocol models document.
    * - DR-2
      - A holds L in M, the only entry of region register R. An atomic,
        ReadShared or I/O read for L is accepted, then L becomes a victim and
@@ -42,9 +43,9 @@ First review
      - Every region lookup also compares the BI addresses and a match counts
        as a hit. A victim's count is decremented only when its BI entry
        completes.
-     - Not yet written: directed tests for an atomic, a ReadShared and an
-       I/O read arriving while their line is under back-invalidation,
-       checked against the shadow memory.
+     - ``victim_rs`` covers ReadShared (passes). ``victim_atomic`` and
+       ``victim_ioread`` are written and fail because atomics and the I/O
+       ports are not built yet.
    * - DR-3
      - A holds X in M and sends WriteBackFull. An I/O read of X goes first
        with SnpOnce, and A returns the data and drops it as stale. The
@@ -54,9 +55,8 @@ First review
      - The agent keeps writeback data until the home answers. Invalidating
        snoops remove it from the directory, so it then gets Comp. SnpOnce and
        SnpSharedFwd leave it the owner, so it gets WbGrant.
-     - Not yet written: WriteBackFull crossing SnpOnce, SnpSharedFwd,
-       SnpUnique and a back-invalidation, with memory checked afterwards.
-       The crossings are also in the message model.
+     - Top-level test ``wb_cross`` (passes), and the crossings in the message
+       model.
    * - DR-4
      - One I/O port issues 57 line reads. The first sleeps behind an agent
        entry. The other 56 take every line that requests may use and hold it
@@ -64,8 +64,7 @@ First review
      - Deadlock
      - Each I/O port reserves buffer lines in its own request order, at most
        eight at a time, with one line per port kept for it alone.
-     - Not yet written: a long run of I/O reads whose first line is hazarded,
-       with agent traffic, finishing within the completion bound.
+     - Not yet covered, because the I/O ports are not built.
    * - DR-5
      - A wide way has one flipped bit. The operation sees a non-zero
        syndrome, replays without writing, reads the same word again and
@@ -73,9 +72,8 @@ First review
      - Hang
      - F6 writes the corrected word back while the set is still locked, then
        the operation replays.
-     - Not yet written: single-bit errors injected into a wide way and a
-       narrow word under traffic, every request completes, and the array
-       holds the corrected word afterwards.
+     - Top-level test ``ecc_single`` (passes) and the pipeline unit tests,
+       which check the corrected word in the array afterwards (pass).
    * - DR-6
      - B's ReadShared adds B to L's entry and sends CompData. A flush or
        drain walk reaches L, moves it into a BI entry and snoops B before the
@@ -84,8 +82,8 @@ First review
      - Data corruption
      - The walks skip ways recorded by an active POC entry, as victim choice
        does, and come back to them after that entry completes.
-     - Not yet written: flush and drain under traffic with delayed CompAck,
-       with the inclusion check on.
+     - Not yet covered, because the flush and drain walks are not built.
+       ``drain`` is written and fails for that reason.
    * - DR-7
      - Way 15 is drained, powered off and re-enabled without being
        initialized. A narrow double-bit error makes the set be rebuilt from
@@ -95,8 +93,9 @@ First review
      - A re-enabled way is written with invalid entries before it takes
        allocations. The wide array is authoritative and every change of an
        entry, freeing included, is written to its wide way.
-     - Not yet written: drain, power off, re-enable, inject a narrow
-       double-bit error, then check the region invariant and inclusion.
+     - Partly: the way-init walk after re-enable is checked in the
+       ``pm_full`` unit test (passes). The drain, power-off and narrow
+       double-error sequence is not yet written.
    * - DR-8
      - On private streaming every read of an unheld line region-hits but
        matches no partial tag, and every Evict reads one wide way. Counting
@@ -108,23 +107,26 @@ First review
        coherent request, and report per class the fractions of requests that
        read no array and no wide way, at 16, 32 and 64 registers for all
        three workloads.
-     - Not yet written: the three workload runs, each reporting all three
-       figures.
+     - The ``tag_reads`` measurement reports all three figures. Private
+       streaming at 64 registers was run at full size (38.4%, target missed).
+       The other runs have not completed.
    * - DR-9
      - F0 held a pick over 64 entries, a 64:1 mux of the line and a
        64-register region match in series, about 2.6 ns against 1.64 ns.
      - Timing
      - The region match moves to the allocation cycle beside the CAM. F0
        only picks and checks the set interlock.
-     - Not yet run: first synthesis and timing run at full size.
+     - ``make synth`` per unit at full size. The region lookup round trip in
+       the allocation cycle leaves about 88 ps before wires. Layout not yet
+       run.
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
      - Target missed
      - Read-type requests reserve their buffer line at allocation, and F5
        writes the AR queue through a bypass, so ARVALID comes in c8.
-     - Not yet written: latency test for every request type and directory
-       state that needs no snoop.
+     - Top-level test ``latency``: 9 cycles for every lookup without a snoop
+       and 4 on a region miss (passes).
    * - DR-11
      - F5 held the covering search, a 64-way find-first and the write
        enables, about 2.1 ns, with the victim move and decrement on top.
@@ -132,9 +134,9 @@ First review
      - The covering search runs in F4 and F5 corrects it only against the
        previous cycle's commit. An operation with a victim holds F5 two
        cycles.
-     - Not yet run: first synthesis and timing run at full size. Not yet
-       written: unit test of a commit meeting the previous cycle's commit on
-       the same register.
+     - ``make synth`` of the pipeline at full size (worst slack +128 ps at
+       the slow corner), and the region filter unit test of a commit meeting
+       the previous cycle's commit (passes).
    * - DR-12
      - DAT carries one flit a cycle. If 10% backpressure removes credit
        returns for good, it carries at best 0.45 lines a cycle, and start-up
@@ -143,8 +145,8 @@ First review
      - A withheld credit is returned on a later cycle, so DAT carries 0.5
        lines a cycle and 48 outstanding reads (0.475) are the limit. The I/O
        ports keep one POC entry each, leaving 62 for agents.
-     - Not yet written: bandwidth test under the stated backpressure,
-       measured from the first R beat.
+     - Bandwidth measurement at full size: 0.337 lines a cycle, so the target
+       is still missed.
 
 Second review
 =============
@@ -166,8 +168,8 @@ Second review
      - Only awake entries reserve a buffer line. An entry that sleeps at
        allocation reserves after it wakes, and one that goes back to sleep
        before its memory read is issued returns its line.
-     - Not yet written: many same-line reads behind a back-invalidated head
-       with the buffer near its floor. The rule is also in the message model.
+     - Top-level test ``cx_buffer_starve`` (passes) and finding M-1 of the
+       message model.
    * - 2
      - Pointer build, coarse entry. R's copy was invalidated, but its group
        bit stays set. R's CleanUnique is answered with Comp, and R takes a
@@ -175,9 +177,8 @@ Second review
      - Data corruption
      - On a coarse entry CleanUnique is served as ReadUnique unless R is the
        recorded owner.
-     - Not yet written: Pointer test that overflows an entry, invalidates
-       one sharer and then sends its CleanUnique. The rule is also in the
-       message model.
+     - Top-level test ``cx_coarse_cleanunique`` in the Pointer build (passes)
+       and finding M-2 of the message model.
    * - 3
      - An I/O burst whose PA[8:6] belongs to another slice is served on the
        local line with the same PA[47:9], which is a different line.
@@ -186,8 +187,8 @@ Second review
        at 64 bytes and routes on PA[8:6], and a port answers DECERR without
        any access when PA[8:6] differs from ``slice_id_i`` or a burst leaves
        its line. Agent requests use PA[47:9] only.
-     - Not yet written: I/O bursts with a wrong PA[8:6] and bursts crossing
-       a line, expecting DECERR and no memory or snoop traffic.
+     - Not yet covered, because the I/O ports are not built. The rule is in
+       the interface specification.
    * - 4
      - WriteBackFull meets a damaged entry and no clean hit. The home cannot
        tell whether R is still the owner. WbGrant to an agent that lost its
@@ -195,9 +196,9 @@ Second review
      - Data loss or hang
      - The home sends SnpOnce to R and sends WbGrant only if R still reports
        the line dirty, otherwise Comp.
-     - Not yet written: wide double-bit error on an owned line, then its
-       WriteBackFull with and without a crossing invalidation. The three
-       choices are also compared in the message model.
+     - Top-level test ``cx_damaged_wbf``. Its data checks pass, and it fails
+       only on the snoop-accuracy count during the broadcast, a test fault
+       listed in the README. Finding M-3 of the message model.
    * - 5
      - A way is re-enabled and its invalidation walk starts while its supply
        is still ramping, so the writes are lost and garbage entries remain.
@@ -206,5 +207,6 @@ Second review
        its power-off bit clears, the way's invalidation walk starts only when
        power-good is seen, and the way takes no reads, writes or allocations
        until that walk ends.
-     - Not yet written: re-enable with power-good delayed, traffic to the
-       set meanwhile, then the region invariant and inclusion check.
+     - Partly: the ``pm_full`` unit test delays power-good and checks that
+       the way-init walk waits for it (passes). The same with traffic and the
+       invariant check is not yet written.
