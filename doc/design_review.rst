@@ -210,3 +210,40 @@ Second review
      - Partly: the ``pm_full`` unit test delays power-good and checks that
        the way-init walk waits for it (passes). The same with traffic and the
        invariant check is not yet written.
+
+Protocol model findings
+=======================
+
+The protocol models confirmed cases 1, 2 and 4 above and found two more
+faults in the plan, recorded here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - M-4
+     - After a wide uncorrectable error, the entry is rebuilt from SnpOnce
+       answers, and an agent that answered in E is recorded as a sharer. It
+       later stores silently, and the next I/O read returns stale memory.
+     - Data corruption
+     - An agent that answers UC or UD becomes the owner of a U entry in the
+       rewrite.
+     - Run ``case_rebuild`` of ``make -C model counterexamples`` (the fault
+       returns without the fix). No top-level test yet, because the I/O
+       ports are not built.
+   * - P-1
+     - Two back-to-back allocations in different sets both choose a register
+       one below its maximum count, and the second increment overflows it.
+       At full size the count wraps and the register can free while entries
+       still point to it.
+     - Data corruption
+     - A register is chosen only while its count leaves room for every
+       commit that can land ahead of the operation (below 65,534 when
+       covering, below 65,531 when widened).
+     - Run ``case_saturation`` of ``make -C model counterexamples``, and the
+       saturation run of the ``region_filter`` unit test (passes).

@@ -978,6 +978,11 @@ Such a request always gets the reserved entry. A retried request takes its
 place in the line order when its resend is accepted, not when it was first
 sent.
 
+The slice sends RetryAck before the PCrdGrant that answers it, but the mesh
+does not keep RSP flits in order, so an agent can see a PCrdGrant before its
+RetryAck. It must count such a grant and use it for the next request that is
+retried.
+
 Where requests meet
 ===================
 

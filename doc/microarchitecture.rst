@@ -251,12 +251,19 @@ A new directory entry is counted under a register chosen by these rules, in
 order:
 
 #. the lowest-index valid register that covers the line and whose count is
-   below 65,535,
+   below 65,534,
 #. otherwise the lowest free register, which takes base = L and an exact
    mask,
 #. otherwise the register whose widening to cover L clears the fewest mask
    bits (popcount of ``mask & (base ^ L)``), lowest index on a tie, never one
-   whose count is 65,535.
+   whose count is 65,531 or more when its operation leaves F1.
+
+The limits sit below 65,535 on purpose. Up to four operations ahead of one in
+F1 can commit to the same register before it reaches F5, and the operation in
+F5 ahead of one in F4 can add one more, so a register chosen under these
+limits can never be pushed past 65,535. The pipeline model found the overflow
+that a limit of 65,535 allows (two back-to-back allocations in different sets
+choosing a register one below saturation).
 
 The covering search runs in F4 and the widening cost over F1 to F4, each from
 the register state of its own cycle. F5 corrects the choice only against the

@@ -43,6 +43,8 @@ Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the f
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 in every passing top-level test | `make test` (every top-level test counts them) |
 | Snoops to non-holders, Pointer | reported | 197 of 2,449 snoops in a small-build random run | small Pointer harness, `+test=random`, run directly |
 
+The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out.
+
 Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`. Layout (`make pnr`) has not been run to completion.
 
 ## Known issues
