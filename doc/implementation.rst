@@ -262,10 +262,40 @@ above, at +88 ps before wires.
 Layout
 ======
 
-The layout flow uses the same configuration and SDC at 512 sets. Macros are
-placed by the flow with a 2 um halo, pins go one track apart because the units
-have thousands of ports on a small die, and hold is repaired after clock tree
-synthesis against the 40 ps minimum input delay.
+The layout flow uses the same configuration and SDC at 512 sets. The die is
+sized for 40% utilization, macros get a 2 um halo, and hold is repaired after
+clock tree synthesis against the 40 ps minimum input delay. Pins are placed
+one track apart, because a unit has thousands of ports on a small die (2,878
+on ``dhn_victim_bi``, whose die is 59 um square). The detailed router then
+needs extra iterations to clear the spacing between neighbouring pins at the
+die edge.
+
+Measured by ``make pnr-dhn_victim_bi`` (``DhnFullPnrCfg``, extracted
+parasitics):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells, without fill and tap cells
+     - 12,080, of which 1,904 are repair buffers
+   * - Routing
+     - Every net routed, no DRC violation
+   * - Setup slack, WC
+     - +229 ps, ``vsel_entries_i`` to ``rotate_q``
+   * - Hold slack, WC
+     - +25 ps
+   * - Setup slack, BC
+     - +873 ps
+   * - Hold slack, BC
+     - +16 ps
+   * - Run time
+     - 84 minutes on four cores, most of it in detailed routing
+
+The worst setup path is the same one that synthesis found (+295 ps), so the
+synthesis figures for this unit held up through layout.
 
 What has been run and what has not
 ==================================

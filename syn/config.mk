@@ -1,4 +1,4 @@
-# OpenROAD flow configuration for one Duncannon-HN unit on ASAP7
+# OpenROAD flow configuration for a Duncannon-HN unit or the slice on ASAP7
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= dhn_region_filter
@@ -9,17 +9,29 @@ DHN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Sources
 #
-# The ASAP7 list replaces the generic common list, so the RAM and clock-gate
-# wrappers map onto macros and the platform's gate. A unit's own list sits
-# beside its module and is named after its folder (rtl/pm/pm.f).
+# The ASAP7 list comes first and wins over generic files of the same name, so
+# the RAM and clock-gate wrappers map onto macros and the platform's gate. A
+# unit's own list sits beside its module and is named after its folder
+# (rtl/pm/pm.f), and the slice uses the Full-map build list.
 DHN_UNIT_DIR = $(patsubst %/,%,$(dir $(firstword $(wildcard $(DHN_ROOT)/rtl/*/$(DESIGN_NAME).sv))))
-DHN_FILE_LIST ?= $(DHN_UNIT_DIR)/$(notdir $(DHN_UNIT_DIR)).f
-dhn_read_list = $(addprefix $(DHN_ROOT)/,$(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
+DHN_FILE_LIST ?= $(if $(filter dhn_slice,$(DESIGN_NAME)),$(DHN_ROOT)/rtl/dhn_full.f,$(DHN_UNIT_DIR)/$(notdir $(DHN_UNIT_DIR)).f)
+
+# Files of a list, following -f and dropping +define+ and comments
+dhn_read_list = $(addprefix $(DHN_ROOT)/,$(shell cd $(DHN_ROOT) && awk ' \
+  function read(list, line, words, count, i) { \
+    while ((getline line < list) > 0) { \
+      sub(/\/\/.*/, "", line); count = split(line, words); \
+      for (i = 1; i <= count; i++) { \
+        if (words[i] == "-f") { i++; read(words[i]) } \
+        else if (words[i] !~ /^\+/) { print words[i] } } } \
+    close(list) } \
+  BEGIN { read(ARGV[1]) }' $(1)))
+dhn_unique = $(if $(1),$(firstword $(1)) $(call dhn_unique,$(filter-out $(firstword $(1)),$(1))))
 DHN_COMMON_FILES = $(call dhn_read_list,$(DHN_ROOT)/rtl/asap7.f)
 DHN_UNIT_FILES = $(call dhn_read_list,$(DHN_FILE_LIST))
 
 export VERILOG_FILES = $(DHN_COMMON_FILES) \
-  $(filter-out $(addprefix %/,$(notdir $(DHN_COMMON_FILES))),$(DHN_UNIT_FILES))
+  $(filter-out $(addprefix %/,$(notdir $(DHN_COMMON_FILES))),$(call dhn_unique,$(DHN_UNIT_FILES)))
 export VERILOG_TOP_PARAMS = CFG dhn_pkg::$(DHN_CFG)
 export SDC_FILE = $(DHN_ROOT)/syn/constraint.sdc
 

@@ -45,7 +45,7 @@ Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the f
 
 The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`. Layout (`make pnr`) has not been run to completion.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`. Layout (`make pnr`) has been run for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners; the other units have not been laid out.
 
 ## Known issues
 
@@ -83,7 +83,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, GNU make and a C+
 make lint test elab mutants
 ```
 
-This is what CI runs (`.ci/run`). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+This is what CI runs (`.ci/run`). It took 37 minutes on a shared 8-core machine, against an aim of ten, mostly in the mutant runs, which rebuild each unit test for every planted fault. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make model` runs the protocol models and is not part of CI.
 
