@@ -37,13 +37,15 @@ Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the f
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 4 cycles (ReadShared, ReadUnique) | `make test`, test `top_full_latency` (small Full-map build, idle slice) |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) | `make test`, test `top_full_latency` |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.337 lines a cycle (missed) | full-size harness test `+test=bandwidth`, run directly with the simulator; the same measurement is `measure_bandwidth` in `make measure`, which has not completed yet |
-| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 38.4% (missed) | full-size harness test `+test=private_streaming`, run directly; `make measure` (`measure_filter_r64`) has not completed yet |
-| Tag-array bits avoided at 16 and 32 registers, producer-consumer and read-mostly table | reported | not measured yet | `make measure` (`measure_filter_r16`, `measure_filter_r32`) |
-| Snoops to non-holders, Full-map | zero outside error broadcasts | 0 in every passing top-level test | `make test` (every top-level test counts them) |
-| Snoops to non-holders, Pointer | reported | 197 of 2,449 snoops in a small-build random run | small Pointer harness, `+test=random`, run directly |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.333 lines a cycle (missed); 0.428 at best with 4 requests per agent and a 1-cycle mesh | `make measure`, test `measure_bandwidth` |
+| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's 4 MiB buffer placed after the previous one; 38.4% (missed) with the buffers 512 MiB apart, where every agent's lines share partial tags | `make measure`, test `measure_filter_r64` |
+| Tag-array bits avoided, producer-consumer and read-mostly table | reported | 82.0% each, and the same figure for all three workloads at 16, 32 and 64 registers, because every allocation reads the narrow word | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 17,833 snoops | `make measure`, test `measure_accuracy_full` |
+| Snoops to non-holders, Pointer | reported | 27,274 of 148,295 snoops | `make measure`, test `measure_accuracy_ptr` |
 
 The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out.
+
+The `make measure` figures come from a run on the top-level tests as they stood just before this landing; the last edits to the reference model and tests since then are not yet on main.
 
 Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`. Layout (`make pnr`) has been run for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners; the other units have not been laid out.
 
@@ -57,8 +59,8 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The I/O-coherent ports are not built | `top_full_flows_io`, `top_full_victim_ioread`, `top_full_wb_cross_io`, `top_full_reset_io` | Both AXI4 slave ports refuse every transfer. |
 | The drain walk and automatic way shutdown are not built | `top_full_drain` | A way that software disables while it holds valid entries is powered off after a fixed wait and its entries are lost, which breaks inclusion. Until the drain walk lands a way may be disabled only when it holds no valid entry. The flush walk is not built either. |
 | Snoop accuracy is counted during error broadcasts | `top_full_ecc_double`, `top_full_cx_damaged_wbf` | The specification exempts uncorrectable-error broadcasts from the accuracy count, but the tests count them. The tests must be fixed, not the design. Every other check in both tests passes. |
-| Read bandwidth is missed | none in `make test` | 0.337 lines a cycle against 0.45. About half of all REQ flits get RetryAck under this load. No fix has been tried yet. |
-| Tag-read filtering is missed | none in `make test` | 38.4% of tag-array bits avoided on private streaming against 70%. Every request reads the narrow array. No fix has been tried yet. |
+| Read bandwidth is missed | none in `make test` | 0.333 lines a cycle against 0.45. About half of all REQ flits get RetryAck under this load. No fix has been tried yet. |
+| Tag-read filtering depends on the address layout | none in `make test` | Private streaming avoids 85.2% of tag-array bits with contiguous per-agent buffers but only 38.4% with buffers 512 MiB apart, because the 6-bit partial tag is tag[5:0] and such buffers share it. A folded partial tag has not been tried. |
 | Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | Thin cross-unit timing paths | none | Synthesis estimates leave about 88 ps before wires on the allocation-cycle region lookup (POC to region filter and back) and 128 ps on the F5 BI compare. Layout has not been run. |
