@@ -6,5 +6,6 @@
 -f rtl/mem/mem.f
 -f rtl/snoop/snoop.f
 -f rtl/pm/pm.f
+-f rtl/atomic/atomic.f
 -f rtl/poc/poc.f
 rtl/top/dhn_slice.sv

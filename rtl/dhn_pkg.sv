@@ -545,6 +545,28 @@ package dhn_pkg;
     logic                free_after;
   } dat_job_t;
 
+  // Far-atomic operands, stored per POC entry at allocation
+  typedef struct packed {
+    logic [63:0]         operand;
+    logic [63:0]         compare;
+    logic                wide;
+    logic                signed_compare;
+    logic [LineOffW-1:0] offset;
+  } atomic_operand_t;
+
+  // ALU job: the entry's buffered line, its requester and its operands. write
+  // is clear when the memory read failed, so the line is left as read.
+  typedef struct packed {
+    logic [HomeTxnW-1:0] home_txn;
+    logic [AgentIdW-1:0] tgt;
+    logic [TxnW-1:0]     txn;
+    req_op_e             op;
+    resp_err_e           err;
+    logic                write;
+    logic [BufIdxW-1:0]  buf_line;
+    atomic_operand_t     operand;
+  } alu_job_t;
+
   // Operation issued into the snoop-filter pipeline at F0
   typedef enum logic [1:0] {
     PassLookup  = 2'd0,

@@ -856,13 +856,20 @@ module dhn_top_tests #(
   endtask
 
   task automatic test_latency_atomic();
+    line_t miss = fresh();
+    line_t lookup = fresh();
     dhn_tb_top.stall_pct = 0;
     dhn_tb_top.u_mem.fixed_latency = 100;
     fixed_mesh(1);
-    measure_latency("region miss, atomic", fresh(), 6, ReqAtomicAdd, 0);
+    measure_latency("region miss, atomic", miss, 6, ReqAtomicAdd, 0);
     apb_write_reg(RegCtrl, 32'h2);
-    measure_latency("lookup without snoop, atomic on I", fresh(), 9, ReqAtomicAdd, 0);
+    measure_latency("lookup without snoop, atomic on I", lookup, 9, ReqAtomicAdd, 0);
     apb_write_reg(RegCtrl, 32'h0);
+
+    // Read both lines back, so the added values are checked in memory too
+    push_load(1, miss);
+    push_load(1, lookup);
+    settle();
   endtask
 
   // Read bandwidth: every agent reads lines nobody holds, within its share

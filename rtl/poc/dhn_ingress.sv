@@ -18,7 +18,7 @@ module dhn_ingress #(
     input  req_flit_t req_flit_i,
     output logic      req_ready_o,
 
-    // RetryAck, PCrdGrant and refusals
+    // RetryAck and PCrdGrant
     output logic      rsp_valid_o,
     output rsp_flit_t rsp_flit_o,
     input  logic      rsp_ready_i,
@@ -40,8 +40,7 @@ module dhn_ingress #(
 
   typedef enum logic [1:0] {
     HeadAdmit,
-    HeadRetry,
-    HeadRefuse
+    HeadRetry
   } head_action_e;
 
   // Output registers
@@ -89,21 +88,15 @@ module dhn_ingress #(
 
   // Head of the REQ queue
   logic [AgentW-1:0] head_agent;
-  logic head_supported;
   logic head_credited;
   head_action_e head_action;
   logic head_fire;
 
   assign head_agent = AgentW'(req_flit_i.src);
-  assign head_supported = dhn_pkg::allocates(
-      req_flit_i.op
-  ) || req_flit_i.op inside {dhn_pkg::ReqWriteBackFull, dhn_pkg::ReqEvict};
   assign head_credited = !req_flit_i.allow_retry;
 
   always_comb begin
-    if (!head_supported) begin
-      head_action = HeadRefuse;
-    end else if (head_credited || ($bits(pending_total_q)'(avail_q) > pending_total_q)) begin
+    if (head_credited || ($bits(pending_total_q)'(avail_q) > pending_total_q)) begin
       head_action = HeadAdmit;
     end else begin
       head_action = HeadRetry;
@@ -175,8 +168,7 @@ module dhn_ingress #(
     end else begin
       rsp_next.node = req_flit_i.src;
       rsp_next.txn  = req_flit_i.txn;
-      rsp_next.op   = (head_action == HeadRetry) ? dhn_pkg::RspRetryAck : dhn_pkg::RspComp;
-      rsp_next.err  = (head_action == HeadRetry) ? dhn_pkg::RespOkay : dhn_pkg::RespSlvErr;
+      rsp_next.op   = dhn_pkg::RspRetryAck;
     end
   end
 
@@ -235,7 +227,7 @@ module dhn_ingress #(
   end
 
   a_source_in_range: assert property (req_valid_i |-> 32'(req_flit_i.src) < Agents);
-  a_resend_has_credit: assert property (req_valid_i && head_credited && head_supported
+  a_resend_has_credit: assert property (req_valid_i && head_credited
     |-> credits_q[head_agent] != '0);
   a_avail_bound: assert property (32'(avail_q) + 32'(credits_total) <= AgentEntries);
   a_pending_total: assert property (pending_any == '0 |-> pending_total_q == '0);

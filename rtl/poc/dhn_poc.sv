@@ -18,6 +18,7 @@ module dhn_poc #(
     parameter type mem_job_t = dhn_pkg::mem_job_t,
     parameter type mem_done_t = dhn_pkg::mem_done_t,
     parameter type dat_job_t = dhn_pkg::dat_job_t,
+    parameter type alu_job_t = dhn_pkg::alu_job_t,
     localparam int unsigned NumLocks = 6 + CFG.NumBanks * CFG.WriteQueueDepth,
     localparam int unsigned N = CFG.PocEntries,
     localparam int unsigned IdxW = dhn_pkg::clog2_min1(CFG.PocEntries),
@@ -25,7 +26,8 @@ module dhn_poc #(
     localparam int unsigned BiN = CFG.BiEntries,
     localparam int unsigned BiW = dhn_pkg::BiIdxW,
     localparam int unsigned LineW = dhn_pkg::LineW,
-    localparam int unsigned BufW = dhn_pkg::BufIdxW
+    localparam int unsigned BufW = dhn_pkg::BufIdxW,
+    localparam int unsigned HomeTxnW = dhn_pkg::HomeTxnW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -102,6 +104,16 @@ module dhn_poc #(
     input  logic [IdxW-1:0] wb_data_idx_i,
     input  logic [IdxW-1:0] wb_query_idx_i,
     output logic [BufW-1:0] wb_query_buf_o,
+
+    // Far-atomics ALU
+    output logic                    alu_job_valid_o,
+    output alu_job_t                alu_job_o,
+    input  logic                    alu_job_ready_i,
+    input  logic                    alu_done_valid_i,
+    input  logic     [HomeTxnW-1:0] alu_done_txn_i,
+    input  logic                    alu_sent_valid_i,
+    input  logic     [HomeTxnW-1:0] alu_sent_txn_i,
+    output logic                    alu_work_o,
 
     // Line of a memory completion, for the error log
     output logic [LineW-1:0] mem_done_line_o
@@ -259,7 +271,9 @@ module dhn_poc #(
 
   assign region_line_o[0] = alloc_line;
   assign alloc_region_hit = region_hit_i[0] || bi_match != '0;
-  assign alloc_read = alloc_flit_i.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
+  assign alloc_read = is_atomic(
+      alloc_flit_i.op
+  ) || alloc_flit_i.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read;
 
   // BI insertion at the head of its chain
@@ -519,8 +533,9 @@ module dhn_poc #(
   logic [N-1:0] mem_take;
 
   assign result_idx = IdxW'(result_i.poc_idx);
-  assign mem_bypass = !memsel_valid && result_proceed && result_i.grant == GrantCompData
-      && !result_i.snoop_valid && bypass_ok[result_idx];
+  assign mem_bypass = !memsel_valid && result_proceed
+      && result_i.grant inside {GrantCompData, GrantAtomic} && !result_i.snoop_valid
+      && bypass_ok[result_idx];
   assign mem_fast = alloc_buf_req && buf_rsv_gnt_i && !alloc_region_hit;
   assign mem_load = (mem_bypass && !mem_job_ready_i) || (mem_fast && memsel_free);
   assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : spare_idx_q;
@@ -699,6 +714,38 @@ module dhn_poc #(
       .excl_ways_o      (excl_ways_o)
   );
 
+  // Far-atomic jobs
+  logic [N-1:0] wants_alu;
+  logic [N-1:0] alu_take;
+  logic [N-1:0] alu_done_onehot;
+  logic [N-1:0] alu_sent_onehot;
+
+  dhn_poc_atomic #(
+      .CFG       (CFG),
+      .req_flit_t(req_flit_t),
+      .job_t     (alu_job_t)
+  ) u_atomic (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_fire),
+      .alloc_idx_i  (spare_idx_q),
+      .alloc_flit_i (alloc_flit_i),
+      .wants_i      (wants_alu),
+      .op_i         (entry_op_q),
+      .src_i        (entry_src_q),
+      .txn_i        (entry_txn_q),
+      .buf_idx_i    (buf_idx),
+      .err_i        (err),
+      .take_o       (alu_take),
+      .job_valid_o  (alu_job_valid_o),
+      .job_o        (alu_job_o),
+      .job_ready_i  (alu_job_ready_i),
+      .work_o       (alu_work_o)
+  );
+
+  assign alu_done_onehot = decode(alu_done_valid_i, IdxW'(alu_done_txn_i));
+  assign alu_sent_onehot = decode(alu_sent_valid_i, IdxW'(alu_sent_txn_i));
+
   // Entry control
 
   logic [N-1:0] snoop_done_onehot;
@@ -770,6 +817,10 @@ module dhn_poc #(
         .err_o             (err[entry]),
         .compack_i         (compack_onehot[entry]),
         .wb_data_i         (wb_data_onehot[entry]),
+        .wants_alu_o       (wants_alu[entry]),
+        .alu_take_i        (alu_take[entry]),
+        .alu_done_i        (alu_done_onehot[entry]),
+        .alu_sent_i        (alu_sent_onehot[entry]),
         .done_o            (done[entry]),
         .retire_i          (retire_onehot[entry])
     );
@@ -780,16 +831,18 @@ module dhn_poc #(
 
   // Fields the entries do not use, and the I/O admission that is not built
   logic unused_inputs;
-  assign unused_inputs = ^{alloc_flit_i, io_req_i, mem_done_i.write};
+  assign unused_inputs = ^{
+    alloc_flit_i, io_req_i, mem_done_i.write, alu_done_txn_i, alu_sent_txn_i
+  };
 
 `ifndef SYNTHESIS
   // verilog_format: off
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  // Only the requests that are built get entries
+  // Only agent requests get entries here
   a_alloc_supported: assert property (alloc_fire |-> allocates(alloc_flit_i.op)
-    || alloc_flit_i.op inside {ReqWriteBackFull, ReqEvict});
+    || alloc_flit_i.op inside {ReqWriteBackFull, ReqEvict} || is_atomic(alloc_flit_i.op));
   a_io_not_built: assert property (io_req_valid_i == '0);
 
   // Chains
@@ -824,6 +877,10 @@ module dhn_poc #(
   a_rsp_still_wanted: assert property (rspsel_valid |-> wants_rsp[rspsel_idx]);
   a_result_valid_entry: assert property (result_valid_i |-> entry_valid_q[result_idx]);
   a_compack_valid_entry: assert property (compack_valid_i |-> entry_valid_q[compack_idx_i]);
+  a_alu_done_entry: assert property (alu_done_valid_i
+    |-> entry_valid_q[IdxW'(alu_done_txn_i)]);
+  a_alu_sent_entry: assert property (alu_sent_valid_i
+    |-> entry_valid_q[IdxW'(alu_sent_txn_i)]);
   // verilog_format: on
 `endif
 

@@ -83,6 +83,12 @@ module dhn_poc_entry #(
     input  logic                 compack_i,
     input  logic                 wb_data_i,
 
+    // Far-atomic ALU job and its AtomicData
+    output logic wants_alu_o,
+    input  logic alu_take_i,
+    input  logic alu_done_i,
+    input  logic alu_sent_i,
+
     // Retirement
     output logic done_o,
     input  logic retire_i
@@ -90,9 +96,9 @@ module dhn_poc_entry #(
 
   import dhn_pkg::*;
 
-  // Request class
+  // Request class. Atomics read the line like read-type requests.
   function automatic logic is_read(req_op_e op);
-    return op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
+    return op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique} || is_atomic(op);
   endfunction
 
   logic read_type;
@@ -139,6 +145,9 @@ module dhn_poc_entry #(
   logic ack_q;
   logic wb_wait_q;
   resp_err_e err_q;
+  logic alu_q;
+  logic alu_wait_q;
+  logic reply_q;
 
   // Result decode
   logic proceed;
@@ -166,6 +175,7 @@ module dhn_poc_entry #(
   logic plan_read;
   logic plan_rsp;
   rsp_op_e plan_rsp_op;
+  logic plan_alu;
 
   assign rewrite_now = snoop_done_i && broadcast_q;
   assign plan_now = (proceed && !result_data_i.snoop_valid) || (snoop_done_i && !broadcast_q);
@@ -184,6 +194,7 @@ module dhn_poc_entry #(
     plan_read = 1'b0;
     plan_rsp = 1'b0;
     plan_rsp_op = RspComp;
+    plan_alu = 1'b0;
     case (plan_grant)
       GrantCompData: begin
         plan_data = !forwarded;
@@ -191,6 +202,10 @@ module dhn_poc_entry #(
       end
       GrantComp: begin
         plan_rsp = 1'b1;
+      end
+      GrantAtomic: begin
+        plan_alu  = 1'b1;
+        plan_read = !data_d && !mem_wait_q && !mem_read_q;
       end
       GrantWbGrant: begin
         // A probe of a damaged entry that finds the requester clean ends in a
@@ -212,7 +227,7 @@ module dhn_poc_entry #(
   // The line is kept across a forwarding snoop, for the fallback read
   assign buf_needed = !decided_q || snoop_q || snoop_wait_q
       || mem_read_q || mem_wait_q || dat_q || (rsp_q && rsp_op_q == RspWbGrant) || wb_wait_q
-      || mem_write_q || write_wait_q;
+      || mem_write_q || write_wait_q || alu_q || alu_wait_q;
   assign buf_wanted = decided_q ? ((snoop_q && snoop_returns_data(
       snoop_op_q
   )) || mem_read_q || (rsp_q && rsp_op_q == RspWbGrant)) : read_type;
@@ -251,6 +266,9 @@ module dhn_poc_entry #(
       ack_q         <= 1'b0;
       wb_wait_q     <= 1'b0;
       err_q         <= RespOkay;
+      alu_q         <= 1'b0;
+      alu_wait_q    <= 1'b0;
+      reply_q       <= 1'b0;
     end else if (retire_i) begin
       awake_q     <= 1'b0;
       waiting_q   <= 1'b0;
@@ -291,6 +309,9 @@ module dhn_poc_entry #(
       ack_q        <= 1'b0;
       wb_wait_q    <= 1'b0;
       err_q        <= RespOkay;
+      alu_q        <= 1'b0;
+      alu_wait_q   <= 1'b0;
+      reply_q      <= 1'b0;
     end else begin
       // Wake
       if (wake_i || (waiting_q && wait_event_i)) begin
@@ -366,6 +387,7 @@ module dhn_poc_entry #(
         rsp_q    <= plan_rsp;
         rsp_op_q <= plan_rsp_op;
         state_q  <= plan_state;
+        alu_q    <= plan_alu;
         if (plan_read) begin
           mem_read_q <= !mem_take_i;
           mem_wait_q <= mem_take_i;
@@ -410,6 +432,20 @@ module dhn_poc_entry #(
         mem_write_q <= 1'b1;
       end
 
+      // Far atomic. A line whose memory read failed is not written back.
+      if (alu_take_i) begin
+        alu_q      <= 1'b0;
+        alu_wait_q <= 1'b1;
+        reply_q    <= 1'b1;
+      end
+      if (alu_done_i) begin
+        alu_wait_q  <= 1'b0;
+        mem_write_q <= err_q == RespOkay;
+      end
+      if (alu_sent_i) begin
+        reply_q <= 1'b0;
+      end
+
       // Buffer line
       if (buf_gnt_i) begin
         buf_valid_q <= 1'b1;
@@ -452,6 +488,7 @@ module dhn_poc_entry #(
   assign bypass_ok_o = buf_valid_q && !data_q && !mem_read_q && !mem_wait_q;
 
   assign wants_dat_o = dat_q && data_q && !mem_wait_q;
+  assign wants_alu_o = alu_q && data_q && !mem_wait_q && !mem_read_q && buf_valid_q;
   assign wants_rsp_o = rsp_q && (rsp_op_q != RspWbGrant || buf_valid_q);
   assign rsp_op_o = rsp_op_q;
   assign grant_state_o = state_q;
@@ -459,7 +496,7 @@ module dhn_poc_entry #(
 
   assign done_o = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
       && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !ack_q && !wb_wait_q
-      && !buf_valid_q;
+      && !buf_valid_q && !alu_q && !alu_wait_q && !reply_q;
 
   // Result and response fields that other units act on
   logic unused_fields;
@@ -480,6 +517,9 @@ module dhn_poc_entry #(
   a_free_owned: assert property (buf_free_i |-> buf_valid_q);
   a_dat_has_line: assert property (dat_take_i |-> buf_valid_q && data_q);
   a_mem_has_line: assert property (mem_take_i |-> buf_valid_q);
+  a_alu_take_wanted: assert property (alu_take_i |-> wants_alu_o);
+  a_alu_done_expected: assert property (alu_done_i |-> alu_wait_q);
+  a_alu_sent_expected: assert property (alu_sent_i |-> reply_q);
   // verilog_format: on
 `endif
 

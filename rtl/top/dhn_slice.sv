@@ -386,8 +386,10 @@ module dhn_slice #(
   // Data buffer
   localparam int unsigned WrMem = 0;
   localparam int unsigned WrDatIn = 1;
+  localparam int unsigned WrAlu = 2;
   localparam int unsigned RdEgress = 0;
   localparam int unsigned RdMem = 1;
+  localparam int unsigned RdAlu = 2;
   localparam int unsigned FreePoc = 0;
   localparam int unsigned FreeBi = 1;
   localparam int unsigned FreeEgress = 2;
@@ -399,18 +401,18 @@ module dhn_slice #(
   logic [BufIdxW-1:0]                poc_buf_free_idx;
   logic [        2:0]                buf_free_valid;
   logic [        2:0][  BufIdxW-1:0] buf_free_idx;
-  logic [        1:0]                buf_wr_valid;
-  logic [        1:0]                buf_wr_ready;
-  logic [        1:0][  BufIdxW-1:0] buf_wr_idx;
-  logic [        1:0]                buf_wr_beat;
-  logic [        1:0][FlitBytes-1:0] buf_wr_mask;
-  logic [        1:0][    FlitW-1:0] buf_wr_data;
-  logic [        1:0]                buf_rd_valid;
-  logic [        1:0]                buf_rd_ready;
-  logic [        1:0][  BufIdxW-1:0] buf_rd_idx;
-  logic [        1:0]                buf_rd_beat;
-  logic [        1:0]                buf_rd_data_valid;
-  logic [        1:0][    FlitW-1:0] buf_rd_data;
+  logic [        2:0]                buf_wr_valid;
+  logic [        2:0]                buf_wr_ready;
+  logic [        2:0][  BufIdxW-1:0] buf_wr_idx;
+  logic [        2:0]                buf_wr_beat;
+  logic [        2:0][FlitBytes-1:0] buf_wr_mask;
+  logic [        2:0][    FlitW-1:0] buf_wr_data;
+  logic [        2:0]                buf_rd_valid;
+  logic [        2:0]                buf_rd_ready;
+  logic [        2:0][  BufIdxW-1:0] buf_rd_idx;
+  logic [        2:0]                buf_rd_beat;
+  logic [        2:0]                buf_rd_data_valid;
+  logic [        2:0][    FlitW-1:0] buf_rd_data;
   logic                              egress_free_valid;
   logic [BufIdxW-1:0]                egress_free_idx;
 
@@ -422,7 +424,9 @@ module dhn_slice #(
   assign buf_free_idx[FreeEgress] = egress_free_idx;
 
   dhn_data_buffer #(
-      .CFG(CFG)
+      .CFG          (CFG),
+      .NumWritePorts(3),
+      .NumReadPorts (3)
   ) u_data_buffer (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -593,6 +597,59 @@ module dhn_slice #(
       .link_flit_o (snp_flit_o)
   );
 
+  // Far-atomics ALU, on its own gated clock
+  logic                                     alu_job_valid;
+  alu_job_t                                 alu_job;
+  logic                                     alu_job_ready;
+  logic                                     alu_done_valid;
+  logic      [                HomeTxnW-1:0] alu_done_txn;
+  logic                                     alu_dat_valid;
+  logic                                     alu_dat_ready;
+  dat_flit_t                                alu_dat;
+  logic                                     alu_work;
+  logic                                     alu_clk;
+  logic                                     alu_busy;
+  // The gate enables of the I/O ports are unused until the ports are built
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [dhn_pm_pkg::NumUnitGates-1:0] cg_enable;
+  // verilator lint_on UNUSEDSIGNAL
+
+  dhn_clock_gate u_alu_gate (
+      .clk_i    (clk_i),
+      .en_i     (cg_enable[0]),
+      .test_en_i(test_en_i),
+      .clk_o    (alu_clk)
+  );
+
+  dhn_atomic_alu #(
+      .job_t     (alu_job_t),
+      .dat_flit_t(dat_flit_t)
+  ) u_atomic_alu (
+      .clk_i              (alu_clk),
+      .rst_ni             (rst_n),
+      .job_valid_i        (alu_job_valid),
+      .job_i              (alu_job),
+      .job_ready_o        (alu_job_ready),
+      .buf_rd_valid_o     (buf_rd_valid[RdAlu]),
+      .buf_rd_ready_i     (buf_rd_ready[RdAlu]),
+      .buf_rd_idx_o       (buf_rd_idx[RdAlu]),
+      .buf_rd_beat_o      (buf_rd_beat[RdAlu]),
+      .buf_rd_data_valid_i(buf_rd_data_valid[RdAlu]),
+      .buf_rd_data_i      (buf_rd_data[RdAlu]),
+      .buf_wr_valid_o     (buf_wr_valid[WrAlu]),
+      .buf_wr_ready_i     (buf_wr_ready[WrAlu]),
+      .buf_wr_idx_o       (buf_wr_idx[WrAlu]),
+      .buf_wr_beat_o      (buf_wr_beat[WrAlu]),
+      .buf_wr_mask_o      (buf_wr_mask[WrAlu]),
+      .buf_wr_data_o      (buf_wr_data[WrAlu]),
+      .done_valid_o       (alu_done_valid),
+      .done_home_txn_o    (alu_done_txn),
+      .dat_valid_o        (alu_dat_valid),
+      .dat_flit_o         (alu_dat),
+      .dat_ready_i        (alu_dat_ready),
+      .busy_o             (alu_busy)
+  );
+
   // POC
   logic      poc_rsp_valid;
   logic      poc_rsp_ready;
@@ -661,8 +718,17 @@ module dhn_slice #(
       .wb_data_idx_i     (wb_data_idx),
       .wb_query_idx_i    (wb_query_idx),
       .wb_query_buf_o    (wb_query_buf),
+      .alu_job_valid_o   (alu_job_valid),
+      .alu_job_o         (alu_job),
+      .alu_job_ready_i   (alu_job_ready),
+      .alu_done_valid_i  (alu_done_valid),
+      .alu_done_txn_i    (alu_done_txn),
+      .alu_sent_valid_i  (alu_dat_valid && alu_dat_ready),
+      .alu_sent_txn_i    (alu_dat.home_txn),
+      .alu_work_o        (alu_work),
       .mem_done_line_o   (poc_mem_done_line)
   );
+
 
   // RSP out: ingress and POC share the link
   logic            rsp_send_valid;
@@ -706,10 +772,18 @@ module dhn_slice #(
       .link_flit_o (rsp_out_flit_o)
   );
 
-  // DAT out
-  logic      dat_send_valid;
-  logic      dat_send_ready;
-  dat_flit_t dat_send;
+  // DAT out, shared by the egress and the ALU's AtomicData
+  logic            dat_send_valid;
+  logic            dat_send_ready;
+  dat_flit_t       dat_send;
+  // Egress flits and the arbitration
+  logic            egress_valid;
+  logic            egress_ready;
+  dat_flit_t       egress_flit;
+  logic      [1:0] dat_req;
+  logic      [1:0] dat_gnt;
+  logic            dat_gnt_idx;
+  logic            dat_any;
 
   dhn_dat_egress #(
       .CFG       (CFG),
@@ -728,10 +802,29 @@ module dhn_slice #(
       .buf_rd_data_i      (buf_rd_data[RdEgress]),
       .free_valid_o       (egress_free_valid),
       .free_idx_o         (egress_free_idx),
-      .dat_valid_o        (dat_send_valid),
-      .dat_flit_o         (dat_send),
-      .dat_ready_i        (dat_send_ready)
+      .dat_valid_o        (egress_valid),
+      .dat_flit_o         (egress_flit),
+      .dat_ready_i        (egress_ready)
   );
+
+  assign dat_req = {alu_dat_valid, egress_valid};
+
+  dhn_rr_arb #(
+      .N(2)
+  ) u_dat_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .req_i    (dat_req),
+      .advance_i(dat_send_valid && dat_send_ready),
+      .gnt_o    (dat_gnt),
+      .gnt_idx_o(dat_gnt_idx),
+      .valid_o  (dat_any)
+  );
+
+  assign dat_send_valid = dat_any;
+  assign dat_send = dat_gnt_idx ? alu_dat : egress_flit;
+  assign egress_ready = dat_send_ready && dat_gnt[0];
+  assign alu_dat_ready = dat_send_ready && dat_gnt[1];
 
   dhn_link_tx #(
       .T         (dat_flit_t),
@@ -754,16 +847,17 @@ module dhn_slice #(
   logic       [dhn_pm_pkg::NumMemErrPorts-1:0] mem_err_write;
   resp_err_e                                   mem_err_resp  [dhn_pm_pkg::NumMemErrPorts];
   logic       [                     LineW-1:0] mem_err_line  [dhn_pm_pkg::NumMemErrPorts];
-  // Gate enables of the atomics ALU and the I/O ports, which are not built yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [  dhn_pm_pkg::NumUnitGates-1:0] cg_enable;
-  // verilator lint_on UNUSEDSIGNAL
+  logic       [  dhn_pm_pkg::NumUnitGates-1:0] cg_work;
 
   // Requests are counted by class where the POC accepts them
   assign accept_valid = {2'b00, alloc_valid && alloc_ready};
   assign accept_class[0] = req_class(alloc_flit.op);
   assign accept_class[1] = ClassIoRead;
   assign accept_class[2] = ClassIoWrite;
+
+  // The POC presents an ALU job no earlier than the cycle after it reports the
+  // work, so the gate is open for the job's first cycle
+  assign cg_work = {2'b00, alu_work || alu_busy};
 
   assign mem_err_valid[0] = poc_mem_done_valid && (poc_mem_done.err inside {RespSlvErr, RespDecErr});
   assign mem_err_write[0] = poc_mem_done.write;
@@ -817,12 +911,23 @@ module dhn_slice #(
       .mem_err_write_i (mem_err_write),
       .mem_err_resp_i  (mem_err_resp),
       .mem_err_line_i  (mem_err_line),
-      .cg_work_i       ('0),
+      .cg_work_i       (cg_work),
       .cg_enable_o     (cg_enable)
   );
 
   // I/O-coherent ports: not built yet, so both refuse every transfer
   assign io0_rsp_o = '0;
   assign io1_rsp_o = '0;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_n);
+
+  // The ALU must be clocked in every cycle it has work
+  a_alu_job_clocked: assert property (alu_job_valid |-> cg_enable[0] || test_en_i);
+  a_alu_busy_clocked: assert property (alu_busy |-> cg_enable[0] || test_en_i);
+  // verilog_format: on
+`endif
 
 endmodule

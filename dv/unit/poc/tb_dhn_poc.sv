@@ -72,6 +72,9 @@ module tb_dhn_poc #(
     bit broadcast;
     logic [Agents-1:0] holders_after;
     int owner_after;
+    atomic_operand_t operand;
+    bit alu_taken;
+    bit alu_done;
   } txn_t;
 
   typedef struct {
@@ -116,6 +119,8 @@ module tb_dhn_poc #(
   localparam int EvAgentData = 2;
   localparam int EvCompAck = 3;
   localparam int EvWbData = 4;
+  localparam int EvAluDone = 5;
+  localparam int EvAluSent = 6;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -178,6 +183,14 @@ module tb_dhn_poc #(
   logic rsp_valid;
   rsp_flit_t rsp_flit;
   logic rsp_ready;
+  logic alu_job_valid;
+  alu_job_t alu_job;
+  logic alu_job_ready;
+  logic alu_done_valid;
+  logic [HomeTxnW-1:0] alu_done_txn;
+  logic alu_sent_valid;
+  logic [HomeTxnW-1:0] alu_sent_txn;
+  logic alu_work;
   logic compack_valid;
   logic [IdxW-1:0] compack_idx;
   logic wb_data_valid;
@@ -260,7 +273,15 @@ module tb_dhn_poc #(
       .wb_data_valid_i   (wb_data_valid),
       .wb_data_idx_i     (wb_data_idx),
       .wb_query_idx_i    (wb_query_idx),
-      .wb_query_buf_o    (wb_query_buf)
+      .wb_query_buf_o    (wb_query_buf),
+      .alu_job_valid_o   (alu_job_valid),
+      .alu_job_o         (alu_job),
+      .alu_job_ready_i   (alu_job_ready),
+      .alu_done_valid_i  (alu_done_valid),
+      .alu_done_txn_i    (alu_done_txn),
+      .alu_sent_valid_i  (alu_sent_valid),
+      .alu_sent_txn_i    (alu_sent_txn),
+      .alu_work_o        (alu_work)
   );
 
   // Entry state seen through the hierarchy, for the buffer rule
@@ -331,6 +352,8 @@ module tb_dhn_poc #(
   event_t events[$];
   int compack_q[$];
   int wb_q[$];
+  int alu_done_q[$];
+  int alu_sent_q[$];
   snoop_done_t snoop_done_q[$];
   mem_done_t mem_done_q[$];
 
@@ -343,6 +366,7 @@ module tb_dhn_poc #(
   int walk_pct = 1;
   int cover_pct = 20;
   int fwd_fail_pct = 10;
+  int atomic_pct = 0;
   int max_outstanding = 4;
   bit hold_pipe = 0;
   int buf_other_max = 4;
@@ -462,6 +486,9 @@ module tb_dhn_poc #(
     x.broadcast = 0;
     x.holders_after = '0;
     x.owner_after = -1;
+    x.operand = '0;
+    x.alu_taken = 0;
+    x.alu_done = 0;
     return x;
   endfunction
 
@@ -477,6 +504,20 @@ module tb_dhn_poc #(
   // ---------------------------------------------------------------------------
   // Agents: new requests, resends and answers from the home
 
+  function automatic req_flit_t request_flit(int t, bit allow_retry);
+    req_flit_t f = '0;
+    f.src = AgentIdW'(txns[t].agent);
+    f.txn = TxnW'(txns[t].tag);
+    f.op = txns[t].op;
+    f.addr = {txns[t].line, 3'b0, txns[t].operand.offset};
+    f.allow_retry = allow_retry;
+    f.atomic_wide = txns[t].operand.wide;
+    f.atomic_signed = txns[t].operand.signed_compare;
+    f.operand = txns[t].operand.operand;
+    f.compare = txns[t].operand.compare;
+    return f;
+  endfunction
+
   function automatic void new_request(int agent, req_op_e kind, line_t line);
     int t = next_txn++;
     txn_t x;
@@ -491,16 +532,18 @@ module tb_dhn_poc #(
     x.bi_idx = -1;
     x.way = -1;
     x.grant = GrantNone;
+    if (is_atomic(kind)) begin
+      x.operand.operand = {$urandom(), $urandom()};
+      x.operand.compare = {$urandom(), $urandom()};
+      x.operand.wide = 1'($urandom_range(1));
+      x.operand.signed_compare = 1'($urandom_range(1));
+      x.operand.offset = 6'($urandom_range(63));
+    end
     txns[t] = x;
     busy[agent][line] = t;
     outstanding[agent]++;
     if (kind == ReqEvict) cache[agent][line] = CacheI;
-    f = '0;
-    f.src = AgentIdW'(agent);
-    f.txn = TxnW'(x.tag);
-    f.op = kind;
-    f.addr = {line, 3'b0, 6'b0};
-    f.allow_retry = 1'b1;
+    f = request_flit(t, 1'b1);
     req_q.push_back(f);
     req_txn_q.push_back(t);
   endfunction
@@ -512,6 +555,10 @@ module tb_dhn_poc #(
     int pick = $urandom_range(99);
     if (busy[agent].exists(line) || outstanding[agent] >= max_outstanding) return;
     state = cache_state(agent, line);
+    if (state inside {CacheI, CacheS} && $urandom_range(99) < atomic_pct) begin
+      new_request(agent, req_op_e'(int'(ReqAtomicAdd) + $urandom_range(4)), line);
+      return;
+    end
     case (state)
       CacheI:
       new_request(agent, pick < 45 ? ReqReadShared : pick < 85 ? ReqReadUnique : ReqMakeUnique,
@@ -788,6 +835,18 @@ module tb_dhn_poc #(
           r.grant_state = StI;
         end
       end
+      ReqAtomicAdd, ReqAtomicSwap, ReqAtomicCompare, ReqAtomicMin, ReqAtomicMax: begin
+        r.grant = GrantAtomic;
+        r.mem_write = 1'b1;
+        if (present) begin
+          r.snoop_valid = 1'b1;
+          r.snoop_op = SnpUnique;
+          r.snoop_targets = MaxAgents'(d.holders);
+          way_used[set_of(line)][d.way] = 1'b0;
+          dir.delete(line);
+          freed = 1;
+        end
+      end
       default: begin
         r.grant = GrantComp;
         r.grant_state = StI;
@@ -808,7 +867,7 @@ module tb_dhn_poc #(
     txns[t].way = int'(r.way);
     if (!r.snoop_valid) begin
       txns[t].home_data   = r.grant == GrantCompData;
-      txns[t].from_memory = r.grant == GrantCompData;
+      txns[t].from_memory = r.grant inside {GrantCompData, GrantAtomic};
     end
   endtask
 
@@ -949,6 +1008,7 @@ module tb_dhn_poc #(
       txns[t].grant = GrantComp;
       txns[t].grant_state = StI;
     end
+    if (txns[t].grant == GrantAtomic) txns[t].from_memory = !txns[t].snoop_data;
     if (txns[t].grant == GrantCompData) begin
       if (txns[t].forward && txns[t].fwded) begin
         txns[t].home_data = 1'b0;
@@ -1008,13 +1068,16 @@ module tb_dhn_poc #(
                 && (!txns[t].snoop_exp || txns[t].snoop_done)
                 && txns[t].mem_writes == txns[t].mem_writes_done
                 && (txns[t].grant != GrantWbGrant || txns[t].mem_writes_done == 1)
-                && (txns[t].grant_sent || (txns[t].forward && txns[t].fwded)),
+                && (txns[t].grant_sent || (txns[t].forward && txns[t].fwded))
+                && (!is_atomic(txns[t].op) || (txns[t].alu_done && txns[t].mem_writes_done == 1)),
               $sformatf("txn %0d retired before it was complete", t));
           check(!txn_buf.exists(t), $sformatf("txn %0d retired holding a buffer line", t));
           txns[t].retired = 1'b1;
           void'(line_queue[txns[t].line].pop_front());
           entry_txn[e] = -1;
-          if (txns[t].ack_exp || txns[t].grant == GrantWbGrant) finish_agent(t);
+          if (txns[t].ack_exp || txns[t].grant == GrantWbGrant || is_atomic(txns[t].op)) begin
+            finish_agent(t);
+          end
           retired_set.push_back(set_of(txns[t].line));
           retired_way.push_back(txns[t].way_recorded ? txns[t].way : -1);
           retired_at.push_back(cycle);
@@ -1059,20 +1122,6 @@ module tb_dhn_poc #(
           tb_pending[a]--;
           credits[a]++;
         end
-        RspComp: begin
-          int t = busy_txn_by_tag(a, int'(ing_rsp_flit.txn));
-          check(t >= 0 && is_atomic(txns[t].op) && !txns[t].accepted && !txns[t].grant_sent,
-                "Comp from the ingress for a request that is not an atomic");
-          check(
-              ing_rsp_flit.err == RespSlvErr, $sformatf(
-              "Comp refusing an atomic carries err %s, expected RespSlvErr", ing_rsp_flit.err.name()
-              ));
-          if (t >= 0) begin
-            txns[t].grant_sent = 1'b1;
-            txns[t].retired = 1'b1;
-            finish_agent(t);
-          end
-        end
         default: check(1'b0, "unexpected response from the ingress");
       endcase
     end
@@ -1085,7 +1134,8 @@ module tb_dhn_poc #(
       check(t >= 0, "allocation of an unknown request");
       if (t >= 0) begin
         check(!alloc_flit.allow_retry || !txns[t].retried, "retried request allocated as new");
-        check(!is_atomic(txns[t].op), $sformatf("atomic txn %0d took an entry", t));
+        check(alloc_flit == request_flit(t, alloc_flit.allow_retry), $sformatf(
+              "txn %0d allocated with altered flit fields", t));
         txns[t].accepted = 1'b1;
         txns[t].entry = e;
         check(entry_txn[e] < 0, "allocation into a busy entry");
@@ -1236,9 +1286,14 @@ module tb_dhn_poc #(
         txns[t].mem_reads++;
         mem_cycle[t] = cycle;
         check(txns[t].mem_reads == 1, $sformatf("txn %0d read memory twice", t));
-        check(is_read(txns[t].op), "memory read for a request that takes no data");
+        check(is_read(txns[t].op) || is_atomic(txns[t].op),
+              "memory read for a request that takes no data");
         buf_filled[line_idx] = 1'b0;
         ev.line = txns[t].line;
+      end else if (t >= 0 && is_atomic(txns[t].op)) begin
+        check(txns[t].alu_done && buf_filled[line_idx] && buf_content[line_idx] == txns[t].line,
+              $sformatf("txn %0d wrote memory before its ALU job was done", t));
+        txns[t].mem_writes++;
       end else if (t >= 0) begin
         check(txns[t].wb_data_sent && buf_filled[line_idx] && buf_content[line_idx] == txns[t].line,
               "memory write before the writeback data");
@@ -1246,6 +1301,41 @@ module tb_dhn_poc #(
       end
       ev.agent = line_idx;
       push_event(ev);
+    end
+
+    // ALU jobs
+    if (alu_job_valid && alu_job_ready) begin
+      int e = int'(alu_job.home_txn);
+      int t = entry_txn[e];
+      int line_idx = int'(alu_job.buf_line);
+      check(t >= 0 && txns[t].decided && txns[t].grant == GrantAtomic && !txns[t].alu_taken,
+            "ALU job not in the plan");
+      if (t >= 0) begin
+        check(!txns[t].snoop_exp || txns[t].snoop_done, "ALU job before the snoops are in");
+        check(
+            int'(alu_job.tgt) == txns[t].agent && int'(alu_job.txn) == txns[t].tag
+              && alu_job.op == txns[t].op && alu_job.err == RespOkay && alu_job.write,
+            "ALU job fields");
+        check(alu_job.operand == txns[t].operand, $sformatf(
+              "txn %0d ALU operands %h, expected %h", t, alu_job.operand, txns[t].operand));
+        check(buf_owner[line_idx] == t && buf_filled[line_idx]
+                && buf_content[line_idx] == txns[t].line,
+              $sformatf("ALU job for txn %0d on a line without its data", t));
+        check(txns[t].from_memory == (txns[t].mem_reads == 1), $sformatf(
+              "txn %0d data source (memory reads %0d)", t, txns[t].mem_reads));
+        txns[t].alu_taken = 1'b1;
+        begin
+          event_t ev;
+          ev = new_event();
+          ev.due = cycle + 3 + $urandom_range(6);
+          ev.kind = EvAluDone;
+          ev.txn = t;
+          push_event(ev);
+          ev.due = cycle + 3 + $urandom_range(20);
+          ev.kind = EvAluSent;
+          push_event(ev);
+        end
+      end
     end
 
     // Data responses
@@ -1492,6 +1582,8 @@ module tb_dhn_poc #(
           end
           EvCompAck: compack_q.push_back(ev.txn);
           EvWbData: wb_q.push_back(ev.txn);
+          EvAluDone: alu_done_q.push_back(ev.txn);
+          EvAluSent: alu_sent_q.push_back(ev.txn);
           default: ;
         endcase
       end
@@ -1542,6 +1634,24 @@ module tb_dhn_poc #(
       wb_data_valid <= 1'b0;
     end
 
+    // ALU completions, one a cycle each
+    if (alu_done_q.size() > 0) begin
+      int t = alu_done_q.pop_front();
+      txns[t].alu_done = 1'b1;
+      alu_done_valid <= 1'b1;
+      alu_done_txn   <= HomeTxnW'(txns[t].entry);
+    end else begin
+      alu_done_valid <= 1'b0;
+    end
+    if (alu_sent_q.size() > 0 && $urandom_range(99) < ready_pct) begin
+      int t = alu_sent_q.pop_front();
+      txns[t].grant_sent = 1'b1;
+      alu_sent_valid <= 1'b1;
+      alu_sent_txn   <= HomeTxnW'(txns[t].entry);
+    end else begin
+      alu_sent_valid <= 1'b0;
+    end
+
     // Buffer: the agent port gets the lowest free line while above the floor
     begin
       int free = 0;
@@ -1561,15 +1671,11 @@ module tb_dhn_poc #(
     for (int a = 0; a < Agents; a++) begin
       if (credits[a] > 0 && retried_q[a].size() > 0) begin
         int t = retried_q[a].pop_front();
-        req_flit_t f = '0;
+        req_flit_t f;
         credits[a]--;
         txns[t].retried = 1'b0;
         txns[t].resent = 1'b1;
-        f.src = AgentIdW'(a);
-        f.txn = TxnW'(txns[t].tag);
-        f.op = txns[t].op;
-        f.addr = {txns[t].line, 3'b0, 6'b0};
-        f.allow_retry = 1'b0;
+        f = request_flit(t, 1'b0);
         req_q.push_back(f);
         req_txn_q.push_back(t);
       end
@@ -1586,6 +1692,7 @@ module tb_dhn_poc #(
     dat_job_ready <= quiet_timing || $urandom_range(99) < ready_pct;
     snoop_job_ready <= quiet_timing || $urandom_range(99) < ready_pct;
     mem_job_ready <= quiet_timing || $urandom_range(99) < ready_pct;
+    alu_job_ready <= quiet_timing || $urandom_range(99) < ready_pct;
 
     // Timeouts
     foreach (txns[t]) begin
@@ -1692,6 +1799,22 @@ module tb_dhn_poc #(
           mem_cycle[t] - accept_cycle[t],
           result_cycle[t] - accept_cycle[t]
           ));
+    t = next_txn;
+    new_request(0, ReqAtomicAdd, pool_line(7));
+    wait_idle(500, "latency, atomic region miss");
+    check(mem_cycle[t] - accept_cycle[t] == 2, $sformatf(
+          "atomic region miss: memory job %0d cycles after accept, budget 2",
+          mem_cycle[t] - accept_cycle[t]));
+
+    cover_pct = 100;
+    t = next_txn;
+    new_request(0, ReqAtomicSwap, pool_line(8));
+    wait_idle(500, "latency, atomic lookup");
+    check(mem_cycle[t] == result_cycle[t] && mem_cycle[t] - accept_cycle[t] == 7, $sformatf(
+          "atomic lookup: memory job %0d cycles after accept, budget 7",
+          mem_cycle[t] - accept_cycle[t]));
+    cover_pct = 0;
+
     check_quiet("latency");
     $display("test latency: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
@@ -1790,7 +1913,8 @@ module tb_dhn_poc #(
     $display("test broadcast: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
 
-  // Written against the current stopgap (Comp with RespSlvErr, no entry)
+  // Far atomics in every directory state, then a burst on distinct lines and
+  // a chain on one line
   task automatic test_atomic();
     req_op_e kinds[5] = '{
         ReqAtomicAdd,
@@ -1799,16 +1923,52 @@ module tb_dhn_poc #(
         ReqAtomicMin,
         ReqAtomicMax
     };
-    int first = next_txn;
+    line_t lines[6];
+    bit dirty[6];
+    int first;
     int fail_before = failed;
     replay_pct   = 0;
     quiet_timing = 0;
-    foreach (kinds[k]) new_request(k % Agents, kinds[k], pool_line(40 + k));
-    wait_idle(1000, "atomic");
-    for (int t = first; t < next_txn; t++) begin
-      check(txns[t].grant_sent && !txns[t].accepted, $sformatf(
-            "%s was not refused with a Comp", txns[t].op.name()));
+    for (int k = 0; k < 6; k++) lines[k] = pool_line(40 + k);
+
+    // Region miss, then I, S, U clean, U dirty and O with the region hit
+    cover_pct = 0;
+    first = next_txn;
+    new_request(0, ReqAtomicAdd, lines[0]);
+    wait_idle(1000, "atomic, region miss");
+    cover_pct = 100;
+    set_line(lines[2], DirS, onehot_agent(0) | onehot_agent(1), -1);
+    set_line(lines[3], DirU, onehot_agent(2), 2);
+    cache[2][lines[3]] = CacheE;
+    set_line(lines[4], DirU, onehot_agent(1), 1);
+    set_line(lines[5], DirO, onehot_agent(2) | onehot_agent(3 % Agents), 2);
+    dirty = '{0, 0, 0, 0, 1, 1};
+    new_request(1 % Agents, ReqAtomicSwap, lines[1]);
+    new_request(0, ReqAtomicCompare, lines[2]);
+    new_request(1 % Agents, ReqAtomicMin, lines[3]);
+    new_request(2 % Agents, ReqAtomicMax, lines[4]);
+    new_request(0, ReqAtomicAdd, lines[5]);
+    wait_idle(2000, "atomic, directory states");
+    for (int k = 0; k < 6; k++) begin
+      int t = first + k;
+      check(txns[t].retired && txns[t].alu_done && txns[t].grant_sent
+              && txns[t].mem_writes == 1 && txns[t].mem_writes_done == 1,
+            $sformatf("%s on line %0d did not run to its memory write", txns[t].op.name(), k));
+      check(txns[t].mem_reads == (dirty[k] ? 0 : 1), $sformatf(
+            "%s on line %0d read memory %0d times", txns[t].op.name(), k, txns[t].mem_reads));
+      check(!dir.exists(lines[k]), $sformatf("line %0d left in the directory", k));
     end
+
+    // A burst on distinct lines and three atomics queued on one line
+    first = next_txn;
+    foreach (kinds[k]) new_request(k % Agents, kinds[k], pool_line(50 + k));
+    for (int a = 0; a < 3; a++) new_request(a % Agents, kinds[a], pool_line(60));
+    wait_idle(3000, "atomic, burst");
+    for (int t = first; t < next_txn; t++) begin
+      check(txns[t].retired && txns[t].mem_writes_done == 1, $sformatf(
+            "burst %s did not complete", txns[t].op.name()));
+    end
+    cover_pct = 20;
     check_quiet("atomic");
     $display("test atomic: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
@@ -1866,6 +2026,8 @@ module tb_dhn_poc #(
     events.delete();
     compack_q.delete();
     wb_q.delete();
+    alu_done_q.delete();
+    alu_sent_q.delete();
     snoop_done_q.delete();
     mem_done_q.delete();
     walk_pending = 0;
@@ -1899,6 +2061,9 @@ module tb_dhn_poc #(
     mem_done_valid = 0;
     compack_valid = 0;
     wb_data_valid = 0;
+    alu_done_valid = 0;
+    alu_sent_valid = 0;
+    alu_job_ready = 0;
     snoop_job_ready = 0;
     mem_job_ready = 0;
     dat_job_ready = 0;
@@ -1952,6 +2117,7 @@ module tb_dhn_poc #(
     max_outstanding = Full ? 8 : 4;
     line_pool = Full ? 160 : 96;
     gen_rate = Full ? 60 : 35;
+    atomic_pct = 5;
     wait_cycles(RandomCycles);
     gen_rate = 0;
     wait_idle(TxnTimeout, "random");
@@ -2011,6 +2177,11 @@ module tb_dhn_poc #(
     wb_data_valid = 0;
     wb_data_idx = '0;
     wb_query_idx = '0;
+    alu_job_ready = 0;
+    alu_done_valid = 0;
+    alu_done_txn = '0;
+    alu_sent_valid = 0;
+    alu_sent_txn = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;

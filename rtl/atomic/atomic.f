@@ -1,0 +1,1 @@
+rtl/atomic/dhn_atomic_alu.sv
