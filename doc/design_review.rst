@@ -43,8 +43,8 @@ First review
      - Every region lookup also compares the BI addresses and a match counts
        as a hit. A victim's count is decremented only when its BI entry
        completes.
-     - ``victim_rs`` covers ReadShared (passes). ``victim_atomic`` and
-       ``victim_ioread`` are written and fail because atomics and the I/O
+     - ``victim_rs`` covers ReadShared and ``victim_atomic`` covers atomics
+       (both pass). ``victim_ioread`` is written and fails because the I/O
        ports are not built yet.
    * - DR-3
      - A holds X in M and sends WriteBackFull. An I/O read of X goes first

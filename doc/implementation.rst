@@ -242,6 +242,14 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +423
      - +802
      - ``buf_query_txn_i`` to ``buf_query_idx_o`` (14)
+   * - ``dhn_atomic_alu``
+     - 8,595
+     - 1,508
+     - 0
+     - 1,182
+     - +734
+     - +1,032
+     - ``job_valid_i`` to ``job_ready_o`` (8)
 
 The one failing path is the write data of the wide filter arrays. A raw data
 bit and then its SECDED check bit each drive the 64 wide macros of a bank

@@ -68,8 +68,9 @@ Units
 
 The top, ``dhn_slice``, holds the link endpoints (``dhn_link_rx`` for REQ,
 RSP and DAT in, ``dhn_link_tx`` for SNP, RSP and DAT out), the RSP output
-arbiter between ingress and the POC, the RSP input split (SnpResp to the snoop
-engine, CompAck to the POC) and the reset synchronizer. RAMs sit behind
+arbiter between ingress and the POC, the DAT output arbiter between the egress
+and the atomics ALU, the RSP input split (SnpResp to the snoop engine, CompAck
+to the POC), the ALU's clock gate and the reset synchronizer. RAMs sit behind
 ``dhn_sram_1p`` and ``dhn_sram_1r1w``, clock gates behind ``dhn_clock_gate``
 and synchronizers behind ``dhn_reset_sync``.
 
@@ -230,6 +231,10 @@ read or written on its own.
      - 64 x 256 with byte enables, 2 instances
      - four ``fakeregfile_64x64`` each
      - same
+   * - Atomic operands
+     - 64 x 136, 1 instance
+     - three ``fakeregfile_64x64``
+     - same
    * - Region registers, POC, BI
      - flops
      - flops
@@ -365,12 +370,82 @@ beats are written into the buffer as they come, in any order. The DAT egress
 reads a line out of the buffer and sends it as two flits, or one for
 AtomicData, and frees the line when the job says so.
 
-The atomics ALU runs in its own POC entry once every holder is invalidated
-and the data is in the buffer. It is pipelined over read, compute and write
-of the buffered line, and one 64-bit add fills its compute stage. The I/O
-port merges a partial write over the owner's dirty data in the buffer with
+The I/O port merges a partial write over the owner's dirty data in the buffer with
 the burst's byte strobes, and writes memory under the strobes when there is
 no dirty data.
+
+Far atomics
+===========
+
+An atomic is an ordinary POC entry that happens to end in the ALU instead of
+in a grant. It is accepted like a read, reserves a buffer line at allocation,
+and on a region miss sends its memory read from the allocation cycle, so it
+meets the same latency budgets as ReadShared. The test
+``top_full_latency_atomic`` of ``make test`` measures 4 cycles to ARVALID on a
+region miss and 9 on a lookup without snoops. Its
+pass through the pipeline plans ``GrantAtomic``: SnpUnique to every holder,
+the requester included, and the entry is freed from the directory and its
+region count decremented in F5. Once the snoop responses are in, the line's
+current data is in the entry's buffer line, either from a SnpRespData with
+``pass_dirty`` set or from a memory read that the entry issues then, as a
+ReadUnique would.
+
+The operands (operand, compare value, size, signedness and PA[5:0]) are
+written into a RAM indexed by the POC entry when the entry is allocated
+(``dhn_poc_atomic``). 64 entries of 136 bits would be 8,704 flops, so the RAM
+sits behind ``dhn_sram_1r1w`` and maps onto three ``fakeregfile_64x64`` on
+ASAP7. An entry whose data is in asks for the ALU, a round-robin scheduler
+picks one entry a cycle, and its operands are read into the job register that
+the ALU sees a cycle later.
+
+The ALU (``dhn_atomic_alu``) is four stages deep and takes one job a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Read
+     - Read the flit of the buffer line that holds the operand (PA[5]).
+   * - Select
+     - Pick the 64-bit word at PA[4:3] or the 32-bit word at PA[4:2].
+   * - Compute
+     - The 64-bit add, the equality compare and the 65-bit signed or
+       unsigned compare, side by side.
+   * - Write
+     - Choose the new value and queue the buffer write and the AtomicData.
+
+We sized the compute stage for one 64-bit add, which fills a stage at the
+slow corner. Synthesis of the ALU alone (``make synth-dhn_atomic_alu``, slow
+corner, before placement) leaves 1,032 ps of slack on the path from the
+operands to the sum, and 734 ps on its worst path, from ``job_valid_i``
+through the buffer read grant to ``job_ready_o``.
+
+The buffer write repeats the new value across the flit and enables only the
+operand's 4 or 8 bytes, so nothing shifts the data. Read data comes back from
+the buffer without a handshake, so a read is issued only while both output
+queues (five slots each) have room for every job already in flight. Jobs to
+different lines overlap freely. Two jobs never touch the same line, because
+each belongs to its own entry, and an entry holds the line's hazard.
+
+The old value leaves as a one-flit AtomicData straight from the ALU, zero
+extended for 32 bits, and shares the DAT link with the egress through a
+round-robin arbiter. The entry then writes the whole line to memory. When the
+memory read returned SLVERR or DECERR the job carries that error in
+AtomicData, skips the buffer write, and the entry writes nothing. The entry
+completes, and wakes the next request for the line, only when AtomicData has
+been sent and the write, if any, has its B response, so the next request sees
+the new value.
+
+The ALU runs on its own clock from ``dhn_clock_gate``, enabled by bit 0 of
+``dhn_pm``'s gate enables. Its work bit is high while any entry asks for the
+ALU, the scheduler or job register holds a job, or the ALU has anything in
+flight. ``dhn_pm`` registers the enable, so the gate opens the cycle after
+work appears. The job register fills no earlier than the cycle after the
+entry asks, so the gated ALU is already clocked when its first job arrives,
+and assertions in ``dhn_slice`` check that it is clocked whenever it holds or
+is offered work.
 
 Power and maintenance
 =====================

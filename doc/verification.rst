@@ -87,11 +87,17 @@ from ``make measure``.
      - Random mixes of every built request type with backpressure on every
        channel, and resets in mid-traffic with an access in the first allowed
        cycle after each.
-   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``*_io``, ``flush``, ``drain``
-     - The same with far atomics, the I/O ports and the walks, which are not
-       built yet. These are known issues.
-   * - ``latency``
-     - Accept to ARVALID on an idle slice.
+   * - ``mix``, ``reset_traffic``
+     - The same with far atomics in the mix.
+   * - ``flows_atomic``, ``atomic_modified``, ``victim_atomic``
+     - Far atomics in every directory state, an atomic to a line that is
+       Modified in another cluster, and an atomic whose line is under
+       back-invalidation.
+   * - ``*_io``, ``flush``, ``drain``
+     - The same with the I/O ports and the walks, which are not built yet.
+       These are known issues.
+   * - ``latency``, ``latency_atomic``
+     - Accept to ARVALID on an idle slice, for reads and for atomics.
 
 Mutation testing
 ================

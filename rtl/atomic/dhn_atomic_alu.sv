@@ -6,6 +6,7 @@
 // handshake, so a read is issued only while both output queues have a slot
 // kept for every job in flight.
 module dhn_atomic_alu #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::alu_job_t,
     parameter type dat_flit_t = dhn_pkg::dat_flit_t,
     localparam int unsigned IdxW = dhn_pkg::BufIdxW,
@@ -279,6 +280,7 @@ module dhn_atomic_alu #(
   a_write_room: assert property (s3_valid_q |-> write_push_ready);
   a_result_room: assert property (s3_valid_q |-> result_push_ready);
   a_job_atomic: assert property (job_valid_i |-> is_atomic(job_i.op));
+  a_job_line_range: assert property (job_valid_i |-> 32'(job_i.buf_line) < CFG.BufLines);
   a_rd_stable: assert property (buf_rd_valid_o && !buf_rd_ready_i
     |=> buf_rd_valid_o && $stable(buf_rd_idx_o) && $stable(buf_rd_beat_o));
   a_dat_stable: assert property (dat_valid_o && !dat_ready_i

@@ -534,8 +534,8 @@ module dhn_poc #(
 
   assign result_idx = IdxW'(result_i.poc_idx);
   assign mem_bypass = !memsel_valid && result_proceed
-      && result_i.grant inside {GrantCompData, GrantAtomic} && !result_i.snoop_valid
-      && bypass_ok[result_idx];
+      && result_i.grant inside {GrantCompData, GrantAtomic}
+      && !result_i.snoop_valid && bypass_ok[result_idx];
   assign mem_fast = alloc_buf_req && buf_rsv_gnt_i && !alloc_region_hit;
   assign mem_load = (mem_bypass && !mem_job_ready_i) || (mem_fast && memsel_free);
   assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : spare_idx_q;
@@ -603,70 +603,34 @@ module dhn_poc #(
     snoop_job_o.buf_line = buf_idx[snpsel_idx];
   end
 
-  // Data responses
-  logic datsel_valid;
-  logic [IdxW-1:0] datsel_idx;
-  logic [N-1:0] datsel_onehot;
+  // CompData, Comp and WbGrant
+  logic [N-1:0] dat_take;
+  logic [N-1:0] rsp_take;
 
-  dhn_poc_sched #(
-      .N(N)
-  ) u_dat (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_dat),
-      .take_i      (datsel_valid && dat_job_ready_i),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (datsel_valid),
-      .idx_o       (datsel_idx),
-      .onehot_o    (datsel_onehot)
+  dhn_poc_respond #(
+      .CFG       (CFG),
+      .rsp_flit_t(rsp_flit_t),
+      .dat_job_t (dat_job_t)
+  ) u_respond (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wants_dat_i    (wants_dat),
+      .wants_rsp_i    (wants_rsp),
+      .src_i          (entry_src_q),
+      .txn_i          (entry_txn_q),
+      .buf_idx_i      (buf_idx),
+      .rsp_op_i       (rsp_op),
+      .grant_state_i  (grant_state),
+      .err_i          (err),
+      .dat_job_valid_o(dat_job_valid_o),
+      .dat_job_o      (dat_job_o),
+      .dat_job_ready_i(dat_job_ready_i),
+      .dat_take_o     (dat_take),
+      .rsp_valid_o    (rsp_valid_o),
+      .rsp_flit_o     (rsp_flit_o),
+      .rsp_ready_i    (rsp_ready_i),
+      .rsp_take_o     (rsp_take)
   );
-
-  assign dat_job_valid_o = datsel_valid;
-
-  always_comb begin
-    dat_job_o = '0;
-    dat_job_o.tgt = entry_src_q[datsel_idx];
-    dat_job_o.op = DatCompData;
-    dat_job_o.txn = entry_txn_q[datsel_idx];
-    dat_job_o.home_txn = home_txn(datsel_idx);
-    dat_job_o.state = grant_state[datsel_idx];
-    dat_job_o.err = err[datsel_idx];
-    dat_job_o.buf_line = buf_idx[datsel_idx];
-    dat_job_o.single_flit = 1'b0;
-    dat_job_o.free_after = 1'b1;
-  end
-
-  // Comp and WbGrant
-  logic rspsel_valid;
-  logic [IdxW-1:0] rspsel_idx;
-  logic [N-1:0] rspsel_onehot;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_rsp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_rsp),
-      .take_i      (rspsel_valid && rsp_ready_i),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (rspsel_valid),
-      .idx_o       (rspsel_idx),
-      .onehot_o    (rspsel_onehot)
-  );
-
-  assign rsp_valid_o = rspsel_valid;
-
-  always_comb begin
-    rsp_flit_o = '0;
-    rsp_flit_o.node = entry_src_q[rspsel_idx];
-    rsp_flit_o.op = rsp_op[rspsel_idx];
-    rsp_flit_o.txn = entry_txn_q[rspsel_idx];
-    rsp_flit_o.home_txn = home_txn(rspsel_idx);
-    rsp_flit_o.state = (rsp_op[rspsel_idx] == RspComp) ? grant_state[rspsel_idx] : StI;
-    rsp_flit_o.err = err[rspsel_idx];
-  end
 
   // Filter pipeline issue
 
@@ -809,10 +773,10 @@ module dhn_poc #(
         .mem_done_i        (mem_done_onehot[entry]),
         .mem_err_i         (mem_done_i.err),
         .wants_dat_o       (wants_dat[entry]),
-        .dat_take_i        (datsel_onehot[entry] && dat_job_ready_i),
+        .dat_take_i        (dat_take[entry]),
         .wants_rsp_o       (wants_rsp[entry]),
         .rsp_op_o          (rsp_op[entry]),
-        .rsp_take_i        (rspsel_onehot[entry] && rsp_ready_i),
+        .rsp_take_i        (rsp_take[entry]),
         .grant_state_o     (grant_state[entry]),
         .err_o             (err[entry]),
         .compack_i         (compack_onehot[entry]),
@@ -867,14 +831,8 @@ module dhn_poc #(
     |=> mem_job_valid_o && $stable(mem_job_o));
   a_snoop_stable: assert property (snoop_job_valid_o && !snoop_job_ready_i
     |=> snoop_job_valid_o && $stable(snoop_job_o));
-  a_dat_stable: assert property (dat_job_valid_o && !dat_job_ready_i
-    |=> dat_job_valid_o && $stable(dat_job_o));
-  a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i
-    |=> rsp_valid_o && $stable(rsp_flit_o));
   a_mem_still_wanted: assert property (memsel_valid |-> wants_mem[memsel_idx]);
   a_snoop_still_wanted: assert property (snpsel_valid |-> wants_snoop[snpsel_idx]);
-  a_dat_still_wanted: assert property (datsel_valid |-> wants_dat[datsel_idx]);
-  a_rsp_still_wanted: assert property (rspsel_valid |-> wants_rsp[rspsel_idx]);
   a_result_valid_entry: assert property (result_valid_i |-> entry_valid_q[result_idx]);
   a_compack_valid_entry: assert property (compack_valid_i |-> entry_valid_q[compack_idx_i]);
   a_alu_done_entry: assert property (alu_done_valid_i

@@ -2,5 +2,6 @@ rtl/poc/dhn_ingress.sv
 rtl/poc/dhn_poc_sched.sv
 rtl/poc/dhn_poc_issue.sv
 rtl/poc/dhn_poc_atomic.sv
+rtl/poc/dhn_poc_respond.sv
 rtl/poc/dhn_poc_entry.sv
 rtl/poc/dhn_poc.sv

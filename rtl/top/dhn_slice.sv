@@ -622,6 +622,7 @@ module dhn_slice #(
   );
 
   dhn_atomic_alu #(
+      .CFG       (CFG),
       .job_t     (alu_job_t),
       .dat_flit_t(dat_flit_t)
   ) u_atomic_alu (
