@@ -41,6 +41,11 @@ Top-level environment
    * - ``dv/tb/dhn_tb_axi_mem.sv``
      - Memory with random or fixed latency, reordering across IDs, ready
        backpressure and SLVERR or DECERR by address.
+   * - ``dv/tb/dhn_tb_io.sv``
+     - AXI4 master on each I/O port. INCR, WRAP and FIXED bursts of any size
+       and start, exclusive accesses, ready backpressure, and random traffic
+       from several workers at once. A burst cut off by a reset ends without
+       a check.
    * - ``dv/ref``
      - Shadow memory, the expected holders of each line, the outcome of every
        request in every directory state, snoop accuracy and the completion
@@ -87,11 +92,78 @@ from ``make measure``.
      - Random mixes of every built request type with backpressure on every
        channel, and resets in mid-traffic with an access in the first allowed
        cycle after each.
-   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``*_io``, ``flush``, ``drain``
-     - The same with far atomics, the I/O ports and the walks, which are not
-       built yet. These are known issues.
+   * - ``flush``, ``drain``
+     - The walks under traffic, which are not built yet. These are known
+       issues.
+   * - ``mix``, ``reset_traffic``
+     - Random mixes and resets in mid-traffic as above, with far atomics and
+       random I/O bursts on both ports (every burst type, size and start,
+       refused and exclusive bursts among them) and 10% ready backpressure
+       on the I/O masters. Both builds for ``mix``.
+   * - ``ptr64_mix``
+     - The mix on the Pointer build with all 64 agents, the small sets and
+       eight region registers, so that entries turn coarse, sets fill and
+       back-invalidations run. It checks that coarse entries snooped
+       non-holders.
+   * - ``flows_atomic``
+     - Every atomic opcode at 32 and 64 bits (Min and Max signed and
+       unsigned, CompareSwap matching and missing) in every directory state,
+       the requester a sharer or not and the owner clean or Modified, each
+       at an unaligned offset with garbage in the unused operand bits. The
+       old value must come back zero-extended, the next reader must see the
+       new value, and the line must then be in I. Both builds.
+   * - ``atomic_modified``
+     - Three atomics queued on a line Modified in another agent while its
+       snoop answer is held. The data comes from the owner and reaches
+       memory.
+   * - ``atomic_err``
+     - SLVERR and DECERR on an atomic's memory read in states I and S. The
+       error and the value read come back in AtomicData, memory is not
+       written, and the line is in I. An atomic on dirty data reads nothing,
+       and its write error is logged and raises WB_ERR.
+   * - ``victim_atomic``, ``victim_ioread``
+     - An atomic (with a ReadShared queued behind it) or an I/O read whose
+       line becomes a back-invalidation victim, over a range of offsets, as
+       in the first two cases of the design review.
+   * - ``latency_atomic``
+     - Accept to ARVALID of every atomic opcode on a region miss (6 cycles at
+       most) and on a lookup with no snoop (9 at most).
+   * - ``flows_io``
+     - I/O reads, full-line writes (also from eight narrow beats) and partial
+       writes in every directory state on both ports. Holders keep their
+       state after a read, and a write leaves the line in I. FIXED bursts
+       get SLVERR, another slice's line and bursts leaving their line get
+       DECERR, with no memory access or snoop, and exclusive accesses are
+       performed and answered OKAY. Both builds.
+   * - ``io_bursts``
+     - INCR bursts of every size from aligned and unaligned starts and WRAP
+       bursts of every size and length, written on one port and read back on
+       the other, over lines that an agent holds Modified half of the time.
+   * - ``io_order``
+     - Runs of one ID on each port to one line and to a few lines, beside
+       random I/O bursts on both ports with 20% backpressure and agent
+       traffic. R and B come back in request order and writes of a port
+       reach memory, and release their lines, in AW order.
+   * - ``io_buffer``
+     - Twenty line reads on each port, the first behind an agent request
+       waiting on a held snoop, while agents fill the data buffer, as in the
+       fourth case of the design review. Nothing may complete ahead of the
+       first read, and all complete within the stated bound.
+   * - ``wb_cross_io``
+     - I/O reads, full writes and partial writes meeting the owner's
+       WriteBackFull, and I/O writes meeting a ReadUnique, over a range of
+       offsets, with memory checked.
+   * - ``reset_io``
+     - Resets in mid-traffic with atomics and I/O on both ports, then a read
+       on port 0 and a write on port 1 handshaken in the cycle of the first
+       REQ credit.
    * - ``latency``
      - Accept to ARVALID on an idle slice.
+   * - ``measure_io_rate``
+     - The line rate of I/O port 0 for 400 back-to-back full-line reads and
+       then writes, with the 100-cycle memory, from ``make measure``. It
+       prints the figure and checks every burst, but the specification sets
+       no target for it.
 
 Mutation testing
 ================

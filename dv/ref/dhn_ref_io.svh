@@ -25,6 +25,7 @@
     static line_data_t io_write_bytes[int];
     static bit io_write_done[int];
     static longint io_bursts_checked;
+    static longint io_write_ordered[2];
 
     static function void io_reset();
       for (int port = 0; port < 2; port++) begin
@@ -36,6 +37,7 @@
       io_write_mask.delete();
       io_write_bytes.delete();
       io_write_done.delete();
+      io_write_ordered = '{-1, -1};
     endfunction
 
     // Byte range of beat number beat, as first and last byte address
@@ -174,6 +176,14 @@
         int id = io_writes_pending[line][index];
         line_data_t merged = io_merge(latest, id);
         if ((strobes == '1 && data === merged) || (strobes == io_write_mask[id] && (data & bit_mask) === (merged & bit_mask))) begin
+
+          // Writes of one port to one line reach memory in AW order
+          for (int earlier = 0; earlier < index; earlier++) begin
+            int other = io_writes_pending[line][earlier];
+            if (requests.exists(other) && requests[other].io_port == requests[id].io_port) begin
+              tb_error($sformatf("%s reached memory ahead of the earlier %s", request_text(id), request_text(other)));
+            end
+          end
           shadow_write(line, merged, request_text(id));
           io_write_done[id] = 1'b1;
           io_writes_pending[line].delete(index);
@@ -224,7 +234,7 @@
       end
       tb_check(matched, $sformatf("io%0d read of line %0h returned data that the line did not hold meanwhile%s", port,
                                   burst.line, version_hint(burst.line, burst.data)));
-      io_response(burst, 1'b0);
+      io_response(burst, 1'b0, port);
     endfunction
 
     static function void ref_port_io_b(int port, io_b_t response);
@@ -245,13 +255,24 @@
       end
       if (!io_write_done[burst.request]) tb_error($sformatf("io%0d write of line %0h answered before memory took it", port,
                                                             burst.line));
-      io_response(burst, 1'b1);
+      io_response(burst, 1'b1, port);
     endfunction
 
-    static function void io_response(io_burst_t burst, bit write);
+    static function void io_response(io_burst_t burst, bit write, int port);
       ref_service service = identify(burst.request, -1, 1'b1);
       resp_err_e expected = write ? service.write_err : ((service.reads != 0) ? service.read_err : RespOkay);
       service.io_response = 1'b1;
+
+      // A write completes only when every earlier write of its port has, and
+      // B responses come in AW order, so the latest memory B of this and the
+      // earlier writes is the earliest cycle its line may be served again
+      if (write) begin
+        if (service.writes_done == 0) begin
+          tb_error($sformatf("%s answered before its memory write had its B response", request_text(burst.request)));
+        end
+        if (service.last_inbound > io_write_ordered[port]) io_write_ordered[port] = service.last_inbound;
+        service.last_inbound = io_write_ordered[port];
+      end
       if (write ? (service.writes != 0) : (service.reads != 0 || service.with_data != '0)) begin
         tb_check(burst.resp == expected, $sformatf("%s answered %0d, memory gave %0d", request_text(burst.request),
                                                    burst.resp, expected));

@@ -704,6 +704,13 @@
                      $sformatf("AtomicData for %s carries %016h, the line held %016h", request_text(id),
                                flit.data[63:0], old_value));
           end else begin
+
+            // A failed read still returns the value read, which is memory's
+            // because no dirty data was passed
+            old_value = atomic_old_value(value_of(requests[id].line), requests[id].offset, requests[id].wide);
+            tb_check(flit.data[63:0] === old_value && flit.data[FlitW-1:64] == '0,
+                     $sformatf("AtomicData with err %0d for %s carries %016h, memory held %016h", flit.err,
+                               request_text(id), flit.data[63:0], old_value));
             requests[id].applied = 1'b1;
             requests[id].old_value = flit.data[63:0];
             drop_atomic(id);

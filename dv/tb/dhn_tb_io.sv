@@ -42,95 +42,141 @@ module dhn_tb_io #(
   longint reads_done;
   longint unexpected;
 
-  initial req_o = '0;
+  // Bursts that a caller has started and not yet seen answered, and the
+  // resets seen, so that a burst cut off by a reset ends without an error
+  int unsigned open_bursts;
+  int unsigned generation;
+  longint abandoned;
 
-  // Response collection and ready backpressure
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_o.b_ready <= 1'b0;
-      req_o.r_ready <= 1'b0;
-      req_o.aw_valid <= 1'b0;
-      req_o.w_valid <= 1'b0;
-      req_o.ar_valid <= 1'b0;
-      for (int id = 0; id < NumIds; id++) begin
-        b_issued[id] = 0;
-        b_done[id] = 0;
-        r_issued[id] = 0;
-        r_done[id] = 0;
-        r_beat_count[id] = 0;
-        b_resps[id].delete();
-        r_beats[id].delete();
-        r_resps[id].delete();
-        r_last_ok[id].delete();
-        r_expected_beats[id].delete();
-      end
-      aw_busy = 1'b0;
-      ar_busy = 1'b0;
+  always @(negedge rst_ni) generation++;
+
+  // Bursts that a test has queued for this port and not yet seen answered
+  int unsigned queued;
+
+  function automatic bit idle();
+    return open_bursts == 0 && traffic_ops == 0 && queued == 0;
+  endfunction
+
+  // Random traffic over a pool of lines, from a few workers at once so that
+  // bursts overlap. Most bursts are INCR or WRAP within one line, with every
+  // size and start, and a few are FIXED, exclusive, or refused.
+  localparam int unsigned MaxWorkers = 8;
+  int unsigned traffic_ops;
+  int unsigned traffic_workers = 4;
+  line_t traffic_base;
+  int unsigned traffic_lines;
+  int unsigned traffic_write_pct = 50;
+  int unsigned traffic_odd_pct = 4;
+
+  function automatic void start_traffic(int unsigned ops, line_t base, int unsigned lines);
+    traffic_ops = ops;
+    traffic_base = base;
+    traffic_lines = (lines == 0) ? 1 : lines;
+  endfunction
+
+  task automatic random_burst();
+    line_t line = traffic_base + line_t'($urandom_range(traffic_lines - 1, 0));
+    logic [IdW-1:0] id = IdW'($urandom);
+    bit write = chance(traffic_write_pct);
+    bit wrap = chance(25);
+    bit fixed = 1'b0;
+    bit lock = chance(5);
+    int unsigned size = $urandom_range(5, 0);
+    int unsigned bytes = 1 << size;
+    int unsigned offset;
+    int unsigned length;
+    addr_t start;
+    byte_t data[$];
+    resp_err_e resp;
+    if (chance(traffic_odd_pct)) fixed = 1'b1;
+    if (wrap && !fixed) begin
+      int unsigned beats = 2 << $urandom_range(size == 5 ? 0 : (size == 4 ? 1 : 2), 0);
+      length = beats * bytes;
+      offset = bytes * $urandom_range(LineBytes / bytes - 1, 0);
+    end else if (chance(20)) begin
+      offset = 0;
+      length = LineBytes;
+      size = 5;
     end else begin
-      if (rsp_i.b_valid && req_o.b_ready) begin
-        automatic int unsigned id = rsp_i.b.id;
-        if (b_done[id] >= b_issued[id]) begin
-          unexpected++;
-          tb_error($sformatf("%s B on id %0d with no write open", Name, id));
-        end else begin
-          b_resps[id][b_done[id]] = rsp_i.b.resp;
-          b_done[id]++;
-        end
+      offset = $urandom_range(LineBytes - 1, 0);
+      length = $urandom_range(LineBytes - offset, 1);
+      if (fixed) length = (length > bytes) ? bytes : length;
+    end
+    start = line_addr(line, offset);
+
+    // Another slice's line is refused with DECERR
+    if (chance(traffic_odd_pct)) start ^= addr_t'(1) << LineOffW;
+    if (write) begin
+      repeat (length) data.push_back(byte_t'($urandom));
+      write_burst(id, start, (wrap || fixed || length == LineBytes) ? size : $urandom_range(5, 0), data, resp, wrap,
+                  fixed, lock);
+    end else begin
+      read_burst(id, start, (wrap || fixed || length == LineBytes) ? size : $urandom_range(5, 0), length, data, resp,
+                 wrap, fixed, lock);
+    end
+  endtask
+
+  task automatic traffic_worker(int unsigned worker);
+    forever begin
+      @(posedge clk_i);
+      if (rst_ni && worker < traffic_workers && traffic_ops != 0) begin
+        traffic_ops--;
+        random_burst();
       end
-      if (rsp_i.r_valid && req_o.r_ready) begin
-        automatic int unsigned id = rsp_i.r.id;
-        automatic int unsigned ticket = r_done[id];
-        if (ticket >= r_issued[id]) begin
-          unexpected++;
-          tb_error($sformatf("%s R on id %0d with no read open", Name, id));
-        end else begin
-          for (int lane = 0; lane < LaneBytes; lane++) r_beats[id][ticket].push_back(rsp_i.r.data[lane*8+:8]);
-          if (rsp_i.r.resp > r_resps[id][ticket]) r_resps[id][ticket] = rsp_i.r.resp;
-          r_beat_count[id]++;
-          if (rsp_i.r.last) begin
-            r_last_ok[id][ticket] = (r_beat_count[id] == r_expected_beats[id][ticket]);
-            r_beat_count[id] = 0;
-            r_done[id]++;
-          end else if (r_beat_count[id] >= r_expected_beats[id][ticket]) begin
-            tb_error($sformatf("%s R on id %0d runs past %0d beats without RLAST", Name, id,
-                               r_expected_beats[id][ticket]));
-          end
-        end
-      end
-      req_o.b_ready <= !chance(stall_pct);
-      req_o.r_ready <= !chance(stall_pct);
+    end
+  endtask
+
+  initial begin
+    for (int unsigned worker = 0; worker < MaxWorkers; worker++) begin
+      fork
+        automatic int unsigned slot = worker;
+        traffic_worker(slot);
+      join_none
     end
   end
 
   // Beat address of an INCR or WRAP burst
   function automatic addr_t beat_addr(addr_t start, int unsigned size, int unsigned beats, bit wrap,
-                                      int unsigned beat);
+                                      int unsigned beat, bit fixed = 1'b0);
     addr_t bytes = addr_t'(1) << size;
     addr_t span = bytes * addr_t'(beats);
     addr_t base = (start / span) * span;
+    if (fixed) return start;
     if (wrap) return base + (start - base + bytes * addr_t'(beat)) % span;
     if (beat == 0) return start;
     return (start / bytes) * bytes + bytes * addr_t'(beat);
   endfunction
 
-  function automatic int unsigned burst_beats(addr_t start, int unsigned size, int unsigned length, bit wrap);
+  function automatic int unsigned burst_beats(addr_t start, int unsigned size, int unsigned length, bit wrap,
+                                              bit fixed = 1'b0);
     int unsigned bytes = 1 << size;
+    if (fixed) return (length + bytes - 1) / bytes;
     if (wrap) return length / bytes;
     return (start % bytes + length + bytes - 1) / bytes;
   endfunction
 
   // Write burst of 2**size-byte beats. data holds the bytes in transfer
   // order, which for INCR is byte start + i. A WRAP burst must start aligned
-  // and carry 2, 4, 8 or 16 whole beats. A time-out returns DECERR.
+  // and carry 2, 4, 8 or 16 whole beats. A FIXED burst writes every beat at
+  // start. A time-out returns DECERR, and a burst cut off by a reset returns
+  // OKAY with no check.
   task automatic write_burst(input logic [IdW-1:0] id, input addr_t start, input int unsigned size,
-                             input byte_t data[$], output resp_err_e resp, input bit wrap = 1'b0);
+                             input byte_t data[$], output resp_err_e resp, input bit wrap = 1'b0,
+                             input bit fixed = 1'b0, input bit lock = 1'b0);
     int unsigned bytes = 1 << size;
-    int unsigned beats = burst_beats(start, size, data.size(), wrap);
+    int unsigned beats = burst_beats(start, size, data.size(), wrap, fixed);
     int unsigned ticket;
     int unsigned index = 0;
     int unsigned waited = 0;
+    int unsigned born = generation;
 
-    wait (!aw_busy);
+    resp = RespOkay;
+    open_bursts++;
+    while (aw_busy && born == generation) @(posedge clk_i);
+    if (born != generation) begin
+      write_abandon();
+      return;
+    end
     aw_busy = 1'b1;
     ticket = b_issued[id]++;
 
@@ -141,17 +187,17 @@ module dhn_tb_io #(
     req_o.aw.addr <= start;
     req_o.aw.len <= 8'(beats - 1);
     req_o.aw.size <= 3'(size);
-    req_o.aw.burst <= wrap ? 2'b10 : 2'b01;
-    req_o.aw.lock <= 1'b0;
+    req_o.aw.burst <= fixed ? 2'b00 : wrap ? 2'b10 : 2'b01;
+    req_o.aw.lock <= lock;
     req_o.aw.cache <= 4'b0011;
     req_o.aw.prot <= '0;
     req_o.aw.qos <= '0;
-    do @(posedge clk_i); while (!rsp_i.aw_ready && rst_ni);
+    do @(posedge clk_i); while (!rsp_i.aw_ready && rst_ni && born == generation);
     req_o.aw_valid <= 1'b0;
 
     // Data
-    for (int unsigned beat = 0; beat < beats; beat++) begin
-      addr_t addr = beat_addr(start, size, beats, wrap, beat);
+    for (int unsigned beat = 0; beat < beats && born == generation; beat++) begin
+      addr_t addr = beat_addr(start, size, beats, wrap, beat, fixed);
       logic [FlitW-1:0] wdata = '0;
       logic [LaneBytes-1:0] strb = '0;
       int unsigned lane = addr % LaneBytes;
@@ -164,17 +210,23 @@ module dhn_tb_io #(
       req_o.w.data <= wdata;
       req_o.w.strb <= strb;
       req_o.w.last <= (beat == beats - 1);
-      do @(posedge clk_i); while (!rsp_i.w_ready && rst_ni);
+      do @(posedge clk_i); while (!rsp_i.w_ready && rst_ni && born == generation);
     end
     req_o.w_valid <= 1'b0;
+    if (born != generation) begin
+      write_abandon();
+      return;
+    end
     aw_busy = 1'b0;
 
     // Response
-    while (b_done[id] <= ticket && waited < Timeout && rst_ni) begin
+    while (b_done[id] <= ticket && waited < Timeout && born == generation) begin
       @(posedge clk_i);
       waited++;
     end
-    if (b_done[id] > ticket) begin
+    if (born != generation) begin
+      abandoned++;
+    end else if (b_done[id] > ticket) begin
       resp = b_resps[id][ticket];
       b_resps[id].delete(ticket);
       writes_done++;
@@ -182,18 +234,36 @@ module dhn_tb_io #(
       resp = RespDecErr;
       tb_error($sformatf("%s write id %0d at %0h got no B in %0d cycles", Name, id, start, waited));
     end
+    open_bursts--;
+  endtask
+
+  // A reset has cleared the channel state, so only the valids are dropped
+  task automatic write_abandon();
+    req_o.aw_valid <= 1'b0;
+    req_o.w_valid <= 1'b0;
+    abandoned++;
+    open_bursts--;
   endtask
 
   // Read burst of length bytes, returned in transfer order
   task automatic read_burst(input logic [IdW-1:0] id, input addr_t start, input int unsigned size,
                             input int unsigned length, output byte_t data[$],
-                            output resp_err_e resp, input bit wrap = 1'b0);
+                            output resp_err_e resp, input bit wrap = 1'b0, input bit fixed = 1'b0,
+                            input bit lock = 1'b0);
     int unsigned bytes = 1 << size;
-    int unsigned beats = burst_beats(start, size, length, wrap);
+    int unsigned beats = burst_beats(start, size, length, wrap, fixed);
     int unsigned ticket;
     int unsigned waited = 0;
+    int unsigned born = generation;
 
-    wait (!ar_busy);
+    resp = RespOkay;
+    data.delete();
+    open_bursts++;
+    while (ar_busy && born == generation) @(posedge clk_i);
+    if (born != generation) begin
+      read_abandon();
+      return;
+    end
     ar_busy = 1'b1;
     ticket = r_issued[id]++;
     r_expected_beats[id][ticket] = beats;
@@ -205,30 +275,39 @@ module dhn_tb_io #(
     req_o.ar.addr <= start;
     req_o.ar.len <= 8'(beats - 1);
     req_o.ar.size <= 3'(size);
-    req_o.ar.burst <= wrap ? 2'b10 : 2'b01;
-    req_o.ar.lock <= 1'b0;
+    req_o.ar.burst <= fixed ? 2'b00 : wrap ? 2'b10 : 2'b01;
+    req_o.ar.lock <= lock;
     req_o.ar.cache <= 4'b0011;
     req_o.ar.prot <= '0;
     req_o.ar.qos <= '0;
-    do @(posedge clk_i); while (!rsp_i.ar_ready && rst_ni);
+    do @(posedge clk_i); while (!rsp_i.ar_ready && rst_ni && born == generation);
     req_o.ar_valid <= 1'b0;
+    if (born != generation) begin
+      read_abandon();
+      return;
+    end
     ar_busy = 1'b0;
 
-    while (r_done[id] <= ticket && waited < Timeout && rst_ni) begin
+    while (r_done[id] <= ticket && waited < Timeout && born == generation) begin
       @(posedge clk_i);
       waited++;
     end
-    data.delete();
+    if (born != generation) begin
+      abandoned++;
+      open_bursts--;
+      return;
+    end
     if (r_done[id] <= ticket) begin
       resp = RespDecErr;
       tb_error($sformatf("%s read id %0d at %0h got no RLAST in %0d cycles", Name, id, start, waited));
+      open_bursts--;
       return;
     end
     tb_check(r_last_ok[id][ticket], $sformatf("%s read id %0d at %0h: RLAST on the wrong beat", Name, id, start));
 
     // Pick the addressed bytes out of each beat
     for (int unsigned beat = 0; beat < beats; beat++) begin
-      addr_t addr = beat_addr(start, size, beats, wrap, beat);
+      addr_t addr = beat_addr(start, size, beats, wrap, beat, fixed);
       int unsigned lane = addr % LaneBytes;
       int unsigned end_lane = (addr / bytes) * bytes % LaneBytes + bytes;
       for (; lane < end_lane && data.size() < length; lane++) begin
@@ -241,6 +320,13 @@ module dhn_tb_io #(
     r_last_ok[id].delete(ticket);
     r_expected_beats[id].delete(ticket);
     reads_done++;
+    open_bursts--;
+  endtask
+
+  task automatic read_abandon();
+    req_o.ar_valid <= 1'b0;
+    abandoned++;
+    open_bursts--;
   endtask
 
   // While the ports are tied off, we hold every request channel valid for a

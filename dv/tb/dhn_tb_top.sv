@@ -24,10 +24,19 @@ module dhn_tb_top;
     return cfg;
   endfunction
 
+  // Pointer with all 64 agents on the small sets, so pointers overflow
+  function automatic dhn_cfg_t with_agents(dhn_cfg_t cfg, int unsigned agents);
+    if (agents != 0) cfg.NumAgents = agents;
+    return cfg;
+  endfunction
+
+`ifndef DHN_TB_AGENTS
+`define DHN_TB_AGENTS 0
+`endif
 `ifdef DHN_TB_REGIONS
-  localparam dhn_cfg_t CFG = with_regions(BaseCfg, `DHN_TB_REGIONS);
+  localparam dhn_cfg_t CFG = with_agents(with_regions(BaseCfg, `DHN_TB_REGIONS), `DHN_TB_AGENTS);
 `else
-  localparam dhn_cfg_t CFG = BaseCfg;
+  localparam dhn_cfg_t CFG = with_agents(BaseCfg, `DHN_TB_AGENTS);
 `endif
 
   localparam int unsigned NumAgents = CFG.NumAgents;
@@ -550,7 +559,7 @@ module dhn_tb_top;
 
   function automatic bit all_idle();
     foreach (agent_idle[agent]) if (!agent_idle[agent]) return 1'b0;
-    return u_mesh.idle() && u_mem.pending_reads() == 0 && u_mem.pending_writes() == 0;
+    return u_mesh.idle() && u_mem.pending_reads() == 0 && u_mem.pending_writes() == 0 && u_io0.idle() && u_io1.idle();
   endfunction
 
   // Run until every agent, the mesh and the memory have been idle for a
@@ -605,6 +614,8 @@ module dhn_tb_top;
           idle_pct: 5
       };
     end
+    u_io0.start_traffic(arg_int("io_ops", 0), base, lines);
+    u_io1.start_traffic(arg_int("io_ops", 0), base, lines);
   endtask
 
   task automatic stop_traffic();
@@ -929,6 +940,15 @@ module dhn_tb_top;
     u_mem.fixed_latency = arg_int("mem_fixed", 0);
     u_mem.reorder = arg_int("mem_reorder", 1) != 0;
     u_mem.interleave = arg_int("mem_interleave", 1) != 0;
+
+    u_io0.stall_pct = arg_int("io_stall", 0);
+    u_io1.stall_pct = arg_int("io_stall", 0);
+    u_io0.traffic_workers = arg_int("io_workers", 4);
+    u_io1.traffic_workers = arg_int("io_workers", 4);
+
+    // Partial I/O writes reach memory under their own strobes, which the
+    // reference model checks
+    u_mem.full_strobes = 1'b0;
     first_r_beat = -1;
 
     $display("test %s, %s build, %0d agents, %0d sets, seed %0d", test_name,
@@ -996,6 +1016,7 @@ module dhn_tb_top;
     if (test_name == "apb_basic") tb_check(u_apb.transfers != 0, "no APB transfer was made");
     else tb_check(total.reads_checked != 0, "no read was checked");
     tb_check(reset_checks != 0, "reset values were never checked");
+    if (arg_int("io_ops", 0) != 0) tb_check(dhn_ref_pkg::ref_model::io_checked != 0, "no I/O request was checked");
 
     $display("cycles %0d, requests %0d, retries %0d, ops %0d, reads checked %0d, atomics checked %0d",
              cycle, total.requests, total.retries, total.ops_done, total.reads_checked, total.atomics_checked);

@@ -333,40 +333,6 @@ module dhn_top_tests #(
     end
   endtask
 
-  // Far atomics from I, S, U and O, and to a line Modified in another agent
-  task automatic test_flows_atomic();
-    string states[4] = '{"I", "S", "U", "O"};
-    for (int variant = 0; variant < 4; variant++) begin
-      line_t line = fresh();
-      longint count_before = row_count({"Atomic ", states[variant]});
-      case (variant)
-        1: make_shared(line, 0, 1 % NumAgents);
-        2: make_unique_clean(line, 1 % NumAgents);
-        3: make_owned(line, 1 % NumAgents, 2 % NumAgents);
-        default: ;
-      endcase
-      push_atomic(0, line, 8 * $urandom_range(7, 0), ReqAtomicAdd, {$urandom, $urandom});
-      settle();
-      expect_row({"Atomic ", states[variant]}, count_before);
-      clean('{line});
-    end
-    test_atomic_modified();
-  endtask
-
-  task automatic test_atomic_modified();
-    line_t line = fresh();
-    longint count_before = row_count("Atomic U");
-    longint applied = ref_model::atomics_applied;
-    store(1 % NumAgents, line);
-    push_atomic(0, line, 0, ReqAtomicMax, 64'h7FFF_0000_0000_0000, 0, 1'b1, 1'b1);
-    push_atomic(2 % NumAgents, line, 4, ReqAtomicCompare, 64'hFEED, 64'h0, 1'b0);
-    settle();
-    expect_row("Atomic U", count_before);
-    tb_check(ref_model::atomics_applied >= applied + 2, "the atomics to a Modified line did not both take effect");
-    load(1 % NumAgents, line);
-    clean('{line});
-  endtask
-
   // A clean eviction crossing an invalidating snoop and a forwarding one
   task automatic test_evict_cross();
     longint unique_before = ref_model::crossing_count("ReqEvict SnpUnique");
@@ -465,81 +431,9 @@ module dhn_top_tests #(
     case (op)
       ReqReadShared: push_load(requester, line);
       ReqWriteBackFull: push_evict(owner, line);
-      ReqIoRead: fork
-        io_read_line(0, line);
-      join_none
-      default: push_atomic(requester, line, 8, ReqAtomicAdd, 64'd1);
+      ReqIoRead: victim_io_read(requester, line);
+      default: victim_atomic(requester, line);
     endcase
-  endtask
-
-  // I/O line requests
-  task automatic io_read_line(int port, line_t line);
-    logic [7:0] data[$];
-    resp_err_e resp;
-    if (port == 0) dhn_tb_top.u_io0.read_burst(4'(port), line_addr(line), 5, 64, data, resp);
-    else dhn_tb_top.u_io1.read_burst(4'(port), line_addr(line), 5, 64, data, resp);
-  endtask
-
-  task automatic io_write(int port, line_t line, int unsigned offset, int unsigned length);
-    logic [7:0] data[$];
-    resp_err_e resp;
-    repeat (length) data.push_back(8'($urandom));
-    if (port == 0) dhn_tb_top.u_io0.write_burst(4'(port), line_addr(line, offset), 5, data, resp);
-    else dhn_tb_top.u_io1.write_burst(4'(port), line_addr(line, offset), 5, data, resp);
-  endtask
-
-  task automatic test_flows_io();
-    string states[4] = '{"I", "S", "U", "O"};
-    for (int variant = 0; variant < 4; variant++) begin
-      for (int kind = 0; kind < 3; kind++) begin
-        line_t line = fresh();
-        string row = (kind == 0) ? {"IoRead ", states[variant]} :
-            (kind == 1) ? {"I/O full write ", states[variant]} : {"I/O partial write ", states[variant]};
-        longint count_before = row_count(row);
-        case (variant)
-          1: make_shared(line, 0, 1 % NumAgents);
-          2: make_unique_clean(line, 1 % NumAgents);
-          3: make_owned(line, 1 % NumAgents, 2 % NumAgents);
-          default: ;
-        endcase
-        case (kind)
-          0: io_read_line(variant % 2, line);
-          1: io_write(variant % 2, line, 0, 64);
-          default: io_write(variant % 2, line, 5, 19);
-        endcase
-        settle();
-        expect_row(row, count_before);
-        load(0, line);
-        clean('{line});
-      end
-    end
-
-    // Refused bursts: another slice's line and a burst leaving its line
-    begin
-      logic [7:0] data[$];
-      resp_err_e resp;
-      longint bursts = ref_model::io_bursts_checked;
-      dhn_tb_top.u_io0.read_burst(4'd1, line_addr(fresh()) ^ (PaW'(1) << LineOffW), 5, 32, data, resp);
-      tb_check(resp == RespDecErr, $sformatf("read of another slice's line answered %0d", resp));
-      dhn_tb_top.u_io1.read_burst(4'd2, line_addr(fresh(), 48), 5, 32, data, resp);
-      tb_check(resp == RespDecErr, $sformatf("read across a line answered %0d", resp));
-      tb_check(ref_model::io_bursts_checked >= bursts + 2, "refused bursts were not seen at the port");
-    end
-  endtask
-
-  // WriteBackFull crossing the SnpOnce of an I/O read
-  task automatic test_wb_cross_io();
-    line_t line = fresh();
-    longint count_before = ref_model::crossing_count("ReqWriteBackFull SnpOnce");
-    store(0, line);
-    fork
-      io_read_line(0, line);
-    join_none
-    cycles(3);
-    push_evict(0, line);
-    settle();
-    expect_crossing("ReqWriteBackFull SnpOnce", count_before);
-    clean('{line});
   endtask
 
   // A register frees in the cycle of a widening allocation. Every register
@@ -635,25 +529,6 @@ module dhn_top_tests #(
       settle();
       u_invariants.check($sformatf("after reset %0d", round));
     end
-  endtask
-
-  // I/O read in the cycle of the first REQ credit after reset
-  task automatic test_reset_io();
-    longint first_ar = -1;
-    dhn_tb_top.start_traffic(200, line_t'(1) << 28, 64, 1'b0);
-    cycles(500);
-    dhn_tb_top.reset_system(6);
-    fork
-      io_read_line(0, fresh());
-      begin
-        while (!(dhn_tb_top.io0_req.ar_valid && dhn_tb_top.io0_rsp.ar_ready)) @(posedge dhn_tb_top.clk);
-        first_ar = dhn_tb_top.edge_count;
-      end
-    join
-    tb_check(first_ar >= 0 && first_ar == dhn_tb_top.first_req_credit,
-             $sformatf("first I/O AR handshake in cycle %0d, first REQ credit in cycle %0d", first_ar,
-                       dhn_tb_top.first_req_credit));
-    settle();
   endtask
 
   // Uncorrectable error in a wide way: broadcast, exact rewrite and the log
@@ -855,16 +730,6 @@ module dhn_top_tests #(
     apb_write_reg(RegCtrl, 32'h0);
   endtask
 
-  task automatic test_latency_atomic();
-    dhn_tb_top.stall_pct = 0;
-    dhn_tb_top.u_mem.fixed_latency = 100;
-    fixed_mesh(1);
-    measure_latency("region miss, atomic", fresh(), 6, ReqAtomicAdd, 0);
-    apb_write_reg(RegCtrl, 32'h2);
-    measure_latency("lookup without snoop, atomic on I", fresh(), 9, ReqAtomicAdd, 0);
-    apb_write_reg(RegCtrl, 32'h0);
-  endtask
-
   // Read bandwidth: every agent reads lines nobody holds, within its share
   // of its cache, from a 100-cycle memory with 10% backpressure
   task automatic test_bandwidth();
@@ -1001,6 +866,7 @@ module dhn_top_tests #(
   endtask
 
 `include "dhn_counterexamples.svh"
+`include "dhn_tests_atomic_io.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1036,7 +902,7 @@ module dhn_top_tests #(
       "read_bandwidth": test_bandwidth();
       "tag_reads": test_filtering();
       "snoop_accuracy": test_accuracy();
-      default: run_counterexample(name, known);
+      default: run_atomic_io(name, known);
     endcase
     if (sweep != ReqEvict) begin
       victim_sweep(sweep, (sweep == ReqWriteBackFull) ? "ReqWriteBackFull SnpUnique" : "BI with a request waiting");
