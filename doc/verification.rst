@@ -58,7 +58,8 @@ Top-level tests
 The small builds (16 sets of 4 ways, 8 region registers) fill sets and
 region registers within a few hundred requests, so back-invalidation and
 widening happen in every run. The measurements use the shipped sizes and run
-from ``make measure``.
+from ``make measure``. The short forms of the targets run in ``make test``
+and fail when their target is missed.
 
 .. list-table::
    :header-rows: 1
@@ -75,7 +76,8 @@ from ``make measure``.
    * - ``victim_rs``
      - A back-invalidation victim with a ReadShared in flight for its line.
    * - ``region_widen``
-     - A region count reaching zero in the cycle of a widening allocation.
+     - A region count reaching zero in the cycle of a widening allocation,
+       on the widened register and on another one.
    * - ``ecc_single``, ``ecc_double``
      - Correctable errors under traffic, and a wide double-bit error treated
        as all-present, broadcast, logged with an interrupt and rewritten.
@@ -87,11 +89,127 @@ from ``make measure``.
      - Random mixes of every built request type with backpressure on every
        channel, and resets in mid-traffic with an access in the first allowed
        cycle after each.
-   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``*_io``, ``flush``, ``drain``
-     - The same with far atomics, the I/O ports and the walks, which are not
-       built yet. These are known issues.
+   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``*_io``, ``drain``
+     - The same with far atomics, the I/O ports and the drain walk.
    * - ``latency``
      - Accept to ARVALID on an idle slice.
+   * - ``registers``
+     - Every register of the map: its reset value in an access set up in
+       cycle 1 after a reset, its value after the init walk, read-back of
+       every writable bit, writes to read-only and clear-type registers,
+       ignored address bits and strobes, WAY_ENABLE writes that are ignored,
+       and PSLVERR with read data 0 on every unmapped word.
+   * - ``flush``
+     - A flush of a quiet slice that holds dirty, shared and owned lines.
+       Afterwards no narrow valid bit is set, every region count is zero, no
+       agent holds a line, memory holds the latest value of every line,
+       OCCUPANCY reads 0 and BI_ENTRIES grew by the number of entries. A
+       second flush after traffic does the same.
+   * - ``flush_traffic``
+     - Both builds. A flush beside traffic that reaches only half the sets,
+       while one agent holds anchor lines in the other half that only the
+       walk can remove, then flushes under traffic over every set with
+       snoops and CompAcks held back at random. Every line that had an entry
+       when the flush started must have left the directory when
+       STATUS.FLUSH_BUSY clears.
+   * - ``drain_traffic``
+     - Both builds. A way drains under traffic with held snoops and
+       CompAcks. The invariants are checked at a quiet point after every
+       burst until the way powers off, and the way takes no entry from the
+       start of its drain. Afterwards the way holds no valid entry and traffic
+       goes on without it.
+   * - ``way_enable_late``, ``way_enable_never``
+     - A drained way is enabled under traffic with its power-good held low
+       for many times the way-init walk, or for good. Meanwhile the way is
+       not enabled, STATUS.WAY_INIT_BUSY is set, the way's SRAM is not
+       written and it takes no entry, and traffic completes. After
+       power-good the way is enabled no sooner than the synchronizer and the
+       walk allow, and it takes entries.
+   * - ``auto_ways``
+     - Automatic way control with occupancy that falls and rises. The
+       controller steps down from the highest way to MIN_WAYS and back up
+       from the lowest clear bit, rests where the rule of the interface
+       specification says, and moves nothing while occupancy stays between
+       the watermarks. OCCUPANCY is checked against the reference model at
+       every rest.
+   * - ``walk_grant``
+     - A flush and a drain meet entries whose grant is outstanding, with the
+       requester holding back its CompAck (design review DR-6). The walk
+       must pass over them, finish the other sets, and come back after the
+       CompAck, and FLUSH_BUSY or the way's DRAINING bit stays set until
+       then.
+   * - ``way_garbage``
+     - A drained way's SRAM is filled with copies of real entries and random
+       words while it is off, the way is enabled again, and a narrow
+       double-bit error makes one set be rebuilt from the wide ways (design
+       review DR-7). The invariants must hold afterwards.
+   * - ``clock_gates``
+     - CLOCK_GATE switched at random under traffic, two flushes and a drain.
+   * - ``reset_walks``
+     - A reset of the slice during the init walk, a flush, a drain, a way
+       waiting for power-good and the first cycles of the way-init walk. After
+       each, an APB read set up in cycle 1 finds the reset values and the
+       first REQ flit follows the first REQ credit.
+   * - ``accuracy``
+     - Short form of the snoop-accuracy target on the small Full-map build.
+   * - ``tags_contiguous``, ``tags_apart``, ``tags_pages``
+     - Short forms of the tag-read target at the shipped set count and 64
+       region registers. Every agent streams 3,072 lines of its own 4 MiB
+       buffer, placed after the previous agent's, 512 MiB apart, or as 4 KiB
+       pages scattered at random. Each must avoid at least 70% of the
+       baseline tag-array bits.
+
+Cover points
+============
+
+Each corner case below is a check of its test, so the test fails when the
+corner is not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Corner
+     - Test
+     - Observed as
+   * - An Evict crossing a snoop
+     - ``evict_cross``
+     - The agent answers a snoop for a line whose Evict is outstanding
+       (model crossing count).
+   * - A back-invalidation victim with a request in flight
+     - ``victim_rs``
+     - A BI entry starts while a request of its line waits at the port
+       (model crossing count).
+   * - A count reaching zero in the cycle of a widening allocation
+     - ``region_widen``
+     - The region filter's commit port takes a widening increment while its
+       decrements bring a count to zero, read through a hierarchical
+       reference and counted. The test needs both forms: the count of the
+       widened register itself, which then does not free, and that of
+       another register, which frees.
+   * - A far atomic to a line Modified in another cluster
+     - ``atomic_modified``
+     - The model's "Atomic U" flow after a store by another agent.
+   * - A double-bit filter error
+     - ``ecc_double``, ``cx_damaged_wbf``
+     - A broadcast flow in the model, ECC_LOG, ECC_UNCORR_COUNT and
+       ``irq_o``.
+   * - A walk meeting a grant in flight
+     - ``walk_grant``
+     - FLUSH_BUSY or DRAINING still set while the CompAck is held, with every
+       other entry already taken.
+   * - A re-enabled way rebuilt after a narrow error
+     - ``way_garbage``
+     - ECC_LOG records a narrow uncorrectable error in the chosen set.
+   * - Automatic shutdown hysteresis
+     - ``auto_ways``
+     - No way changes power while occupancy moves inside the band.
+
+Snoop accuracy is counted by the agents, which see every snoop that finds
+them holding nothing with no Evict or WriteBackFull outstanding. The model
+names the snoops of damaged-entry broadcasts, and those are left out, as the
+interface specification says. Every top-level Full-map test checks that no
+other snoop reached a non-holder.
 
 Mutation testing
 ================

@@ -68,8 +68,43 @@
   endfunction
 
   // Commit port of the region filter, for the cover of a count reaching zero
-  // in the cycle of a widening allocation
-  function automatic bit region_free_and_widen();
-    return `DHN_REGION.inc_valid_i && `DHN_REGION.inc_choice_i.kind == dhn_pkg::RegWiden
-        && `DHN_REGION.dec_valid_i[1] && `DHN_REGION.count_q[`DHN_REGION.dec_index_i[1]] == 1;
+  // in the cycle of a widening allocation. Returns the register whose count
+  // reaches zero through this cycle's decrements, or -1.
+  function automatic int region_reaching_zero();
+    for (int port = 0; port < 2; port++) begin
+      int index = int'(`DHN_REGION.dec_index_i[port]);
+      int decrements = 0;
+      if (!`DHN_REGION.dec_valid_i[port]) continue;
+      for (int other = 0; other < 2; other++) begin
+        if (`DHN_REGION.dec_valid_i[other] && int'(`DHN_REGION.dec_index_i[other]) == index) decrements++;
+      end
+      if (`DHN_REGION.count_q[index] == decrements) return index;
+    end
+    return -1;
   endfunction
+
+  function automatic bit region_widening();
+    return `DHN_REGION.inc_valid_i && `DHN_REGION.inc_choice_i.kind == dhn_pkg::RegWiden;
+  endfunction
+
+  function automatic int region_widened();
+    return int'(`DHN_REGION.inc_choice_i.index);
+  endfunction
+
+  // Stimulus for DR-7: the rows of a powered-off way take arbitrary words,
+  // as its SRAM would after a power cycle. Used only while the way is off.
+  logic [PathWideW-1:0] scramble_words[CFG.NumBanks][PathRows];
+  int scramble_way = -1;
+  event scramble_now;
+
+  for (genvar bank = 0; bank < CFG.NumBanks; bank++) begin : g_scramble_bank
+    for (genvar way = 0; way < CFG.NumWays; way++) begin : g_scramble_way
+      always @(scramble_now) begin
+        if (scramble_way == way) begin
+          for (int row = 0; row < PathRows; row++) begin
+            `DHN_SF.u_banks.g_bank[bank].u_array.g_way[way].u_wide.memory_q[row] = scramble_words[bank][row];
+          end
+        end
+      end
+    end
+  end

@@ -184,11 +184,16 @@ module dhn_invariants #(
     end
   end
 
-  // Cover: a register frees in the cycle of a widening allocation
+  // Cover: a count reaches zero in the cycle of a widening allocation. The
+  // register frees unless the widening is its own.
   longint free_and_widen;
+  longint zero_and_widen_same;
 
   always @(posedge clk_i) begin
-    if (rst_ni && region_free_and_widen()) free_and_widen <= free_and_widen + 1;
+    if (rst_ni && region_widening() && region_reaching_zero() >= 0) begin
+      if (region_reaching_zero() == region_widened()) zero_and_widen_same <= zero_and_widen_same + 1;
+      else free_and_widen <= free_and_widen + 1;
+    end
   end
 
 endmodule

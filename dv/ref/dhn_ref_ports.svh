@@ -151,6 +151,7 @@
           end
         end
       end
+      if (is_bi) note_released(line);
       return new_service(record, line, is_bi ? SvcBi : SvcUnknown);
     endfunction
 
@@ -271,6 +272,7 @@
       tb_pass();
       note_row(chosen.row);
       if (chosen.broadcast) broadcasts++;
+      if (record.dir.state != DirI && chosen.after.state == DirI) note_released(service.line);
       record.dir = chosen.after;
       account_snoops(service, chosen.broadcast);
       class_served[req_class(request.op)]++;
@@ -314,6 +316,7 @@
     // Snoops to agents that held nothing and had no Evict or WriteBackFull
     // in flight. Full-map must have none outside error broadcasts.
     static function void account_snoops(ref_service service, bit broadcast);
+      if (broadcast) broadcast_nonholder_snoops += $countones(service.nonholder);
       if (broadcast || service.nonholder == '0) return;
       inaccurate_snoops += $countones(service.nonholder);
       if (!cfg.PointerDir) begin
@@ -880,6 +883,49 @@
     endfunction
 
 `include "dhn_ref_io.svh"
+
+    // Entries leaving the directory, for the walk tests: a BI entry taking
+    // the line, or a request whose flow ends in state I
+    static longint entries_released[line_t];
+    static longint broadcast_nonholder_snoops;
+
+    static function void note_released(line_t line);
+      entries_released[line] = entries_released.exists(line) ? entries_released[line] + 1 : 1;
+    endfunction
+
+    static function longint released_count(line_t line);
+      return entries_released.exists(line) ? entries_released[line] : 0;
+    endfunction
+
+    // At a quiet point every BI entry has finished, so its service can be
+    // checked now instead of when the next request of its line arrives
+    static function void close_finished_bi();
+      foreach (lines[line]) begin
+        foreach (lines[line].services[index]) begin
+          ref_service service = lines[line].services[index];
+          if (service.kind == SvcBi && service.snoops_open == 0 && service.writes == service.writes_done) begin
+            service.complete = 1'b1;
+          end
+        end
+        evaluate_line(line);
+      end
+    endfunction
+
+    // Lines the directory holds, as the flows left it. A line with a BI
+    // service still open has already left.
+    static function void directory_lines(ref bit held[line_t]);
+      held.delete();
+      foreach (lines[line]) begin
+        bit in_bi = 1'b0;
+        foreach (lines[line].services[index]) if (lines[line].services[index].kind == SvcBi) in_bi = 1'b1;
+        if (lines[line].dir.state != DirI && !in_bi) held[line] = 1'b1;
+      end
+    endfunction
+
+    // Open services of a line
+    static function bit line_busy(line_t line);
+      return lines.exists(line) && (lines[line].services.size() != 0 || lines[line].queue.size() != 0);
+    endfunction
 
     // Nothing in flight at the ports
     static function bit ref_quiet();

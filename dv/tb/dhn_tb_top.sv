@@ -85,15 +85,19 @@ module dhn_tb_top;
   logic [CFG.NumWays-1:0] way_power_good;
   logic [SliceIdW-1:0] slice_id_value;
 
-  // Power switches follow the requests after a delay
+  // Power switches follow the requests after a delay. A way in power_hold
+  // stays unpowered until the test lets it go.
   int unsigned power_delay = 20;
+  logic [CFG.NumWays-1:0] power_hold = '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) way_power_good <= '1;
     else
       for (int way = 0; way < CFG.NumWays; way++) begin
         if (way_power_off[way]) way_power_good[way] <= 1'b0;
-        else if (!way_power_good[way] && chance(100 / (power_delay + 1))) way_power_good[way] <= 1'b1;
+        else if (!way_power_good[way] && !power_hold[way] && chance(100 / (power_delay + 1))) begin
+          way_power_good[way] <= 1'b1;
+        end
       end
   end
 
@@ -522,6 +526,7 @@ module dhn_tb_top;
     #400ps;
     rst_n = 1'b0;
     in_reset = 1'b1;
+    power_hold = '0;
     dhn_ref_pkg::ref_reset();
     holders_clear();
     line_requests.delete();
@@ -985,11 +990,13 @@ module dhn_tb_top;
                          max_duration_by_ahead[ahead], bound));
     end
 
-    // Snoop accuracy. Damaged-entry broadcasts may reach non-holders, so the
-    // ECC tests turn this off.
-    if (!CFG.PointerDir && arg_int("broadcasts", 0) == 0) begin
-      tb_check(total.snoops_to_nonholder == 0, $sformatf("%0d snoops reached agents that held nothing",
-                                                         total.snoops_to_nonholder));
+    // Snoop accuracy, counted by the agents. Snoops of damaged-entry
+    // broadcasts are left out, and the model tells which ones those were.
+    if (!CFG.PointerDir) begin
+      longint excused = dhn_ref_pkg::ref_model::broadcast_nonholder_snoops;
+      tb_check(total.snoops_to_nonholder == excused,
+               $sformatf("%0d snoops reached agents that held nothing, %0d of them in damaged-entry broadcasts",
+                         total.snoops_to_nonholder, excused));
     end
 
     // A run that moved no data proves nothing

@@ -542,56 +542,68 @@ module dhn_top_tests #(
     clean('{line});
   endtask
 
-  // A register frees in the cycle of a widening allocation. Every register
-  // holds one line. A new line V fills the set of Z, the only line of its
-  // register, so Z is back-invalidated and its register frees when the BI
-  // completes. V itself widens the register of D, one bit away. W, one bit
-  // away from Z, is sent a chosen number of cycles after V and widens Z's
-  // register, so over the sweep its commit meets the BI's decrement.
+  // A count reaches zero in the cycle of a widening allocation. Every
+  // register holds one line. A new line V fills the set of Z, the only line
+  // of its register, so Z is back-invalidated and its count reaches zero when
+  // the BI completes. V itself widens the register of D, one bit away. W is
+  // sent a chosen number of cycles after V, so over the sweep its widening
+  // commit meets the BI's decrement. In the first pass W is one bit away from
+  // Z and widens Z's own register, which then does not free. In the second W
+  // is one bit away from a filler line and widens that line's register while
+  // Z's register frees. Both are counted at the region filter's commit port.
+  function automatic longint widen_hits(int variant);
+    return (variant == 0) ? u_invariants.zero_and_widen_same : u_invariants.free_and_widen;
+  endfunction
+
   task automatic test_region_widen();
-    longint hits_before = u_invariants.free_and_widen;
     int unsigned span = arg_int("widen_span", 48);
-    for (int offset = 0; offset < span && u_invariants.free_and_widen == hits_before; offset++) begin
-      int set = $urandom_range(CFG.NumSets / 2 - 1, 0) * 2;
-      line_t z = fresh(set);
-      line_t mates[$];
-      line_t fillers[$];
-      line_t v;
-      line_t d;
-      line_t w;
-      restart();
-      fixed_mesh(2);
-      load(0, z);
-      for (int way = 1; way < CFG.NumWays; way++) begin
-        line_t line = fresh(set);
-        mates.push_back(line);
-        load(1 % NumAgents, line);
-        load(2 % NumAgents, line);
+    for (int variant = 0; variant < 2; variant++) begin
+      longint hits_before = widen_hits(variant);
+      for (int offset = 0; offset < span && widen_hits(variant) == hits_before; offset++) begin
+        int set = $urandom_range(CFG.NumSets / 2 - 1, 0) * 2;
+        line_t z = fresh(set);
+        line_t mates[$];
+        line_t fillers[$];
+        line_t v;
+        line_t d;
+        line_t w;
+        restart();
+        fixed_mesh(2);
+        load(0, z);
+        for (int way = 1; way < CFG.NumWays; way++) begin
+          line_t line = fresh(set);
+          mates.push_back(line);
+          load(1 % NumAgents, line);
+          load(2 % NumAgents, line);
+        end
+        v = fresh(set);
+        d = v ^ line_t'(1);
+        load(3 % NumAgents, d);
+        for (int index = CFG.NumWays + 1; index < CFG.NumRegions; index++) begin
+          line_t line = fresh((set + 3 + 2 * (index - CFG.NumWays - 1)) % CFG.NumSets);
+          fillers.push_back(line);
+          load(index % NumAgents, line);
+        end
+        w = (variant == 0 || fillers.size() == 0) ? z ^ line_t'(1) : fillers[0] ^ line_t'(1);
+        u_invariants.check("with every region register in use");
+        push_load(1 % NumAgents, v);
+        cycles(offset);
+        push_load(2 % NumAgents, w);
+        settle();
+        u_invariants.check($sformatf("after a BI beside a widening %0d cycles later", offset));
+        if (widen_hits(variant) != hits_before) begin
+          $display("cover: a count reached zero beside a widening of %s register, W sent %0d cycles after V",
+                   (variant == 0) ? "the same" : "another", offset);
+        end
+        clean('{z, v, d, w});
+        clean(mates);
+        clean(fillers);
       end
-      v = fresh(set);
-      d = v ^ line_t'(1);
-      w = z ^ line_t'(1);
-      load(3 % NumAgents, d);
-      for (int index = CFG.NumWays + 1; index < CFG.NumRegions; index++) begin
-        line_t line = fresh((set + 3 + 2 * (index - CFG.NumWays - 1)) % CFG.NumSets);
-        fillers.push_back(line);
-        load(index % NumAgents, line);
-      end
-      u_invariants.check("with every region register in use");
-      push_load(1 % NumAgents, v);
-      cycles(offset);
-      push_load(2 % NumAgents, w);
-      settle();
-      u_invariants.check($sformatf("after a BI beside a widening %0d cycles later", offset));
-      if (u_invariants.free_and_widen != hits_before) begin
-        $display("region register freed in the cycle of a widening allocation, W sent %0d cycles after V", offset);
-      end
-      clean('{z, v, d, w});
-      clean(mates);
-      clean(fillers);
+      fixed_mesh(1);
+      tb_check(widen_hits(variant) > hits_before,
+               $sformatf("no count reached zero in the cycle of a widening of %s register",
+                         (variant == 0) ? "the same" : "another"));
     end
-    fixed_mesh(1);
-    tb_check(u_invariants.free_and_widen > hits_before, "no register freed in the cycle of a widening allocation");
   endtask
 
   // Random mixes of every request type with backpressure on every channel
@@ -724,28 +736,6 @@ module dhn_top_tests #(
     apb_read(RegEccCorrCount, count);
     tb_check(count <= injections, $sformatf("%0d correctable errors counted for %0d injections", count, injections));
     u_invariants.check("after single-bit errors");
-  endtask
-
-  // Flush walk under traffic while one agent holds back its CompAcks, so
-  // the walk meets entries whose grant is still on its way
-  task automatic test_flush();
-    longint bi_before = ref_model::bi_checked;
-    logic [ApbDataW-1:0] data;
-    dhn_tb_top.start_traffic(arg_int("ops", 300), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
-    cycles(1500);
-    for (int round = 0; round < 3; round++) begin
-      hold_acks[1 % NumAgents] = 1'b1;
-      apb_write_reg(RegCtrl, 32'h1);
-      cycles(200);
-      hold_acks[1 % NumAgents] = 1'b0;
-      apb_poll(RegStatus, 32'h0, 32'h2, 5000);
-      cycles(300);
-    end
-    settle();
-    apb_read(RegStatus, data);
-    tb_check(data[1] == 1'b0, $sformatf("STATUS %08h still shows a flush", data));
-    tb_check(ref_model::bi_checked > bi_before, "the flush back-invalidated nothing");
-    u_invariants.check("after flushes under traffic");
   endtask
 
   // Drain a way under traffic, let it power off, enable it again with its
@@ -908,6 +898,7 @@ module dhn_top_tests #(
     longint unsigned baseline_bits;
     longint unsigned requests;
     longint unsigned total = 0;
+    longint unsigned total_no_array = 0;
     longint unsigned no_array;
     longint unsigned no_wide;
     real avoided;
@@ -927,12 +918,15 @@ module dhn_top_tests #(
       if (requests == 0) continue;
       counter_read(CounterNoArray + class_index, no_array);
       counter_read(CounterNoWide + class_index, no_wide);
+      total_no_array += no_array;
       tb_check(no_array <= no_wide && no_wide <= requests, $sformatf("%s: class %0d NO_ARRAY %0d NO_WIDE %0d REQ %0d",
                                                                      workload, class_index, no_array, no_wide,
                                                                      requests));
       $display("  %s class %0d: %0d requests, no array %0.1f%%, no wide way %0.1f%%", workload, class_index, requests,
                100.0 * real'(no_array) / real'(requests), 100.0 * real'(no_wide) / real'(requests));
     end
+    $display("region lookups, %s, %0d region registers: %0.1f%% of %0d requests read no array (NO_ARRAY / REQ)",
+             workload, CFG.NumRegions, (total == 0) ? 0.0 : 100.0 * real'(total_no_array) / real'(total), total);
     tb_check(total != 0 && baseline_bits == total * CFG.NumWays * WideWordBits,
              $sformatf("%s: BASELINE_BITS %0d for %0d requests", workload, baseline_bits, total));
     apb_write_reg(RegCounterCtrl, 32'h0);
@@ -1001,6 +995,7 @@ module dhn_top_tests #(
   endtask
 
 `include "dhn_counterexamples.svh"
+`include "dhn_tests_pm.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1029,14 +1024,17 @@ module dhn_top_tests #(
       "ecc_double": test_ecc_double();
       "ecc_single": test_ecc_single();
       "ptr_coarse": test_ptr_coarse();
-      "flush": test_flush();
+      "flush": test_flush_result();
       "drain": test_drain();
       "accept_latency": test_latency();
       "accept_latency_atomic": test_latency_atomic();
       "read_bandwidth": test_bandwidth();
       "tag_reads": test_filtering();
       "snoop_accuracy": test_accuracy();
-      default: run_counterexample(name, known);
+      default: begin
+        run_pm(name, known);
+        if (!known) run_counterexample(name, known);
+      end
     endcase
     if (sweep != ReqEvict) begin
       victim_sweep(sweep, (sweep == ReqWriteBackFull) ? "ReqWriteBackFull SnpUnique" : "BI with a request waiting");
