@@ -44,6 +44,7 @@ module dhn_sf_pipe #(
     input  logic                               bi_free_i,
     output logic                               bi_alloc_valid_o,
     output dhn_pkg::bi_alloc_t                 bi_alloc_o,
+    output logic                               bi_wake_o,
 
     // Victim select
     output logic                             vsel_valid_o,
@@ -71,6 +72,8 @@ module dhn_sf_pipe #(
     output logic                             walk_done_valid_o,
     output logic               [   SetW-1:0] walk_done_set_o,
     output logic               [NumWays-1:0] walk_done_remaining_o,
+    output logic               [NumWays-1:0] walk_done_held_o,
+    output logic               [NumWays-1:0] walk_done_damaged_o,
 
     // Way control
     input logic [NumWays-1:0] way_enable_i,
@@ -829,6 +832,9 @@ module dhn_sf_pipe #(
   assign moved_way = use_victim ? victim_way : walk_way;
   assign bi_alloc_valid_o = use_victim || walk_move;
 
+  // The tracker's clock gate opens a cycle ahead of a victim choice or move
+  assign bi_wake_o = (f4_q.valid && f4_q.walk) || f4_wide.victim || stall;
+
   always_comb begin
     bi_alloc_o = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
@@ -874,6 +880,12 @@ module dhn_sf_pipe #(
   assign walk_done_valid_o = f5_walk;
   assign walk_done_set_o = f5_q.set;
   assign walk_done_remaining_o = f5_q.walk_ways & f5_wide_q.valid & ~(walk_move ? walk_way : '0);
+  assign walk_done_damaged_o = f5_q.walk_ways & f5_wide_q.double_err;
+
+  // Ways left for a later visit because an active POC entry recorded them. A
+  // narrow correctable error reads no wide way, so its pass only replays.
+  assign walk_done_held_o = narrow_single ? '0
+      : f5_q.walk_ways & f5_wide_q.valid & ~f5_wide_q.movable & ~f5_wide_q.double_err;
 
   // Events
   always_comb begin
@@ -1008,6 +1020,9 @@ module dhn_sf_pipe #(
   a_read_enabled: assert property (f3_q.valid |-> (f3_narrow_q.read & ~way_enable_i) == '0);
   a_way_init_disabled: assert property (walk_write_q.valid && !walk_write_q.init
       |-> (walk_write_q.ways & way_enable_i) == '0);
+  a_walk_left_unmoved: assert property (walk_done_valid_o
+      |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0
+          && (walk_done_held_o & walk_done_damaged_o) == '0);
 
   // Narrow word matches the wide entries written with it
   for (genvar w = 0; w < NumWays; w++) begin : g_consistency
