@@ -1017,7 +1017,18 @@ module dhn_sf_pipe #(
   a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_q.candidate != '0));
   a_victim_candidate: assert property (use_victim |-> (f5_wide_q.candidate & victim_way) != '0);
   a_region_miss_no_hit: assert property (f5_request && !f5_q.op.region_hit |-> !clean_hit);
-  a_read_enabled: assert property (f3_q.valid |-> (f3_narrow_q.read & ~way_enable_i) == '0);
+
+  // F2 forms the read mask against the ways enabled in its own cycle, so a way
+  // that has just been closed can still be read once from F3
+  logic [NumWays-1:0] f3_enable_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f3_enable_q <= '0;
+    end else if (!stall) begin
+      f3_enable_q <= way_enable_i;
+    end
+  end
+  a_read_enabled: assert property (f3_q.valid |-> (f3_narrow_q.read & ~f3_enable_q) == '0);
   a_way_init_disabled: assert property (walk_write_q.valid && !walk_write_q.init
       |-> (walk_write_q.ways & way_enable_i) == '0);
   a_walk_left_unmoved: assert property (walk_done_valid_o
