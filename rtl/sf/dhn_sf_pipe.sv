@@ -967,7 +967,7 @@ module dhn_sf_pipe #(
       last_issue_valid_q <= 1'b0;
       last_issue_set_q <= '0;
     end else begin
-      last_issue_valid_q <= op_fire || walk_fire;
+      last_issue_valid_q <= op_fire || (walk_fire && !walk_writes_only);
       last_issue_set_q <= op_fire ? op_set : walk_set;
     end
   end
