@@ -1276,10 +1276,13 @@ Way power
 
 Software or the automatic controller chooses which filter ways are enabled
 through WAY_ENABLE. Clearing a bit starts a drain of that way. The way takes
-no more allocations and the drain walk back-invalidates each of its entries,
-coming back later to an entry whose line has a request in progress. When the
-way holds no valid entry, its ``way_power_off_o`` bit goes high. Its contents
-are then lost.
+no more allocations but is still looked up, and the drain walk
+back-invalidates each of its entries. An entry whose line has a request past
+its lookup and not yet complete is passed over and visited again, in rounds
+REVISIT_WAIT cycles apart, until that request has completed. When the way
+holds no valid entry and the walk's last writes have reached the array, its
+``way_power_off_o`` bit goes high. From then on the way is neither read nor
+written, and its contents are lost.
 
 Setting the bit of a powered-off way clears its ``way_power_off_o`` bit. Once
 its ``way_power_good_i`` bit has been seen high through the two-flop
@@ -1293,20 +1296,34 @@ powered off.
 
 A flush walk back-invalidates every valid entry of every enabled or draining
 way, except damaged entries, and comes back to entries whose line has a
-request in progress. Traffic goes on meanwhile, so entries created behind the
-walk stay. STATUS.FLUSH_BUSY clears when the walk has passed every set and
-its BI entries have completed.
+request in progress by the same rule as a drain. Traffic goes on meanwhile,
+so entries created behind the walk stay. STATUS.FLUSH_BUSY clears, and
+IRQ_STATUS.FLUSH_DONE is set, when the walk has passed every set and its BI
+entries have completed. With no traffic the directory then holds no valid
+entry except damaged ones, every region count is zero and every region
+register is free.
 
 The walks (init, flush, drain and way init) run one at a time, in the order
-they were asked for. A write to WAY_ENABLE that would leave no way enabled is
-ignored, and so is a write while CTRL.AUTO_WAYS is set.
+they were asked for. Drains asked for by one write to WAY_ENABLE form one
+walk, and so do way inits whose power-good is seen in the same cycle. A
+write to WAY_ENABLE that would leave no way enabled is ignored, and so is a
+write while CTRL.AUTO_WAYS is set.
 
 In automatic mode (CTRL.AUTO_WAYS = 1) the controller acts whenever no walk
-is running and no way is waiting for power-good. Let E be the number of set bits of WAY_ENABLE and N the value of
-OCCUPANCY. If N < LOW_WM x E and E > MIN_WAYS, it clears the highest set bit of
+is running or queued and every way is where WAY_ENABLE puts it, so no way is
+draining or waiting for power-good. A way held by a damaged entry counts as
+being where a clear bit puts it. Let E be the number of set bits of
+WAY_ENABLE and N the value of If N < LOW_WM x E and E > MIN_WAYS, it clears the highest set bit of
 WAY_ENABLE. Otherwise, if N > HIGH_WM x E and E < NumWays, it sets the lowest
 clear bit. Values of MIN_WAYS below 1 act as 1. LOW_WM and HIGH_WM are thus
-entries per enabled way, and software must keep LOW_WM below HIGH_WM.
+entries per enabled way, and software must keep LOW_WM below HIGH_WM. For
+example, with LOW_WM = 10, HIGH_WM = 20 and MIN_WAYS = 12, an occupancy of 100
+drains ways 15, 14, 13 and 12 one after the other. An occupancy of 241 then
+brings way 12 back, and the controller stays at 13 ways while N is between
+130 and 260.
+
+WAY_DRAINS counts ways whose power-off bit rose at the end of a drain, and
+WAY_ENABLES counts ways that were enabled again after their way init walk.
 
 Registers
 =========
@@ -1391,6 +1408,11 @@ outside the map get PSLVERR.
      - RW
      - 0xF
      - Clock-gate enables
+   * - 0x044
+     - REVISIT_WAIT
+     - RW
+     - 0x40
+     - Cycles between revisit rounds of a flush or drain walk
    * - 0x050
      - IRQ_STATUS
      - W1C
@@ -1441,11 +1463,11 @@ outside the map get PSLVERR.
      - RW
      - 0
      - Counter freeze and clear
-   * - 0x100 to 0x22C
+   * - 0x100 to 0x264
      - counters
      - RO
      - 0
-     - 38 event counters of 64 bits
+     - 45 event counters of 64 bits
 
 Access types are RO (read only), RW (read and write), W1C (writing 1 clears
 the bit), W1S (writing 1 starts an action and the bit reads 0) and WC (any
@@ -1592,8 +1614,15 @@ write clears the register).
      - ALU, IO0, IO1, WALK
      - 0, 1, 2, 3
      - RW
-     - 1 lets the gate of the atomics ALU, I/O port 0, I/O port 1 or the
-       walk engine stop its clock when idle. 0 keeps that clock running.
+     - 1 lets the gate of the atomics ALU, I/O port 0, I/O port 1, or the
+       walk engine and the BI tracker stop its clock when idle. 0 keeps that
+       clock running.
+   * - REVISIT_WAIT
+     - VALUE
+     - 15:0
+     - RW
+     - Cycles from the start of one revisit round to the next, counted while
+       a walk has passed over held entries. 0 starts the next round at once.
    * - IRQ_STATUS
      - ECC_CORR
      - 0
@@ -1609,9 +1638,14 @@ write clears the register).
      - 2
      - W1C
      - A memory write got SLVERR or DECERR.
+   * - IRQ_STATUS
+     - FLUSH_DONE
+     - 3
+     - W1C
+     - A flush walk has finished.
    * - IRQ_ENABLE
-     - ECC_CORR, ECC_UNCORR, WB_ERR
-     - 0, 1, 2
+     - ECC_CORR, ECC_UNCORR, WB_ERR, FLUSH_DONE
+     - 0, 1, 2, 3
      - RW
      - ``irq_o`` is high while a bit is set in both IRQ_STATUS and
        IRQ_ENABLE, following them at most one cycle later. A cause that is
@@ -1763,6 +1797,17 @@ are never counted.
    * - 37
      - MEM_WRITES
      - AW handshakes on the memory port.
+   * - 38
+     - WAY_DRAINS
+     - Ways powered off at the end of a drain.
+   * - 39
+     - WAY_ENABLES
+     - Ways enabled again after their way init walk.
+   * - 40 + *g*
+     - GATED\_\ *unit*
+     - Cycles in which the clock of unit *g* was stopped: 0 atomics ALU,
+       1 I/O port 0, 2 I/O port 1, 3 walk engine, 4 BI tracker. Cycles with
+       ``test_en_i`` high are not counted.
 
 The class number *c* is that of ``req_class_e``: 0 ReadShared, 1 ReadUnique,
 2 CleanUnique, 3 MakeUnique, 4 WriteBackFull, 5 Evict, 6 atomics, 7 I/O read,

@@ -375,29 +375,156 @@ no dirty data.
 Power and maintenance
 =====================
 
-All walks go through the pipeline's walk port and take F0 when they have an
-operation ready. The init walk writes every wide way and narrow word of all
-four banks in parallel (NumSets/NumBanks cycles) after reset. REQ credits and
-the I/O ready signals are held back until it finishes, while APB works from
-the third cycle after reset.
+``dhn_pm`` holds the APB registers, the walk engine, way control, the
+automatic way controller, the event counters and the clock-gate enables. All
+walks go through the pipeline's walk port and take F0 when they have an
+operation ready, taking turns with the POC when both wait.
 
-A way is switched off in three steps: it stops taking allocations, the drain
-walk issues one BI per valid entry, and when no valid entry is left its
-``way_power_off_o`` bit rises. Turning it on is the reverse with one extra
-step. The power-off bit clears, ``dhn_pm`` waits until that way's
-``way_power_good_i`` bit has come through its two-flop synchronizer, and only
-then does the walk engine write invalid entries into the way. The way stays
-closed to reads, writes and allocations until that walk ends. Writing a way
-whose supply is still ramping would leave random entries behind, which the
-narrow rebuild after an uncorrectable error would later trust.
+Walk engine
+-----------
 
-ECC errors are acted on only in ways whose narrow valid bit is set, except
-while the narrow word itself is being rebuilt, so a powered-off way never
-raises one.
+The init walk writes every wide way and narrow word of all four banks in
+parallel (NumSets/NumBanks cycles) after reset. REQ credits and the I/O ready
+signals are held back until it finishes, while APB works from the third cycle
+after reset. A way init walk writes invalid wide entries into the ways it
+covers in the same row order. Neither kind enters F1, because the rows go
+straight to the arrays in the cycle after F0.
 
-Each clock gate's enable is computed one cycle ahead from pending work (ALU
-jobs, I/O AXI valids and queued line requests, walk requests) and can be
-forced on from APB.
+A flush or drain walk hands the pipeline one set per pass, with the ways the
+pass covers (every readable way for a flush, the draining ways for a drain).
+The pass reads the narrow word and the covered valid ways, and F5 moves at
+most one way into the BI tracker, because the tracker takes one entry a
+cycle. F5 reports back, for the set, the valid ways it did not move, the ways
+it passed over because an active POC entry recorded them (held), and the
+damaged ways. The engine sorts each result into one of two small queues:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Queue
+     - Use
+   * - Retry
+     - Sets with ways the pipeline could still move. They are sent again,
+       held ways included, as soon as the BI tracker has a free entry, ahead
+       of everything else.
+   * - Revisit
+     - Sets whose only remaining entries are held. They go back in rounds.
+       A round takes the sets that were waiting when it began and starts
+       REVISIT_WAIT cycles after the previous one, so a held entry is
+       visited again a few times while its request completes, not every
+       cycle.
+
+The sweep sends set 0 to NumSets - 1 when neither queue has a set to send.
+Passes in flight plus sets in both queues never exceed eight, so a returning
+pass always finds room. A sweep that meets eight held sets stops until a
+round has cleared some of them. Damaged ways are never retried. A flush goes
+past them, and a drain that found one leaves its way in WAY_STATUS.DRAINING.
+
+A set with k movable entries therefore takes k passes, and a flush of a full
+directory is limited by the BI tracker rather than by the walk: eight entries
+in flight, each a snoop round trip plus a memory write when dirty. A line
+allocated into a set behind the sweep stays valid, except in the rare case
+where it lands in a way that is waiting for a revisit, which moves whatever
+that way holds when the round comes.
+
+When the sweep has passed every set and both queues are empty, the engine
+waits three cycles, so that the last pass's write has left F6 and any read
+whose mask F2 formed before the walk's ways closed has been done. It then
+records which bank write-queue slots are occupied and which BI entries are
+active, and waits until each of them has been empty once. Queue slots keep
+their position, so a slot that has been empty has written its row. The walk
+ends there, which is when STATUS.FLUSH_BUSY clears for a flush and when the
+drained ways power off for a drain. Later victims do not delay the end,
+because only the entries present at the snapshot are waited for.
+
+Way control
+-----------
+
+Each way is in one of the states below. Ways in the first four are read by
+lookups (``way_enable_o`` towards the pipeline), the three draining states
+take no allocations and are never chosen as victims (``way_draining_o``),
+and only a fenced, powered-off or returning way is closed to reads and
+writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Meaning
+   * - On
+     - Enabled, WAY_STATUS.ENABLED.
+   * - Drain queued
+     - WAY_ENABLE cleared, waiting for its turn in the walk order.
+   * - Draining
+     - Its drain walk is running. Setting its bit again returns it to On.
+   * - Held
+     - The drain found a damaged entry. The way stays readable and never
+       powers off.
+   * - Fenced
+     - The drain has moved every entry out. The way is closed and waits for
+       the end of the walk.
+   * - Off
+     - ``way_power_off_o`` is high.
+   * - Power wait
+     - WAY_ENABLE set, waiting for the synchronized power-good.
+   * - Init queued
+     - Power is good, waiting for its turn.
+   * - Initializing
+     - Its way init walk is running. It goes to On at the end of the walk.
+
+Writing a way whose supply is still ramping would leave random entries
+behind, which the narrow rebuild after an uncorrectable error would later
+trust, so a returning way is written only after power-good. ECC errors are
+acted on only in ways whose narrow valid bit is set, except while the narrow
+word itself is being rebuilt, so a powered-off way never raises one.
+
+Walk requests wait in one slot per way and one for the flush. An age matrix
+records, for each waiting slot, which other slots were already waiting when
+it joined, and the walk engine takes the oldest slots when it is idle. The
+lowest of the oldest decides the kind, and every oldest slot of that kind
+goes along, so drains asked for by one write share a walk. A slot that is
+cancelled (its way enabled again before its drain starts, or disabled before
+its way init starts) simply leaves the matrix.
+
+Automatic way control
+---------------------
+
+``dhn_pm_auto`` registers LOW_WM x E and HIGH_WM x E (16 by 5 bits each) and
+compares them with OCCUPANCY in the next cycle. It acts only while way
+control reports that every way is where WAY_ENABLE puts it and no flush is
+queued or running, and it changes one bit of WAY_ENABLE. The change unsettles
+the ways in the next cycle, so the controller never acts twice on one
+occupancy figure, and the products, one cycle behind WAY_ENABLE, are never
+used stale. The hysteresis comes only from the gap between the two
+watermarks. With LOW_WM = 10 and HIGH_WM = 20, a slice at 13 ways holds
+between 130 and 260 entries, drains a way below 130 and adds one above 260.
+
+Clock gates
+-----------
+
+Each gate's enable is a flop, set from the work its unit will have in the
+next cycle or from a CLOCK_GATE bit of 0, so a unit takes work in the first
+cycle its gate opens.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Gate
+     - Enable
+   * - Atomics ALU, I/O ports
+     - The unit's ``cg_work_i`` bit, driven by the unit from its pending jobs,
+       AXI valids and queued line requests.
+   * - Walk engine
+     - A walk in progress or queued, or a done pulse still to clear.
+   * - BI tracker
+     - An active BI entry, an allocation in this cycle, or ``bi_wake_o`` of
+       the pipeline, which is high while F4 holds a walk pass or an
+       operation that will need a victim and during the victim stall.
+
+Counters 40 to 44 count the cycles in which each gate was closed.
 
 Deadlock freedom
 ================

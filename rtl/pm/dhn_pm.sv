@@ -1,7 +1,8 @@
 // Power and maintenance. Software reaches the slice through the APB register
 // block, and after reset the walk engine initializes the filter before the
-// slice takes requests. Way control turns filter ways off and on, the event
-// counters measure the slice, and the clock-gate enables stop idle units.
+// slice takes requests. Way control drains, powers off and brings back filter
+// ways and queues the walks, the event counters measure the slice, and the
+// clock gates stop idle units, the walk engine and the BI tracker among them.
 module dhn_pm #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type apb_req_t = dhn_pkg::apb_req_t,
@@ -11,7 +12,9 @@ module dhn_pm #(
     localparam int unsigned AcceptPorts = dhn_pm_pkg::NumAcceptPorts,
     localparam int unsigned MemErrPorts = dhn_pm_pkg::NumMemErrPorts,
     localparam int unsigned UnitGates = dhn_pm_pkg::NumUnitGates,
-    localparam int unsigned LineW = dhn_pkg::LineW
+    localparam int unsigned LineW = dhn_pkg::LineW,
+    localparam int unsigned SetW = dhn_pkg::set_w(CFG),
+    localparam int unsigned QueueSlots = CFG.NumBanks * CFG.WriteQueueDepth
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -24,10 +27,22 @@ module dhn_pm #(
     output logic     irq_o,
 
     // Walks into the pipeline
-    output logic               walk_valid_o,
-    output dhn_pkg::walk_req_t walk_o,
-    input  logic               walk_ready_i,
-    output logic               init_done_o,
+    output logic                                walk_valid_o,
+    output dhn_pkg::walk_req_t                  walk_o,
+    input  logic                                walk_ready_i,
+    input  logic                                walk_done_valid_i,
+    input  logic               [      SetW-1:0] walk_done_set_i,
+    input  logic               [   NumWays-1:0] walk_done_remaining_i,
+    input  logic               [   NumWays-1:0] walk_done_held_i,
+    input  logic               [   NumWays-1:0] walk_done_damaged_i,
+    input  logic               [QueueSlots-1:0] queue_slots_i,
+    output logic                                init_done_o,
+
+    // Back-invalidation tracker, on its own gated clock
+    input  logic [CFG.BiEntries-1:0] bi_valid_i,
+    input  logic                     bi_free_i,
+    input  logic                     bi_wake_i,
+    output logic                     bi_clk_o,
 
     // Filter ways
     output logic [NumWays-1:0] way_enable_o,
@@ -77,6 +92,8 @@ module dhn_pm #(
 
   localparam int unsigned OccupancyW = $clog2(CFG.NumSets * CFG.NumWays + 1);
 
+  logic [NumGatedUnits-1:0] gated;
+
   // Power-good synchronizer
   logic [NumWays-1:0] power_good;
 
@@ -92,6 +109,18 @@ module dhn_pm #(
   // Registers
   logic [NumWays-1:0] way_want;
   logic [NumGates-1:0] clock_gate;
+  logic flush_request;
+  logic flush_busy;
+  logic flush_done;
+  logic [RevisitW-1:0] revisit_wait;
+  logic auto_ways;
+  logic [WmW-1:0] low_wm;
+  logic [WmW-1:0] high_wm;
+  logic [MinWaysW-1:0] min_ways;
+  logic [NumWays-1:0] auto_clear;
+  logic [NumWays-1:0] auto_set;
+  logic [NumWays-1:0] status_enabled;
+  logic [NumWays-1:0] status_draining;
   logic counter_freeze;
   logic counter_clear;
   logic drain_busy;
@@ -113,15 +142,25 @@ module dhn_pm #(
       .apb_rsp_o       (apb_rsp_o),
       .irq_o           (irq_o),
       .skip_disable_o  (skip_disable_o),
+      .flush_request_o (flush_request),
       .way_want_o      (way_want),
       .clock_gate_o    (clock_gate),
       .counter_freeze_o(counter_freeze),
       .counter_clear_o (counter_clear),
+      .revisit_wait_o  (revisit_wait),
+      .auto_ways_o     (auto_ways),
+      .low_wm_o        (low_wm),
+      .high_wm_o       (high_wm),
+      .min_ways_o      (min_ways),
+      .auto_clear_i    (auto_clear),
+      .auto_set_i      (auto_set),
       .init_done_i     (init_done_o),
+      .flush_busy_i    (flush_busy),
+      .flush_done_i    (flush_done),
       .drain_busy_i    (drain_busy),
       .way_init_busy_i (way_init_busy),
-      .way_enable_i    (way_enable_o),
-      .way_draining_i  (way_draining_o),
+      .way_enable_i    (status_enabled),
+      .way_draining_i  (status_draining),
       .way_power_off_i (way_power_off_o),
       .way_power_good_i(power_good),
       .occupancy_i     (occupancy),
@@ -143,10 +182,14 @@ module dhn_pm #(
   logic walk_clk;
   logic walk_work;
   logic walk_clock_on_q;
-  logic way_init_valid;
-  logic [NumWays-1:0] way_init_ways;
-  logic way_init_ready;
-  logic way_init_done;
+  logic start_valid;
+  dhn_pkg::walk_kind_e start_kind;
+  logic [NumWays-1:0] start_ways;
+  logic start_ready;
+  logic [NumWays-1:0] pass_ways;
+  logic passes_done;
+  logic [NumWays-1:0] damaged;
+  logic walk_done;
 
   dhn_clock_gate u_walk_gate (
       .clk_i    (clk_i),
@@ -161,38 +204,84 @@ module dhn_pm #(
       .clk_i           (walk_clk),
       .rst_ni          (rst_ni),
       .power_good_i    (power_good == '1),
-      .way_init_valid_i(way_init_valid),
-      .way_init_ways_i (way_init_ways),
-      .way_init_ready_o(way_init_ready),
-      .way_init_done_o (way_init_done),
+      .start_valid_i   (start_valid),
+      .start_kind_i    (start_kind),
+      .start_ways_i    (start_ways),
+      .start_ready_o   (start_ready),
+      .pass_ways_i     (pass_ways),
+      .revisit_wait_i  (revisit_wait),
+      .bi_free_i       (bi_free_i),
       .walk_valid_o    (walk_valid_o),
       .walk_o          (walk_o),
       .walk_ready_i    (walk_ready_i),
+      .done_valid_i    (walk_done_valid_i),
+      .done_set_i      (walk_done_set_i),
+      .done_remaining_i(walk_done_remaining_i),
+      .done_held_i     (walk_done_held_i),
+      .done_damaged_i  (walk_done_damaged_i),
+      .queue_slots_i   (queue_slots_i),
+      .bi_valid_i      (bi_valid_i),
+      .passes_done_o   (passes_done),
+      .damaged_o       (damaged),
+      .walk_done_o     (walk_done),
       .init_done_o     (init_done_o),
       .work_o          (walk_work)
   );
 
-  // Way control
+  // Way control and the walk queue
+  logic settled;
+  logic [NumWays-1:0] ways_drained;
+  logic [NumWays-1:0] ways_enabled;
+
   dhn_pm_ways #(
       .CFG(CFG)
   ) u_ways (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .init_done_i     (init_done_o),
-      .want_i          (way_want),
-      .power_good_i    (power_good),
-      .way_init_valid_o(way_init_valid),
-      .way_init_ways_o (way_init_ways),
-      .way_init_ready_i(way_init_ready && walk_clock_on_q),
-      .way_init_done_i (way_init_done),
-      .way_enable_o    (way_enable_o),
-      .way_draining_o  (way_draining_o),
-      .way_power_off_o (way_power_off_o),
-      .drain_busy_o    (drain_busy),
-      .way_init_busy_o (way_init_busy),
-      .entry_alloc_i   (entry_alloc_i),
-      .entry_free_i    (entry_free_i),
-      .occupancy_o     (occupancy)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done_o),
+      .want_i           (way_want),
+      .power_good_i     (power_good),
+      .flush_request_i  (flush_request),
+      .start_valid_o    (start_valid),
+      .start_kind_o     (start_kind),
+      .start_ways_o     (start_ways),
+      .start_ready_i    (start_ready && walk_clock_on_q),
+      .pass_ways_o      (pass_ways),
+      .passes_done_i    (passes_done),
+      .damaged_i        (damaged),
+      .walk_done_i      (walk_done),
+      .way_enable_o     (way_enable_o),
+      .way_draining_o   (way_draining_o),
+      .way_power_off_o  (way_power_off_o),
+      .status_enabled_o (status_enabled),
+      .status_draining_o(status_draining),
+      .flush_busy_o     (flush_busy),
+      .drain_busy_o     (drain_busy),
+      .way_init_busy_o  (way_init_busy),
+      .settled_o        (settled),
+      .flush_done_o     (flush_done),
+      .ways_drained_o   (ways_drained),
+      .ways_enabled_o   (ways_enabled),
+      .entry_alloc_i    (entry_alloc_i),
+      .entry_free_i     (entry_free_i),
+      .occupancy_o      (occupancy)
+  );
+
+  // Automatic way control
+  dhn_pm_auto #(
+      .CFG(CFG)
+  ) u_auto (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .auto_i     (auto_ways),
+      .settled_i  (settled),
+      .want_i     (way_want),
+      .occupancy_i(occupancy),
+      .low_wm_i   (low_wm),
+      .high_wm_i  (high_wm),
+      .min_ways_i (min_ways),
+      .clear_o    (auto_clear),
+      .set_o      (auto_set)
   );
 
   // Event counters
@@ -214,6 +303,9 @@ module dhn_pm #(
       .dat_out_i     (dat_out_i),
       .mem_read_i    (mem_read_i),
       .mem_write_i   (mem_write_i),
+      .ways_drained_i(ways_drained),
+      .ways_enabled_i(ways_enabled),
+      .gated_i       (gated),
       .read_index_i  (counter_index),
       .read_high_i   (counter_high),
       .read_data_o   (counter_data)
@@ -222,18 +314,36 @@ module dhn_pm #(
   // Clock-gate enables, registered so that each gate opens the cycle after
   // its unit reports work. A CLOCK_GATE bit of 0 keeps the clock running.
   logic [UnitGates-1:0] cg_enable_q;
+  logic bi_clock_on_q;
+  logic bi_work;
+
+  // The tracker works while it holds an entry, and a cycle ahead of a victim
+  // choice or a new entry
+  assign bi_work = bi_valid_i != '0 || bi_alloc_i || bi_wake_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cg_enable_q <= '1;
       walk_clock_on_q <= 1'b1;
+      bi_clock_on_q <= 1'b1;
     end else begin
       cg_enable_q <= ~clock_gate[UnitGates-1:0] | cg_work_i;
-      walk_clock_on_q <= !clock_gate[GateWalk] || walk_work;
+      walk_clock_on_q <= !clock_gate[GateWalk] || walk_work || start_valid;
+      bi_clock_on_q <= !clock_gate[GateWalk] || bi_work;
     end
   end
 
   assign cg_enable_o = cg_enable_q;
+
+  dhn_clock_gate u_bi_gate (
+      .clk_i    (clk_i),
+      .en_i     (bi_clock_on_q),
+      .test_en_i(test_en_i),
+      .clk_o    (bi_clk_o)
+  );
+
+  // Gated cycles, in counter order
+  assign gated = test_en_i ? '0 : ~{bi_clock_on_q, walk_clock_on_q, cg_enable_q};
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -243,8 +353,10 @@ module dhn_pm #(
   // The walk engine must see every handshake it takes part in
   a_walk_clocked: assert property (walk_valid_o && walk_ready_i |-> walk_clock_on_q || test_en_i);
   a_init_clocked: assert property (!init_done_o |-> walk_clock_on_q || test_en_i);
-  a_way_state_disjoint: assert property ((way_enable_o & (way_draining_o | way_power_off_o)) == '0
-      && (way_draining_o & way_power_off_o) == '0);
+  a_walk_done_clocked: assert property (walk_done_valid_i |-> walk_clock_on_q || test_en_i);
+  a_bi_clocked: assert property (bi_alloc_i || bi_valid_i != '0 |-> bi_clock_on_q || test_en_i);
+  a_way_state_disjoint: assert property ((way_draining_o & ~way_enable_o) == '0
+      && (way_enable_o & way_power_off_o) == '0);
   // verilog_format: on
 `endif
 

@@ -10,7 +10,9 @@ module dhn_pm_counters #(
     localparam int unsigned NumClasses = dhn_pkg::NumReqClasses,
     localparam int unsigned AcceptPorts = dhn_pm_pkg::NumAcceptPorts,
     localparam int unsigned IdxW = dhn_pm_pkg::CounterIdxW,
-    localparam int unsigned DataW = dhn_pkg::ApbDataW
+    localparam int unsigned DataW = dhn_pkg::ApbDataW,
+    localparam int unsigned NumWays = CFG.NumWays,
+    localparam int unsigned GatedUnits = dhn_pm_pkg::NumGatedUnits
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,6 +31,9 @@ module dhn_pm_counters #(
     input logic                                   dat_out_i,
     input logic                                   mem_read_i,
     input logic                                   mem_write_i,
+    input logic                 [    NumWays-1:0] ways_drained_i,
+    input logic                 [    NumWays-1:0] ways_enabled_i,
+    input logic                 [ GatedUnits-1:0] gated_i,
 
     // Read port
     input  logic [ IdxW-1:0] read_index_i,
@@ -63,6 +68,9 @@ module dhn_pm_counters #(
     logic dat_out;
     logic mem_read;
     logic mem_write;
+    logic [NumWays-1:0] ways_drained;
+    logic [NumWays-1:0] ways_enabled;
+    logic [GatedUnits-1:0] gated;
   } events_t;
 
   // Event capture
@@ -88,6 +96,9 @@ module dhn_pm_counters #(
     events_d.dat_out = dat_out_i;
     events_d.mem_read = mem_read_i;
     events_d.mem_write = mem_write_i;
+    events_d.ways_drained = ways_drained_i;
+    events_d.ways_enabled = ways_enabled_i;
+    events_d.gated = gated_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,6 +159,13 @@ module dhn_pm_counters #(
     inc_d[CntDatFlitsOut] = IncW'(events_q.dat_out);
     inc_d[CntMemReads] = IncW'(events_q.mem_read);
     inc_d[CntMemWrites] = IncW'(events_q.mem_write);
+
+    // Way power and clock gates
+    inc_d[CntWayDrains] = IncW'($countones(events_q.ways_drained));
+    inc_d[CntWayEnables] = IncW'($countones(events_q.ways_enabled));
+    for (int unsigned g = 0; g < GatedUnits; g++) begin
+      inc_d[CntGated+g] = IncW'(events_q.gated[g]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,6 +15,7 @@ package dhn_pm_pkg;
   localparam logic [11:0] RegMinWays = 12'h038;
   localparam logic [11:0] RegOccupancy = 12'h03C;
   localparam logic [11:0] RegClockGate = 12'h040;
+  localparam logic [11:0] RegRevisitWait = 12'h044;
   localparam logic [11:0] RegIrqStatus = 12'h050;
   localparam logic [11:0] RegIrqEnable = 12'h054;
   localparam logic [11:0] RegEccLog = 12'h060;
@@ -26,18 +27,20 @@ package dhn_pm_pkg;
   localparam logic [11:0] RegMemErrAddrHi = 12'h078;
   localparam logic [11:0] RegCounterCtrl = 12'h080;
   localparam logic [11:0] RegCounterFirst = 12'h100;
-  localparam logic [11:0] RegCounterLast = 12'h22C;
+  localparam logic [11:0] RegCounterLast = 12'h264;
 
   localparam logic [31:0] IdValue = 32'h44484E01;
 
   // Field positions
+  localparam int unsigned CtrlFlush = 0;
   localparam int unsigned CtrlSkipDisable = 1;
   localparam int unsigned CtrlAutoWays = 2;
 
   localparam int unsigned IrqEccCorr = 0;
   localparam int unsigned IrqEccUncorr = 1;
   localparam int unsigned IrqWbErr = 2;
-  localparam int unsigned NumIrqs = 3;
+  localparam int unsigned IrqFlushDone = 3;
+  localparam int unsigned NumIrqs = 4;
 
   localparam int unsigned InjectArm = 0;
   localparam int unsigned InjectWide = 1;
@@ -49,12 +52,16 @@ package dhn_pm_pkg;
   localparam int unsigned WmW = 16;
   localparam int unsigned MinWaysW = 5;
   localparam int unsigned EccCountW = 32;
+  localparam int unsigned RevisitW = 16;
+  localparam int unsigned RevisitReset = 64;
 
   // Clock gates in CLOCK_GATE bit order: the ALU, I/O ports 0 and 1, whose
-  // enables leave dhn_pm, and then the walk engine's own gate
+  // enables leave dhn_pm, and then the walk engine and the BI tracker, which
+  // share one bit
   localparam int unsigned GateWalk = 3;
   localparam int unsigned NumGates = 4;
   localparam int unsigned NumUnitGates = 3;
+  localparam int unsigned NumGatedUnits = 5;
 
   // Event sources: request admission from ingress and the two I/O ports, and
   // memory errors from the POC and the BI tracker
@@ -62,7 +69,7 @@ package dhn_pm_pkg;
   localparam int unsigned NumMemErrPorts = 2;
 
   // Event counters
-  localparam int unsigned NumCounters = 38;
+  localparam int unsigned NumCounters = 45;
   localparam int unsigned CounterIdxW = $clog2(NumCounters);
   localparam int unsigned CntCycles = 0;
   localparam int unsigned CntReq = 1;
@@ -78,6 +85,9 @@ package dhn_pm_pkg;
   localparam int unsigned CntDatFlitsOut = 35;
   localparam int unsigned CntMemReads = 36;
   localparam int unsigned CntMemWrites = 37;
+  localparam int unsigned CntWayDrains = 38;
+  localparam int unsigned CntWayEnables = 39;
+  localparam int unsigned CntGated = 40;
 
   // Stored word widths, as counted by the bit counters
   function automatic int unsigned wide_code_w(dhn_pkg::dhn_cfg_t cfg);

@@ -13,7 +13,10 @@ module dhn_pm_regs #(
     localparam int unsigned OccupancyW = $clog2(CFG.NumSets * CFG.NumWays + 1),
     localparam int unsigned NumGates = dhn_pm_pkg::NumGates,
     localparam int unsigned MemErrPorts = dhn_pm_pkg::NumMemErrPorts,
-    localparam int unsigned CounterIdxW = dhn_pm_pkg::CounterIdxW
+    localparam int unsigned CounterIdxW = dhn_pm_pkg::CounterIdxW,
+    localparam int unsigned WmW = dhn_pm_pkg::WmW,
+    localparam int unsigned MinWaysW = dhn_pm_pkg::MinWaysW,
+    localparam int unsigned RevisitW = dhn_pm_pkg::RevisitW
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
@@ -28,13 +31,25 @@ module dhn_pm_regs #(
 
     // Control
     output logic                skip_disable_o,
+    output logic                flush_request_o,
     output logic [ NumWays-1:0] way_want_o,
     output logic [NumGates-1:0] clock_gate_o,
     output logic                counter_freeze_o,
     output logic                counter_clear_o,
+    output logic [RevisitW-1:0] revisit_wait_o,
+
+    // Automatic way control
+    output logic                auto_ways_o,
+    output logic [     WmW-1:0] low_wm_o,
+    output logic [     WmW-1:0] high_wm_o,
+    output logic [MinWaysW-1:0] min_ways_o,
+    input  logic [ NumWays-1:0] auto_clear_i,
+    input  logic [ NumWays-1:0] auto_set_i,
 
     // Status
     input logic                  init_done_i,
+    input logic                  flush_busy_i,
+    input logic                  flush_done_i,
     input logic                  drain_busy_i,
     input logic                  way_init_busy_i,
     input logic [   NumWays-1:0] way_enable_i,
@@ -102,6 +117,7 @@ module dhn_pm_regs #(
   logic write_high_wm;
   logic write_min_ways;
   logic write_clock_gate;
+  logic write_revisit;
   logic write_irq_status;
   logic write_irq_enable;
   logic write_ecc_log;
@@ -118,6 +134,7 @@ module dhn_pm_regs #(
   assign write_high_wm = write_fire && reg_addr == RegHighWm;
   assign write_min_ways = write_fire && reg_addr == RegMinWays;
   assign write_clock_gate = write_fire && reg_addr == RegClockGate;
+  assign write_revisit = write_fire && reg_addr == RegRevisitWait;
   assign write_irq_status = write_fire && reg_addr == RegIrqStatus;
   assign write_irq_enable = write_fire && reg_addr == RegIrqEnable;
   assign write_ecc_log = write_fire && reg_addr == RegEccLog;
@@ -137,6 +154,7 @@ module dhn_pm_regs #(
   logic [WmW-1:0] high_wm_q;
   logic [MinWaysW-1:0] min_ways_q;
   logic [NumGates-1:0] clock_gate_q;
+  logic [RevisitW-1:0] revisit_q;
   logic [NumIrqs-1:0] irq_enable_q;
   logic freeze_q;
   logic freeze_d;
@@ -144,6 +162,13 @@ module dhn_pm_regs #(
   // A write that would enable no way, or any write in automatic mode, is dropped
   logic way_enable_taken;
   assign way_enable_taken = write_way_enable && !auto_ways_q && wdata[NumWays-1:0] != '0;
+
+  // The automatic controller sets or clears one bit at a time, and it acts
+  // only in automatic mode, when software writes are dropped
+  logic [NumWays-1:0] way_want_d;
+
+  assign way_want_d = way_enable_taken ? wdata[NumWays-1:0]
+      : (way_want_q & ~auto_clear_i) | auto_set_i;
 
   assign freeze_d = write_counter_ctrl ? wdata[CounterFreeze] : freeze_q;
 
@@ -156,6 +181,7 @@ module dhn_pm_regs #(
       high_wm_q <= '1;
       min_ways_q <= MinWaysW'(1);
       clock_gate_q <= '1;
+      revisit_q <= RevisitW'(RevisitReset);
       irq_enable_q <= '0;
       freeze_q <= 1'b0;
     end else begin
@@ -163,9 +189,7 @@ module dhn_pm_regs #(
         skip_disable_q <= wdata[CtrlSkipDisable];
         auto_ways_q <= wdata[CtrlAutoWays];
       end
-      if (way_enable_taken) begin
-        way_want_q <= wdata[NumWays-1:0];
-      end
+      way_want_q <= way_want_d;
       if (write_low_wm) begin
         low_wm_q <= wdata[WmW-1:0];
       end
@@ -178,6 +202,9 @@ module dhn_pm_regs #(
       if (write_clock_gate) begin
         clock_gate_q <= wdata[NumGates-1:0];
       end
+      if (write_revisit) begin
+        revisit_q <= wdata[RevisitW-1:0];
+      end
       if (write_irq_enable) begin
         irq_enable_q <= wdata[NumIrqs-1:0];
       end
@@ -188,6 +215,15 @@ module dhn_pm_regs #(
   assign skip_disable_o = skip_disable_q;
   assign way_want_o = way_want_q;
   assign clock_gate_o = clock_gate_q;
+  assign revisit_wait_o = revisit_q;
+  assign auto_ways_o = auto_ways_q;
+  assign low_wm_o = low_wm_q;
+  assign high_wm_o = high_wm_q;
+  assign min_ways_o = min_ways_q;
+
+  // Way control decides whether a flush can start, because it needs to know
+  // whether one is already queued or running
+  assign flush_request_o = write_ctrl && wdata[CtrlFlush];
 
   // The counters act at the edge that ends the write, so a read right after
   // it sees the counters settled
@@ -205,43 +241,6 @@ module dhn_pm_regs #(
       status_init_done_q <= init_done_i;
     end
   end
-
-  //--------------------------------------------------------------------------
-  // Error injection
-
-  logic inject_arm_q;
-  logic inject_wide_q;
-  logic inject_double_q;
-  logic inject_valid_q;
-  logic inject_arm_write;
-
-  // While armed, a write without ARM is dropped, because the pipeline already
-  // holds the armed kind and cannot be disarmed
-  assign inject_arm_write = write_inject && wdata[InjectArm];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_arm_q <= 1'b0;
-      inject_wide_q <= 1'b0;
-      inject_double_q <= 1'b0;
-      inject_valid_q <= 1'b0;
-    end else begin
-      inject_valid_q <= inject_arm_write;
-      if (write_inject && (inject_arm_write || !inject_arm_q)) begin
-        inject_wide_q   <= wdata[InjectWide];
-        inject_double_q <= wdata[InjectDouble];
-      end
-      if (inject_arm_write || inject_valid_q) begin
-        inject_arm_q <= 1'b1;
-      end else if (inject_done_i) begin
-        inject_arm_q <= 1'b0;
-      end
-    end
-  end
-
-  assign inject_valid_o  = inject_valid_q;
-  assign inject_wide_o   = inject_wide_q;
-  assign inject_double_o = inject_double_q;
 
   //--------------------------------------------------------------------------
   // Error events, registered on arrival
@@ -313,6 +312,7 @@ module dhn_pm_regs #(
     irq_set[IrqEccCorr] = ecc_q.valid && !ecc_q.uncorrectable;
     irq_set[IrqEccUncorr] = ecc_q.valid && ecc_q.uncorrectable;
     irq_set[IrqWbErr] = wb_err_q;
+    irq_set[IrqFlushDone] = flush_done_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,6 +412,43 @@ module dhn_pm_regs #(
   end
 
   //--------------------------------------------------------------------------
+  // Error injection
+
+  logic inject_arm_q;
+  logic inject_wide_q;
+  logic inject_double_q;
+  logic inject_valid_q;
+  logic inject_arm_write;
+
+  // While armed, a write without ARM is dropped, because the pipeline already
+  // holds the armed kind and cannot be disarmed
+  assign inject_arm_write = write_inject && wdata[InjectArm];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_arm_q <= 1'b0;
+      inject_wide_q <= 1'b0;
+      inject_double_q <= 1'b0;
+      inject_valid_q <= 1'b0;
+    end else begin
+      inject_valid_q <= inject_arm_write;
+      if (write_inject && (inject_arm_write || !inject_arm_q)) begin
+        inject_wide_q   <= wdata[InjectWide];
+        inject_double_q <= wdata[InjectDouble];
+      end
+      if (inject_arm_write || inject_valid_q) begin
+        inject_arm_q <= 1'b1;
+      end else if (inject_done_i) begin
+        inject_arm_q <= 1'b0;
+      end
+    end
+  end
+
+  assign inject_valid_o  = inject_valid_q;
+  assign inject_wide_o   = inject_wide_q;
+  assign inject_double_o = inject_double_q;
+
+  //--------------------------------------------------------------------------
   // Read decode, in the setup phase
 
   logic [DataW-1:0] read_data;
@@ -433,7 +470,7 @@ module dhn_pm_regs #(
         read_data[CtrlSkipDisable] = skip_disable_q;
         read_data[CtrlAutoWays] = auto_ways_q;
       end
-      RegStatus: read_data[3:0] = {way_init_busy_i, drain_busy_i, 1'b0, status_init_done_q};
+      RegStatus: read_data[3:0] = {way_init_busy_i, drain_busy_i, flush_busy_i, status_init_done_q};
       RegWayEnable: read_data[NumWays-1:0] = way_want_q;
       RegWayStatus: begin
         read_data[NumWays-1:0] = way_enable_i;
@@ -448,6 +485,7 @@ module dhn_pm_regs #(
       RegMinWays: read_data[MinWaysW-1:0] = min_ways_q;
       RegOccupancy: read_data[OccupancyW-1:0] = occupancy_i;
       RegClockGate: read_data[NumGates-1:0] = clock_gate_q;
+      RegRevisitWait: read_data[RevisitW-1:0] = revisit_q;
       RegIrqStatus: read_data[NumIrqs-1:0] = irq_status_q;
       RegIrqEnable: read_data[NumIrqs-1:0] = irq_enable_q;
       RegEccLog: begin
@@ -519,6 +557,7 @@ module dhn_pm_regs #(
   end
   a_irq_follows: assert property (irq_o == $past((irq_status_q & irq_enable_q) != '0));
   a_way_want_nonzero: assert property (way_want_q != '0);
+  a_auto_only: assert property ((auto_clear_i | auto_set_i) != '0 |-> auto_ways_q);
   // verilog_format: on
 `endif
 

@@ -1,82 +1,262 @@
-// Walk engine. After reset it waits for power-good on every way, then writes
-// an invalid entry into every way of every set by handing the pipeline one
-// bank row a cycle, four banks in parallel. A powered-on way is written the
-// same way on its own. A walk counts as done a fixed number of cycles after
-// its last row is taken, which covers the pipeline's write of that row.
+// Walk engine. After reset it writes an invalid entry into every way of every
+// set, one bank row a cycle in all banks, and a powered-on way is written the
+// same way on its own. A flush or drain walk hands the pipeline one set per
+// pass, and each pass moves at most one entry into the BI tracker, so a set is
+// visited again at once while it has entries left to move, and in rounds
+// REVISIT_WAIT cycles apart while an active request holds one of its ways.
 module dhn_pm_walk #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
-    localparam int unsigned NumWays = CFG.NumWays
+    localparam int unsigned NumWays = CFG.NumWays,
+    localparam int unsigned SetW = dhn_pkg::set_w(CFG),
+    localparam int unsigned QueueSlots = CFG.NumBanks * CFG.WriteQueueDepth,
+    localparam int unsigned RevisitW = dhn_pm_pkg::RevisitW
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic power_good_i,
 
-    // Way init requests
-    input  logic               way_init_valid_i,
-    input  logic [NumWays-1:0] way_init_ways_i,
-    output logic               way_init_ready_o,
-    output logic               way_init_done_o,
+    // Walks in the order they were asked for
+    input  logic                              start_valid_i,
+    input  dhn_pkg::walk_kind_e               start_kind_i,
+    input  logic                [NumWays-1:0] start_ways_i,
+    output logic                              start_ready_o,
+
+    // Ways a flush or drain pass covers
+    input logic [ NumWays-1:0] pass_ways_i,
+    input logic [RevisitW-1:0] revisit_wait_i,
+    input logic                bi_free_i,
 
     // Pipeline walk port
-    output logic               walk_valid_o,
-    output dhn_pkg::walk_req_t walk_o,
-    input  logic               walk_ready_i,
+    output logic                             walk_valid_o,
+    output dhn_pkg::walk_req_t               walk_o,
+    input  logic                             walk_ready_i,
+    input  logic                             done_valid_i,
+    input  logic               [   SetW-1:0] done_set_i,
+    input  logic               [NumWays-1:0] done_remaining_i,
+    input  logic               [NumWays-1:0] done_held_i,
+    input  logic               [NumWays-1:0] done_damaged_i,
 
-    output logic init_done_o,
-    output logic work_o
+    // Work a walk leaves behind
+    input logic [   QueueSlots-1:0] queue_slots_i,
+    input logic [CFG.BiEntries-1:0] bi_valid_i,
+
+    output logic               passes_done_o,
+    output logic [NumWays-1:0] damaged_o,
+    output logic               walk_done_o,
+    output logic               init_done_o,
+    output logic               work_o
 );
 
   localparam int unsigned RowW = dhn_pkg::bank_row_w(CFG);
   localparam int unsigned NumRows = CFG.NumSets / CFG.NumBanks;
   localparam logic [RowW-1:0] LastRow = RowW'(NumRows - 1);
+  localparam logic [SetW-1:0] LastSet = SetW'(CFG.NumSets - 1);
 
-  // Cycles from the last row taken to done. The pipeline takes an init row
-  // only while it is empty and writes it in the next cycle. We allow for the
-  // full depth of F1 to F6 so that a later change there cannot let traffic in
-  // ahead of a write.
-  localparam int unsigned DrainCycles = 8;
-  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
+  // Passes in flight plus sets waiting in either queue never exceed
+  // PassSlots, so a pass coming back always finds room for its set
+  localparam int unsigned PassSlots = 8;
+  localparam int unsigned SlotW = $clog2(PassSlots + 1);
 
-  typedef enum logic [1:0] {
+  // Cycles from the last pass to the fence. They let its write leave F6 and
+  // let F3 finish a read whose mask F2 formed before the way closed, which
+  // can be held one more cycle by a victim stall.
+  localparam int unsigned SettleW = 2;
+  localparam logic [SettleW-1:0] SettleCycles = 2'd3;
+
+  typedef enum logic [2:0] {
     WaitPower,
     IssueRows,
-    Drain,
+    Sweep,
+    Settle,
+    Fence,
     Idle
   } state_e;
 
+  typedef struct packed {
+    logic [SetW-1:0]    set;
+    logic [NumWays-1:0] ways;
+  } pass_t;
+
   state_e state_q;
-  logic [RowW-1:0] row_q;
-  logic [DrainW-1:0] drain_q;
-  logic way_walk_q;
-  logic [NumWays-1:0] ways_q;
-  logic valid_q;
-  logic init_done_q;
-  logic way_done_q;
-  logic walk_fire;
-  logic last_row;
+  logic   valid_q;
+  logic   walk_fire;
 
   assign walk_fire = valid_q && walk_ready_i;
-  assign last_row = row_q == LastRow;
-  assign way_init_ready_o = state_q == Idle;
+  assign start_ready_o = state_q == Idle;
+
+  //--------------------------------------------------------------------------
+  // Set passes
+
+  logic sweeping;
+  dhn_pkg::walk_kind_e sweep_kind_q;
+  logic [SetW-1:0] set_q;
+  logic sweep_done_q;
+  pass_t pass_q;
+  logic [SlotW-1:0] pending_q;
+  logic [RevisitW-1:0] timer_q;
+  logic [SlotW-1:0] round_q;
+  logic [NumWays-1:0] damaged_q;
+
+  logic retry_valid;
+  pass_t retry_head;
+  logic [SlotW-1:0] retry_count;
+  logic revisit_valid;
+  pass_t revisit_head;
+  logic [SlotW-1:0] revisit_count;
+
+  logic abort;
+  logic load_free;
+  logic [SlotW:0] used;
+  logic retry_pick;
+  logic revisit_pick;
+  logic sweep_pick;
+  logic load;
+  logic passes_over;
+
+  assign sweeping = state_q == Sweep;
+
+  // A drain whose every way was enabled again stops early
+  assign abort = sweeping && sweep_kind_q == dhn_pkg::WalkDrain && pass_ways_i == '0;
+
+  assign load_free = !valid_q || walk_fire;
+  assign used = (SlotW + 1)'(pending_q) + (SlotW + 1)'(retry_count) + (SlotW + 1)'(revisit_count);
+
+  // Retries wait for a free BI entry, because a pass moves nothing without one
+  assign retry_pick = sweeping && !abort && load_free && retry_valid && bi_free_i;
+  assign revisit_pick = sweeping && !abort && load_free && !retry_pick && revisit_valid
+      && round_q != '0;
+  assign sweep_pick = sweeping && !abort && load_free && !retry_pick && !revisit_pick
+      && !sweep_done_q && used < (SlotW + 1)'(PassSlots);
+  assign load = retry_pick || revisit_pick || sweep_pick;
+
+  assign passes_over = sweeping && pending_q == '0 && !retry_valid && !revisit_valid
+      && (sweep_done_q || abort);
+
+  // Results of passes. A set with ways left to move goes back at once, held
+  // ways included, and a set whose only entries are held waits for a round.
+  logic [NumWays-1:0] retryable;
+  logic retry_push;
+  logic revisit_push;
+  pass_t retry_entry;
+  pass_t revisit_entry;
+
+  assign retryable = done_remaining_i & ~done_held_i & ~done_damaged_i;
+  assign retry_push = done_valid_i && retryable != '0;
+  assign revisit_push = done_valid_i && retryable == '0 && done_held_i != '0;
+  assign retry_entry = '{set: done_set_i, ways: retryable | done_held_i};
+  assign revisit_entry = '{set: done_set_i, ways: done_held_i};
+
+  logic retry_ready;
+  logic revisit_ready;
+
+  dhn_fifo #(
+      .T    (pass_t),
+      .Depth(PassSlots)
+  ) u_retry (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (abort),
+      .push_valid_i(retry_push),
+      .push_ready_o(retry_ready),
+      .push_data_i (retry_entry),
+      .pop_valid_o (retry_valid),
+      .pop_ready_i (retry_pick),
+      .pop_data_o  (retry_head),
+      .count_o     (retry_count)
+  );
+
+  dhn_fifo #(
+      .T    (pass_t),
+      .Depth(PassSlots)
+  ) u_revisit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (abort),
+      .push_valid_i(revisit_push),
+      .push_ready_o(revisit_ready),
+      .push_data_i (revisit_entry),
+      .pop_valid_o (revisit_valid),
+      .pop_ready_i (revisit_pick),
+      .pop_data_o  (revisit_head),
+      .count_o     (revisit_count)
+  );
+
+  // Next pass
+  pass_t next_pass;
+
+  always_comb begin
+    if (retry_pick) begin
+      next_pass = '{set: retry_head.set, ways: retry_head.ways & pass_ways_i};
+    end else if (revisit_pick) begin
+      next_pass = '{set: revisit_head.set, ways: revisit_head.ways & pass_ways_i};
+    end else begin
+      next_pass = '{set: set_q, ways: pass_ways_i};
+    end
+  end
+
+  // Revisit rounds. Each round takes the sets that were waiting when it began.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+      round_q <= '0;
+    end else if (!revisit_valid || abort) begin
+      timer_q <= revisit_wait_i;
+      round_q <= '0;
+    end else if (round_q == '0) begin
+      if (timer_q == '0) begin
+        timer_q <= revisit_wait_i;
+        round_q <= revisit_count;
+      end else begin
+        timer_q <= timer_q - 1'b1;
+      end
+    end else if (revisit_pick) begin
+      round_q <= round_q - 1'b1;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Walk state
+
+  logic [RowW-1:0] row_q;
+  logic way_walk_q;
+  logic [NumWays-1:0] ways_q;
+  logic [SettleW-1:0] settle_q;
+  logic [QueueSlots-1:0] queue_fence_q;
+  logic [CFG.BiEntries-1:0] bi_fence_q;
+  logic init_done_q;
+  logic passes_done_q;
+  logic walk_done_q;
 
   state_e state_d;
+  logic valid_d;
   logic [RowW-1:0] row_d;
-  logic [DrainW-1:0] drain_d;
   logic way_walk_d;
   logic [NumWays-1:0] ways_d;
-  logic valid_d;
+  dhn_pkg::walk_kind_e sweep_kind_d;
+  logic [SetW-1:0] set_d;
+  logic sweep_done_d;
+  logic [SettleW-1:0] settle_d;
+  logic [QueueSlots-1:0] queue_fence_d;
+  logic [CFG.BiEntries-1:0] bi_fence_d;
   logic init_done_d;
-  logic way_done_d;
+  logic passes_done_d;
+  logic walk_done_d;
 
   always_comb begin
     state_d = state_q;
+    valid_d = valid_q;
     row_d = row_q;
-    drain_d = drain_q;
     way_walk_d = way_walk_q;
     ways_d = ways_q;
-    valid_d = valid_q;
+    sweep_kind_d = sweep_kind_q;
+    set_d = set_q;
+    sweep_done_d = sweep_done_q;
+    settle_d = settle_q;
+    queue_fence_d = queue_fence_q & queue_slots_i;
+    bi_fence_d = bi_fence_q & bi_valid_i;
     init_done_d = init_done_q;
-    way_done_d = 1'b0;
+    passes_done_d = 1'b0;
+    walk_done_d = 1'b0;
 
     case (state_q)
       WaitPower: begin
@@ -90,29 +270,62 @@ module dhn_pm_walk #(
       IssueRows: begin
         if (walk_fire) begin
           row_d = row_q + 1'b1;
-          if (last_row) begin
-            state_d = Drain;
-            valid_d = 1'b0;
-            drain_d = DrainW'(DrainCycles - 1);
+          if (row_q == LastRow) begin
+            state_d  = Settle;
+            valid_d  = 1'b0;
+            settle_d = SettleCycles;
           end
         end
       end
 
-      Drain: begin
-        drain_d = drain_q - 1'b1;
-        if (drain_q == '0) begin
+      Sweep: begin
+        if (load) begin
+          valid_d = 1'b1;
+        end else if (walk_fire) begin
+          valid_d = 1'b0;
+        end
+        if (sweep_pick) begin
+          set_d = set_q + 1'b1;
+          sweep_done_d = set_q == LastSet;
+        end
+        if (passes_over) begin
+          state_d = Settle;
+          settle_d = SettleCycles;
+          passes_done_d = 1'b1;
+        end
+      end
+
+      Settle: begin
+        settle_d = settle_q - 1'b1;
+        if (settle_q == '0) begin
+          state_d = Fence;
+          queue_fence_d = queue_slots_i;
+          bi_fence_d = bi_valid_i;
+        end
+      end
+
+      Fence: begin
+        if (queue_fence_d == '0 && bi_fence_d == '0) begin
           state_d = Idle;
           init_done_d = 1'b1;
-          way_done_d = way_walk_q;
+          walk_done_d = init_done_q;
         end
       end
 
       default: begin
-        if (way_init_valid_i) begin
-          state_d = IssueRows;
-          valid_d = 1'b1;
-          way_walk_d = 1'b1;
-          ways_d = way_init_ways_i;
+        if (start_valid_i) begin
+          if (start_kind_i == dhn_pkg::WalkWayInit) begin
+            state_d = IssueRows;
+            valid_d = 1'b1;
+            row_d = '0;
+            way_walk_d = 1'b1;
+            ways_d = start_ways_i;
+          end else begin
+            state_d = Sweep;
+            sweep_kind_d = start_kind_i;
+            set_d = '0;
+            sweep_done_d = 1'b0;
+          end
         end
       end
     endcase
@@ -121,38 +334,80 @@ module dhn_pm_walk #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WaitPower;
+      valid_q <= 1'b0;
       row_q <= '0;
-      drain_q <= '0;
       way_walk_q <= 1'b0;
       ways_q <= '0;
-      valid_q <= 1'b0;
+      sweep_kind_q <= dhn_pkg::WalkFlush;
+      set_q <= '0;
+      sweep_done_q <= 1'b0;
+      settle_q <= '0;
+      queue_fence_q <= '0;
+      bi_fence_q <= '0;
       init_done_q <= 1'b0;
-      way_done_q <= 1'b0;
+      passes_done_q <= 1'b0;
+      walk_done_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      valid_q <= valid_d;
       row_q <= row_d;
-      drain_q <= drain_d;
       way_walk_q <= way_walk_d;
       ways_q <= ways_d;
-      valid_q <= valid_d;
+      sweep_kind_q <= sweep_kind_d;
+      set_q <= set_d;
+      sweep_done_q <= sweep_done_d;
+      settle_q <= settle_d;
+      queue_fence_q <= queue_fence_d;
+      bi_fence_q <= bi_fence_d;
       init_done_q <= init_done_d;
-      way_done_q <= way_done_d;
+      passes_done_q <= passes_done_d;
+      walk_done_q <= walk_done_d;
     end
   end
 
+  // Pass payload, passes in flight and damaged ways seen
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q <= '0;
+      pending_q <= '0;
+      damaged_q <= '0;
+    end else begin
+      if (load) begin
+        pass_q <= next_pass;
+      end
+      pending_q <= pending_q + SlotW'(load) - SlotW'(done_valid_i);
+      if (state_q == Idle) begin
+        damaged_q <= '0;
+      end else if (done_valid_i) begin
+        damaged_q <= damaged_q | done_damaged_i;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Outputs
+
   always_comb begin
     walk_o = '0;
-    walk_o.kind = way_walk_q ? dhn_pkg::WalkWayInit : dhn_pkg::WalkInit;
-    walk_o.row = 16'(row_q);
-    walk_o.ways[NumWays-1:0] = ways_q;
+    if (sweeping) begin
+      walk_o.kind = sweep_kind_q;
+      walk_o.row = 16'(pass_q.set);
+      walk_o.ways[NumWays-1:0] = pass_q.ways;
+    end else begin
+      walk_o.kind = way_walk_q ? dhn_pkg::WalkWayInit : dhn_pkg::WalkInit;
+      walk_o.row = 16'(row_q);
+      walk_o.ways[NumWays-1:0] = ways_q;
+    end
   end
 
   assign walk_valid_o = valid_q;
   assign init_done_o = init_done_q;
-  assign way_init_done_o = way_done_q;
+  assign passes_done_o = passes_done_q;
+  assign damaged_o = damaged_q;
+  assign walk_done_o = walk_done_q;
 
-  // The engine needs its clock while anything is in progress or asked for
-  assign work_o = state_q != Idle || way_done_q || way_init_valid_i;
+  // The engine needs its clock while a walk is in progress or a pulse is out
+  assign work_o = state_q != Idle || passes_done_q || walk_done_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -162,10 +417,18 @@ module dhn_pm_walk #(
   a_walk_held: assert property (walk_valid_o && !walk_ready_i |=> walk_valid_o && $stable(walk_o));
   a_init_done_stays: assert property (init_done_o |=> init_done_o);
   a_init_first: assert property (!init_done_o |-> walk_o.kind == dhn_pkg::WalkInit);
-  a_row_range: assert property (walk_valid_o |-> 32'(walk_o.row) < NumRows);
+  a_row_range: assert property (walk_valid_o && !sweeping |-> 32'(walk_o.row) < NumRows);
+  a_set_range: assert property (walk_valid_o |-> 32'(walk_o.row) < CFG.NumSets);
   a_way_walk_ways: assert property (walk_valid_o && walk_o.kind == dhn_pkg::WalkWayInit
       |-> walk_o.ways != '0);
-  a_take_when_idle: assert property (way_init_valid_i && way_init_ready_o |=> state_q == IssueRows);
+  a_take_when_idle: assert property (start_valid_i && start_ready_o |=> state_q != Idle);
+  a_sweep_kind: assert property (sweeping |-> sweep_kind_q inside {dhn_pkg::WalkFlush,
+      dhn_pkg::WalkDrain});
+  a_done_expected: assert property (done_valid_i |-> pending_q != '0 && sweeping);
+  a_slots_bound: assert property (32'(used) <= PassSlots);
+  a_retry_room: assert property (retry_push |-> retry_ready);
+  a_revisit_room: assert property (revisit_push |-> revisit_ready);
+  a_round_bound: assert property (round_q <= revisit_count);
   // verilog_format: on
 `endif
 

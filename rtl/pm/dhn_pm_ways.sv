@@ -1,30 +1,45 @@
-// Way control. Each filter way is enabled, draining, powered off, or on its
-// way back (waiting for power-good, then for its way init walk). Software
-// moves ways between these through WAY_ENABLE. The directory occupancy is
-// counted here as well, from the pipeline's allocation and free pulses.
+// Way control. Each filter way is on, draining, powered off, or on its way
+// back, and WAY_ENABLE moves it between these. Drains, way inits and flushes
+// go to the walk engine one at a time in the order they were asked for, kept
+// by an age matrix over one request slot per way and one for the flush. The
+// directory occupancy is counted here as well.
 module dhn_pm_ways #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned NumWays = CFG.NumWays,
     localparam int unsigned OccupancyW = $clog2(CFG.NumSets * CFG.NumWays + 1)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic init_done_i,
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               init_done_i,
     input logic [NumWays-1:0] want_i,
     input logic [NumWays-1:0] power_good_i,
+    input logic               flush_request_i,
 
-    // Way init walks
-    output logic               way_init_valid_o,
-    output logic [NumWays-1:0] way_init_ways_o,
-    input  logic               way_init_ready_i,
-    input  logic               way_init_done_i,
+    // Walks
+    output logic                              start_valid_o,
+    output dhn_pkg::walk_kind_e               start_kind_o,
+    output logic                [NumWays-1:0] start_ways_o,
+    input  logic                              start_ready_i,
+    output logic                [NumWays-1:0] pass_ways_o,
+    input  logic                              passes_done_i,
+    input  logic                [NumWays-1:0] damaged_i,
+    input  logic                              walk_done_i,
 
     // Way state
     output logic [NumWays-1:0] way_enable_o,
     output logic [NumWays-1:0] way_draining_o,
     output logic [NumWays-1:0] way_power_off_o,
+    output logic [NumWays-1:0] status_enabled_o,
+    output logic [NumWays-1:0] status_draining_o,
+    output logic               flush_busy_o,
     output logic               drain_busy_o,
     output logic               way_init_busy_o,
+    output logic               settled_o,
+
+    // Events
+    output logic               flush_done_o,
+    output logic [NumWays-1:0] ways_drained_o,
+    output logic [NumWays-1:0] ways_enabled_o,
 
     // Occupancy
     input  logic                  entry_alloc_i,
@@ -32,87 +47,178 @@ module dhn_pm_ways #(
     output logic [OccupancyW-1:0] occupancy_o
 );
 
-  // A drained way is powered off this many cycles after it stops taking
-  // allocations. There is no drain walk yet, so a way must hold no valid entry
-  // when it is disabled, and the wait only lets operations already past F5
-  // finish their writes into it. It covers F5 to F6 and every bank queue slot.
-  localparam int unsigned DrainCycles = 6 + CFG.NumBanks * CFG.WriteQueueDepth;
-  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
   localparam int unsigned Capacity = CFG.NumSets * CFG.NumWays;
 
+  // Request slots: one per way, then the flush
+  localparam int unsigned Slots = NumWays + 1;
+  localparam int unsigned FlushSlot = NumWays;
+
+  typedef enum logic [3:0] {
+    WayOn,
+    WayDrainQueued,
+    WayDraining,
+    WayHeld,
+    WayFenced,
+    WayOff,
+    WayPowerWait,
+    WayInitQueued,
+    WayInitializing
+  } way_state_e;
+
   logic started_q;
-  logic [NumWays-1:0] enabled_q;
-  logic [NumWays-1:0] draining_q;
-  logic [NumWays-1:0] off_q;
-  logic [NumWays-1:0] pending_q;
-  logic [NumWays-1:0] initializing_q;
-  logic [DrainW-1:0] drain_q;
-  logic [NumWays-1:0] start_drain;
-  logic [NumWays-1:0] ready_ways;
-  logic take;
-  logic drained;
+  way_state_e state_q[NumWays];
+  way_state_e state_d[NumWays];
+  logic flush_pending_q;
+  logic flush_running_q;
 
-  assign start_drain = started_q ? (enabled_q & ~want_i) : '0;
-  assign drained = drain_q == '0;
-  assign ready_ways = pending_q & power_good_i;
-  assign way_init_valid_o = started_q && initializing_q == '0 && ready_ways != '0;
-  assign way_init_ways_o = ready_ways;
-  assign take = way_init_valid_o && way_init_ready_i;
+  // Per-way views
+  logic [NumWays-1:0] is_on;
+  logic [NumWays-1:0] drain_queued;
+  logic [NumWays-1:0] draining;
+  logic [NumWays-1:0] held;
+  logic [NumWays-1:0] fenced;
+  logic [NumWays-1:0] off;
+  logic [NumWays-1:0] power_wait;
+  logic [NumWays-1:0] init_queued;
+  logic [NumWays-1:0] initializing;
 
-  logic started_d;
-  logic [NumWays-1:0] enabled_d;
-  logic [NumWays-1:0] draining_d;
-  logic [NumWays-1:0] off_d;
-  logic [NumWays-1:0] pending_d;
-  logic [NumWays-1:0] initializing_d;
-  logic [DrainW-1:0] drain_d;
+  for (genvar w = 0; w < NumWays; w++) begin : g_view
+    assign is_on[w] = started_q && state_q[w] == WayOn;
+    assign drain_queued[w] = started_q && state_q[w] == WayDrainQueued;
+    assign draining[w] = started_q && state_q[w] == WayDraining;
+    assign held[w] = started_q && state_q[w] == WayHeld;
+    assign fenced[w] = started_q && state_q[w] == WayFenced;
+    assign off[w] = started_q && state_q[w] == WayOff;
+    assign power_wait[w] = started_q && state_q[w] == WayPowerWait;
+    assign init_queued[w] = started_q && state_q[w] == WayInitQueued;
+    assign initializing[w] = started_q && state_q[w] == WayInitializing;
+  end
+
+  //--------------------------------------------------------------------------
+  // Walk order
+
+  logic [Slots-1:0] pending;
+  logic [Slots-1:0] older_q[Slots];
+  logic [Slots-1:0] head;
+  logic [Slots-1:0] head_below;
+  logic [Slots-1:0] first_head;
+  logic [Slots-1:0] drain_slots;
+  logic [Slots-1:0] init_slots;
+  logic [Slots-1:0] batch;
+  logic start_fire;
+
+  assign pending = {flush_pending_q, init_queued | drain_queued};
+  assign drain_slots = {1'b0, drain_queued};
+  assign init_slots = {1'b0, init_queued};
 
   always_comb begin
-    started_d = started_q;
-    enabled_d = enabled_q;
-    draining_d = draining_q;
-    off_d = off_q;
-    pending_d = pending_q;
-    initializing_d = initializing_q;
-    drain_d = drain_q;
+    for (int unsigned i = 0; i < Slots; i++) begin
+      head[i] = pending[i] && (older_q[i] & pending) == '0;
+    end
+    head_below = '0;
+    for (int unsigned i = 1; i < Slots; i++) head_below[i] = head_below[i-1] || head[i-1];
+    first_head = head & ~head_below;
+  end
 
-    if (!started_q) begin
-      // The init walk leaves every way empty, so unwanted ways go straight off
-      if (init_done_i) begin
-        started_d = 1'b1;
-        enabled_d = want_i;
-        off_d = ~want_i;
-      end
+  // The lowest head decides the kind, and every head of that kind goes along
+  always_comb begin
+    if ((first_head & drain_slots) != '0) begin
+      start_kind_o = dhn_pkg::WalkDrain;
+      batch = head & drain_slots;
+    end else if ((first_head & init_slots) != '0) begin
+      start_kind_o = dhn_pkg::WalkWayInit;
+      batch = head & init_slots;
     end else begin
-      if (start_drain != '0) begin
-        drain_d = DrainW'(DrainCycles);
-      end else if (!drained) begin
-        drain_d = drain_q - 1'b1;
-      end
+      start_kind_o = dhn_pkg::WalkFlush;
+      batch = head;
+    end
+  end
 
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        if (start_drain[w]) begin
-          enabled_d[w]  = 1'b0;
-          draining_d[w] = 1'b1;
-        end else if (draining_q[w] && want_i[w]) begin
-          draining_d[w] = 1'b0;
-          enabled_d[w]  = 1'b1;
-        end else if (draining_q[w] && drained) begin
-          draining_d[w] = 1'b0;
-          off_d[w] = 1'b1;
-        end else if (off_q[w] && want_i[w]) begin
-          off_d[w] = 1'b0;
-          pending_d[w] = 1'b1;
-        end else if (pending_q[w] && !want_i[w] && !(take && ready_ways[w])) begin
-          pending_d[w] = 1'b0;
-          off_d[w] = 1'b1;
-        end else if (take && ready_ways[w]) begin
-          pending_d[w] = 1'b0;
-          initializing_d[w] = 1'b1;
-        end else if (way_init_done_i && initializing_q[w]) begin
-          initializing_d[w] = 1'b0;
-          enabled_d[w] = 1'b1;
-        end
+  assign start_valid_o = head != '0;
+  assign start_ways_o = batch[NumWays-1:0];
+  assign start_fire = start_valid_o && start_ready_i;
+
+  //--------------------------------------------------------------------------
+  // Way states
+
+  logic flush_take;
+  logic [NumWays-1:0] drained;
+  logic [NumWays-1:0] enabled;
+
+  assign flush_take = started_q && flush_request_i && !flush_pending_q && !flush_running_q;
+
+  always_comb begin
+    drained = '0;
+    enabled = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      state_d[w] = state_q[w];
+      if (!started_q) begin
+        // The init walk leaves every way empty, so unwanted ways go straight off
+        state_d[w] = want_i[w] ? WayOn : WayOff;
+      end else begin
+        case (state_q[w])
+          WayOn: begin
+            if (!want_i[w]) state_d[w] = WayDrainQueued;
+          end
+          WayDrainQueued: begin
+            if (start_fire && batch[w]) state_d[w] = WayDraining;
+            else if (want_i[w]) state_d[w] = WayOn;
+          end
+          WayDraining: begin
+            if (want_i[w]) state_d[w] = WayOn;
+            else if (passes_done_i) state_d[w] = damaged_i[w] ? WayHeld : WayFenced;
+          end
+          WayHeld: begin
+            if (want_i[w]) state_d[w] = WayOn;
+          end
+          WayFenced: begin
+            if (want_i[w]) begin
+              state_d[w] = WayOn;
+            end else if (walk_done_i) begin
+              state_d[w] = WayOff;
+              drained[w] = 1'b1;
+            end
+          end
+          WayOff: begin
+            if (want_i[w]) state_d[w] = WayPowerWait;
+          end
+          WayPowerWait: begin
+            if (!want_i[w]) state_d[w] = WayOff;
+            else if (power_good_i[w]) state_d[w] = WayInitQueued;
+          end
+          WayInitQueued: begin
+            if (start_fire && batch[w]) state_d[w] = WayInitializing;
+            else if (!want_i[w]) state_d[w] = WayOff;
+          end
+          default: begin
+            if (walk_done_i) begin
+              state_d[w] = want_i[w] ? WayOn : WayOff;
+              enabled[w] = want_i[w];
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // A slot that leaves the queue stops counting as older than any other
+  logic [Slots-1:0] pending_d;
+  logic [Slots-1:0] joined;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      pending_d[w] = started_q && state_d[w] inside {WayDrainQueued, WayInitQueued};
+    end
+    pending_d[FlushSlot] = flush_take || (flush_pending_q && !(start_fire && batch[FlushSlot]));
+    joined = pending_d & ~pending;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < Slots; i++) older_q[i] <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Slots; i++) begin
+        older_q[i] <= joined[i] ? pending : (older_q[i] & pending_d);
       end
     end
   end
@@ -120,30 +226,65 @@ module dhn_pm_ways #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
-      enabled_q <= '0;
-      draining_q <= '0;
-      off_q <= '0;
-      pending_q <= '0;
-      initializing_q <= '0;
-      drain_q <= '0;
+      for (int unsigned w = 0; w < NumWays; w++) state_q[w] <= WayOff;
+      flush_pending_q <= 1'b0;
+      flush_running_q <= 1'b0;
     end else begin
-      started_q <= started_d;
-      enabled_q <= enabled_d;
-      draining_q <= draining_d;
-      off_q <= off_d;
-      pending_q <= pending_d;
-      initializing_q <= initializing_d;
-      drain_q <= drain_d;
+      started_q <= started_q || init_done_i;
+      if (started_q || init_done_i) begin
+        for (int unsigned w = 0; w < NumWays; w++) state_q[w] <= state_d[w];
+      end
+      flush_pending_q <= pending_d[FlushSlot];
+      if (start_fire && batch[FlushSlot]) begin
+        flush_running_q <= 1'b1;
+      end else if (walk_done_i) begin
+        flush_running_q <= 1'b0;
+      end
     end
   end
 
-  assign way_enable_o = enabled_q;
-  assign way_draining_o = draining_q;
-  assign way_power_off_o = off_q;
-  assign drain_busy_o = draining_q != '0;
-  assign way_init_busy_o = (pending_q | initializing_q) != '0;
+  // Readable ways are looked up, and draining ones take no allocations
+  assign way_enable_o = is_on | drain_queued | draining | held;
+  assign way_draining_o = drain_queued | draining | held;
+  assign way_power_off_o = off;
+  assign pass_ways_o = flush_running_q ? way_enable_o : draining;
 
+  assign status_enabled_o = is_on;
+  assign status_draining_o = drain_queued | draining | held | fenced;
+  assign flush_busy_o = flush_pending_q || flush_running_q;
+  assign drain_busy_o = (drain_queued | draining | fenced) != '0;
+  assign way_init_busy_o = (power_wait | init_queued | initializing) != '0;
+
+  // Every way where WAY_ENABLE puts it, and no flush
+  assign settled_o = started_q && !flush_busy_o
+      && ((want_i & ~is_on) | (~want_i & ~(off | held))) == '0;
+
+  //--------------------------------------------------------------------------
+  // Events
+
+  logic flush_done_q;
+  logic [NumWays-1:0] drained_q;
+  logic [NumWays-1:0] enabled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_done_q <= 1'b0;
+      drained_q <= '0;
+      enabled_q <= '0;
+    end else begin
+      flush_done_q <= flush_running_q && walk_done_i;
+      drained_q <= drained;
+      enabled_q <= enabled;
+    end
+  end
+
+  assign flush_done_o   = flush_done_q;
+  assign ways_drained_o = drained_q;
+  assign ways_enabled_o = enabled_q;
+
+  //--------------------------------------------------------------------------
   // Occupancy, from registered pulses
+
   logic alloc_q;
   logic free_q;
   logic [OccupancyW-1:0] occupancy_q;
@@ -171,17 +312,16 @@ module dhn_pm_ways #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  for (genvar w = 0; w < NumWays; w++) begin : g_way_checks
-    a_one_state: assert property ($onehot0({enabled_q[w], draining_q[w], off_q[w], pending_q[w],
-        initializing_q[w]}));
-    a_placed: assert property (started_q |-> $onehot({enabled_q[w], draining_q[w], off_q[w],
-        pending_q[w], initializing_q[w]}));
-  end
   a_no_way_before_init: assert property (!started_q
       |-> way_enable_o == '0 && way_power_off_o == '0);
-  a_init_ways_disabled: assert property (way_init_valid_o
-      |-> (way_init_ways_o & way_enable_o) == '0);
-  a_walked_ways_dark: assert property ((initializing_q & (way_enable_o | way_draining_o)) == '0);
+  a_init_ways_dark: assert property (start_valid_o && start_kind_o == dhn_pkg::WalkWayInit
+      |-> (start_ways_o & way_enable_o) == '0);
+  a_walked_ways_dark: assert property ((initializing & (way_enable_o | way_power_off_o)) == '0);
+  a_fenced_dark: assert property ((fenced & (way_enable_o | way_power_off_o)) == '0);
+  a_one_walk_kind: assert property (!(flush_running_q && (draining | initializing) != '0));
+  a_drain_one_walk: assert property (!((draining != '0) && (initializing != '0)));
+  a_head_exists: assert property (pending != '0 |-> head != '0);
+  a_order_strict: assert property (start_fire |-> (batch & ~head) == '0 && batch != '0);
   a_no_underflow: assert property (free_q && !alloc_q |-> occupancy_q != '0);
   a_no_overflow: assert property (alloc_q && !free_q |-> 32'(occupancy_q) < Capacity);
   // verilog_format: on

@@ -239,6 +239,8 @@ module dhn_slice #(
   logic                         bi_free;
   logic                         bi_alloc_valid;
   bi_alloc_t                    bi_alloc;
+  logic                         bi_wake;
+  logic                         bi_clk;
   logic                         vsel_valid;
   dir_info_t                    vsel_entries        [  NumWays];
   logic        [   NumWays-1:0] vsel_candidates;
@@ -266,7 +268,7 @@ module dhn_slice #(
   dhn_victim_bi #(
       .CFG(CFG)
   ) u_victim_bi (
-      .clk_i             (clk_i),
+      .clk_i             (bi_clk),
       .rst_ni            (rst_n),
       .vsel_valid_i      (vsel_valid),
       .vsel_entries_i    (vsel_entries),
@@ -319,6 +321,11 @@ module dhn_slice #(
   logic                                      walk_valid;
   walk_req_t                                 walk;
   logic                                      walk_ready;
+  logic                                      walk_done_valid;
+  logic         [        SetW-1:0]           walk_done_set;
+  logic         [     NumWays-1:0]           walk_done_remaining;
+  logic         [     NumWays-1:0]           walk_done_held;
+  logic         [     NumWays-1:0]           walk_done_damaged;
   logic         [     NumWays-1:0]           way_enable;
   logic         [     NumWays-1:0]           way_draining;
   logic                                      inject_valid;
@@ -350,7 +357,7 @@ module dhn_slice #(
       .bi_free_i            (bi_free),
       .bi_alloc_valid_o     (bi_alloc_valid),
       .bi_alloc_o           (bi_alloc),
-      .bi_wake_o            (),
+      .bi_wake_o            (bi_wake),
       .vsel_valid_o         (vsel_valid),
       .vsel_entries_o       (vsel_entries),
       .vsel_candidates_o    (vsel_candidates),
@@ -369,11 +376,11 @@ module dhn_slice #(
       .walk_valid_i         (walk_valid),
       .walk_i               (walk),
       .walk_ready_o         (walk_ready),
-      .walk_done_valid_o    (),
-      .walk_done_set_o      (),
-      .walk_done_remaining_o(),
-      .walk_done_held_o     (),
-      .walk_done_damaged_o  (),
+      .walk_done_valid_o    (walk_done_valid),
+      .walk_done_set_o      (walk_done_set),
+      .walk_done_remaining_o(walk_done_remaining),
+      .walk_done_held_o     (walk_done_held),
+      .walk_done_damaged_o  (walk_done_damaged),
       .way_enable_i         (way_enable),
       .way_draining_i       (way_draining),
       .inject_valid_i       (inject_valid),
@@ -782,46 +789,56 @@ module dhn_slice #(
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_pm (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .test_en_i       (test_en_i),
-      .slice_id_i      (slice_id_i),
-      .apb_req_i       (apb_req_i),
-      .apb_rsp_o       (apb_rsp_o),
-      .irq_o           (irq_o),
-      .walk_valid_o    (walk_valid),
-      .walk_o          (walk),
-      .walk_ready_i    (walk_ready),
-      .init_done_o     (init_done),
-      .way_enable_o    (way_enable),
-      .way_draining_o  (way_draining),
-      .way_power_off_o (way_power_off_o),
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .test_en_i(test_en_i),
+      .slice_id_i(slice_id_i),
+      .apb_req_i(apb_req_i),
+      .apb_rsp_o(apb_rsp_o),
+      .irq_o(irq_o),
+      .walk_valid_o(walk_valid),
+      .walk_o(walk),
+      .walk_ready_i(walk_ready),
+      .walk_done_valid_i(walk_done_valid),
+      .walk_done_set_i(walk_done_set),
+      .walk_done_remaining_i(walk_done_remaining),
+      .walk_done_held_i(walk_done_held),
+      .walk_done_damaged_i(walk_done_damaged),
+      .queue_slots_i(lock_valid[NumLocks-1-:CFG.NumBanks*CFG.WriteQueueDepth]),
+      .bi_valid_i(bi_valid),
+      .bi_free_i(bi_free),
+      .bi_wake_i(bi_wake),
+      .bi_clk_o(bi_clk),
+      .init_done_o(init_done),
+      .way_enable_o(way_enable),
+      .way_draining_o(way_draining),
+      .way_power_off_o(way_power_off_o),
       .way_power_good_i(way_power_good_i),
-      .skip_disable_o  (skip_disable),
-      .inject_valid_o  (inject_valid),
-      .inject_wide_o   (inject_wide),
-      .inject_double_o (inject_double),
-      .inject_done_i   (inject_done),
-      .ecc_event_i     (ecc_event),
-      .pipe_event_i    (pipe_event),
-      .entry_alloc_i   (entry_alloc),
-      .entry_free_i    (entry_free),
-      .accept_valid_i  (accept_valid),
-      .accept_class_i  (accept_class),
-      .no_pipe_i       ('0),
-      .snoop_sent_i    (snp_send_valid && snp_send_ready),
-      .retry_ack_i     (ingress_rsp_valid && ingress_rsp_ready && (ingress_rsp.op == RspRetryAck)),
-      .credit_grant_i  (ingress_rsp_valid && ingress_rsp_ready && (ingress_rsp.op == RspPCrdGrant)),
-      .bi_alloc_i      (bi_alloc_valid),
-      .dat_out_i       (dat_send_valid && dat_send_ready),
-      .mem_read_i      (mem_req_o.ar_valid && mem_rsp_i.ar_ready),
-      .mem_write_i     (mem_req_o.aw_valid && mem_rsp_i.aw_ready),
-      .mem_err_valid_i (mem_err_valid),
-      .mem_err_write_i (mem_err_write),
-      .mem_err_resp_i  (mem_err_resp),
-      .mem_err_line_i  (mem_err_line),
-      .cg_work_i       ('0),
-      .cg_enable_o     (cg_enable)
+      .skip_disable_o(skip_disable),
+      .inject_valid_o(inject_valid),
+      .inject_wide_o(inject_wide),
+      .inject_double_o(inject_double),
+      .inject_done_i(inject_done),
+      .ecc_event_i(ecc_event),
+      .pipe_event_i(pipe_event),
+      .entry_alloc_i(entry_alloc),
+      .entry_free_i(entry_free),
+      .accept_valid_i(accept_valid),
+      .accept_class_i(accept_class),
+      .no_pipe_i('0),
+      .snoop_sent_i(snp_send_valid && snp_send_ready),
+      .retry_ack_i(ingress_rsp_valid && ingress_rsp_ready && (ingress_rsp.op == RspRetryAck)),
+      .credit_grant_i(ingress_rsp_valid && ingress_rsp_ready && (ingress_rsp.op == RspPCrdGrant)),
+      .bi_alloc_i(bi_alloc_valid),
+      .dat_out_i(dat_send_valid && dat_send_ready),
+      .mem_read_i(mem_req_o.ar_valid && mem_rsp_i.ar_ready),
+      .mem_write_i(mem_req_o.aw_valid && mem_rsp_i.aw_ready),
+      .mem_err_valid_i(mem_err_valid),
+      .mem_err_write_i(mem_err_write),
+      .mem_err_resp_i(mem_err_resp),
+      .mem_err_line_i(mem_err_line),
+      .cg_work_i('0),
+      .cg_enable_o(cg_enable)
   );
 
   // I/O-coherent ports: not built yet, so both refuse every transfer

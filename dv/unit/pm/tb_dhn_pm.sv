@@ -17,7 +17,11 @@ module tb_dhn_pm #(
   localparam logic [31:0] Build1Value = 32'h40401000;
   localparam int unsigned FirstCreditMin = Rows + 1;
   localparam int unsigned FirstCreditMax = Rows + 32;
-  localparam int unsigned NumCounters = 38;
+  localparam int unsigned NumCounters = 45;
+  localparam int unsigned Sets = 4096;
+  localparam int unsigned BiSlots = 8;
+  localparam int unsigned QueueSlots = 16;
+  localparam int unsigned RevisitWaitReset = 64;
   localparam int unsigned Classes = 9;
   localparam logic [2:0] SliceId = 3'd5;
 
@@ -35,6 +39,7 @@ module tb_dhn_pm #(
   localparam logic [11:0] AddrMinWays = 12'h038;
   localparam logic [11:0] AddrOccupancy = 12'h03C;
   localparam logic [11:0] AddrClockGate = 12'h040;
+  localparam logic [11:0] AddrRevisitWait = 12'h044;
   localparam logic [11:0] AddrIrqStatus = 12'h050;
   localparam logic [11:0] AddrIrqEnable = 12'h054;
   localparam logic [11:0] AddrEccLog = 12'h060;
@@ -61,6 +66,18 @@ module tb_dhn_pm #(
   localparam int unsigned CntDatFlitsOut = 35;
   localparam int unsigned CntMemReads = 36;
   localparam int unsigned CntMemWrites = 37;
+  localparam int unsigned CntWayDrains = 38;
+  localparam int unsigned CntWayEnables = 39;
+  localparam int unsigned CntGatedAlu = 40;
+  localparam int unsigned CntGatedWalk = 43;
+  localparam int unsigned CntGatedBi = 44;
+
+  // STATUS and IRQ bits
+  localparam logic [31:0] StatusInitDone = 32'h1;
+  localparam logic [31:0] StatusFlushBusy = 32'h2;
+  localparam logic [31:0] StatusDrainBusy = 32'h4;
+  localparam logic [31:0] StatusWayInitBusy = 32'h8;
+  localparam logic [31:0] IrqFlushDone = 32'h8;
 
   function automatic logic [11:0] counter_lo(int unsigned n);
     return 12'(32'h100 + 8 * n);
@@ -128,6 +145,21 @@ module tb_dhn_pm #(
   pipe_event_t pipe_event;
   logic entry_alloc;
   logic entry_free;
+  logic walk_done_valid;
+  logic [11:0] walk_done_set;
+  logic [Ways-1:0] walk_done_remaining;
+  logic [Ways-1:0] walk_done_held;
+  logic [Ways-1:0] walk_done_damaged;
+  logic [QueueSlots-1:0] queue_slots;
+  logic [BiSlots-1:0] bi_valid;
+  logic bi_free;
+  logic bi_wake;
+  logic bi_clk;
+  logic event_wake;
+  logic gate_wake;
+  logic model_wake;
+
+  assign bi_wake = event_wake || gate_wake || model_wake;
   logic [2:0] accept_valid;
   req_class_e accept_class[3];
   logic [Classes-1:0] no_pipe;
@@ -158,6 +190,16 @@ module tb_dhn_pm #(
       .walk_valid_o    (walk_valid),
       .walk_o          (walk),
       .walk_ready_i    (walk_ready),
+      .walk_done_valid_i    (walk_done_valid),
+      .walk_done_set_i      (walk_done_set),
+      .walk_done_remaining_i(walk_done_remaining),
+      .walk_done_held_i     (walk_done_held),
+      .walk_done_damaged_i  (walk_done_damaged),
+      .queue_slots_i        (queue_slots),
+      .bi_valid_i           (bi_valid),
+      .bi_free_i            (bi_free),
+      .bi_wake_i            (bi_wake),
+      .bi_clk_o             (bi_clk),
       .init_done_o     (init_done),
       .way_enable_o    (way_enable),
       .way_draining_o  (way_draining),
@@ -228,7 +270,7 @@ module tb_dhn_pm #(
   int unsigned on_cycles[Ways];
 
   always @(negedge clk) begin
-    walk_ready <= ($urandom_range(99) < ready_percent);
+    walk_ready <= ($urandom_range(99) < ready_percent) && !set_locked(walk);
   end
 
   // The handshake of the cycle is decided by the ready driven at the last
@@ -385,7 +427,11 @@ module tb_dhn_pm #(
     expected_count[CntMemWrites] += longint'(mem_write);
   endfunction
 
+  // A BI allocation always follows a wake of the tracker's gate
   always @(negedge clk) begin
+    logic woken;
+    woken = event_wake;
+    event_wake = 1'b0;
     if (saturate_accepts) begin
       idle_events();
       accept_valid = 3'b111;
@@ -405,7 +451,8 @@ module tb_dhn_pm #(
       snoop_sent = 1'($urandom_range(1));
       retry_ack = 1'($urandom_range(1));
       credit_grant = 1'($urandom_range(1));
-      bi_alloc = 1'($urandom_range(1));
+      bi_alloc = woken && 1'($urandom_range(1));
+      event_wake = 1'($urandom_range(1));
       dat_out = 1'($urandom_range(1));
       mem_read = 1'($urandom_range(1));
       mem_write = 1'($urandom_range(1));
@@ -424,7 +471,7 @@ module tb_dhn_pm #(
   task automatic compare_counters(input string when);
     logic [63:0] value;
     apb_write(AddrCounterCtrl, 32'h1);
-    for (int n = 1; n < NumCounters; n++) begin
+    for (int n = 1; n < CntGatedAlu; n++) begin
       read_counter(n, value);
       check_eq(64'(value), 64'(expected_count[n]), $sformatf("%s, counter %0d", when, n));
     end
@@ -489,6 +536,7 @@ module tb_dhn_pm #(
     read_expect(AddrMinWays, 32'h1, "MIN_WAYS");
     read_expect(AddrOccupancy, 32'h0, "OCCUPANCY");
     read_expect(AddrClockGate, 32'hF, "CLOCK_GATE");
+    read_expect(AddrRevisitWait, RevisitWaitReset, "REVISIT_WAIT");
     read_expect(AddrIrqStatus, 32'h0, "IRQ_STATUS");
     read_expect(AddrIrqEnable, 32'h0, "IRQ_ENABLE");
     read_expect(AddrEccLog, 32'h0, "ECC_LOG");
@@ -499,7 +547,8 @@ module tb_dhn_pm #(
     read_expect(AddrMemErrLo, 32'h0, "MEM_ERR_ADDR_LO");
     read_expect(AddrMemErrHi, 32'h0, "MEM_ERR_ADDR_HI");
     read_expect(AddrCounterCtrl, 32'h0, "COUNTER_CTRL");
-    for (int n = 1; n < NumCounters; n++) begin
+    // Gated cycles count from reset, like CYCLES
+    for (int n = 1; n < CntGatedAlu; n++) begin
       read_expect(counter_lo(n), 32'h0, $sformatf("counter %0d low", n));
       read_expect(counter_lo(n) + 12'h4, 32'h0, $sformatf("counter %0d high", n));
     end
@@ -612,7 +661,7 @@ module tb_dhn_pm #(
     apb_write(AddrClockGate, 32'hFFFF_FFFF);
     read_expect(AddrClockGate, 32'hF, "CLOCK_GATE all ones");
     apb_write(AddrIrqEnable, 32'hFFFF_FFFF);
-    read_expect(AddrIrqEnable, 32'h7, "IRQ_ENABLE all ones");
+    read_expect(AddrIrqEnable, 32'hF, "IRQ_ENABLE all ones");
     apb_write(AddrIrqEnable, 32'h0);
     read_expect(AddrIrqEnable, 32'h0, "IRQ_ENABLE zero");
     apb_write(AddrCounterCtrl, 32'hFFFF_FFFD);
@@ -648,10 +697,10 @@ module tb_dhn_pm #(
                      AddrWayStatus, AddrWayPower, AddrLowWm, AddrHighWm, AddrMinWays,
                      AddrOccupancy, AddrClockGate, AddrIrqStatus, AddrIrqEnable, AddrEccLog,
                      AddrEccCorr, AddrEccUncorr, AddrEccInject, AddrMemErrLog, AddrMemErrLo,
-                     AddrMemErrHi, AddrCounterCtrl}) begin
+                     AddrMemErrHi, AddrCounterCtrl, AddrRevisitWait}) begin
       return 1'b1;
     end
-    return word >= 12'h100 && word <= 12'h22C;
+    return word == AddrRevisitWait || (word >= 12'h100 && word <= 12'h264);
   endfunction
 
   task automatic test_unmapped();
@@ -660,7 +709,7 @@ module tb_dhn_pm #(
         12'h018,
         12'h01C,
         12'h02C,
-        12'h044,
+        12'h2A0,
         12'h048,
         12'h04C,
         12'h058,
@@ -668,8 +717,8 @@ module tb_dhn_pm #(
         12'h07C,
         12'h084,
         12'h0FC,
-        12'h230,
-        12'h234,
+        12'h268,
+        12'h26C,
         12'h800,
         12'hFFC
     };
@@ -1010,21 +1059,21 @@ module tb_dhn_pm #(
     int unsigned expected = 0;
     for (int i = 0; i < 2000; i++) begin
       @(negedge clk);
-      entry_alloc = 1'($urandom_range(1));
-      entry_free = expected > 0 && $urandom_range(2) == 0;
-      expected = expected + int'(entry_alloc) - int'(entry_free);
+      occ_alloc = 1'($urandom_range(1));
+      occ_free = expected > 0 && $urandom_range(2) == 0;
+      expected = expected + int'(occ_alloc) - int'(occ_free);
     end
     @(negedge clk);
-    entry_alloc = 1'b0;
-    entry_free  = 1'b0;
+    occ_alloc = 1'b0;
+    occ_free  = 1'b0;
     cycles(4);
     read_expect(AddrOccupancy, expected, "OCCUPANCY");
     for (int i = 0; i < int'(expected); i++) begin
       @(negedge clk);
-      entry_free = 1'b1;
+      occ_free = 1'b1;
     end
     @(negedge clk);
-    entry_free = 1'b0;
+    occ_free = 1'b0;
     cycles(4);
     read_expect(AddrOccupancy, 32'h0, "OCCUPANCY back to zero");
   endtask
@@ -1082,9 +1131,10 @@ module tb_dhn_pm #(
 
     apb_write(AddrWayEnable, 32'hFFF7);
     read_expect(AddrWayEnable, 32'hFFF7, "WAY_ENABLE without way 3");
-    wait_for(AddrWayPower, 32'h0000_0008, 32'h0000_0008, 200, "way 3 powered off");
+    wait_for(AddrWayPower, 32'h0000_0008, 32'h0000_0008, DrainLimit, "way 3 powered off");
     check(way_power_off === 16'h0008 && way_enable === 16'hFFF7 && way_draining === '0,
           "way 3 off, the others enabled");
+    check(drain_passes[3] >= Sets, $sformatf("drain of way 3 visited %0d sets", drain_passes[3]));
     read_expect(AddrWayStatus, 32'h0000FFF7, "WAY_STATUS with way 3 off");
     read_expect(AddrStatus, 32'h1, "no drain busy once off");
     wait_for(AddrWayPower, 32'h0008_0000, 32'h0, 200, "way 3 power good low");
@@ -1115,8 +1165,9 @@ module tb_dhn_pm #(
 
     // Two ways off, one of them back while the other stays off
     apb_write(AddrWayEnable, 32'h7FFE);
-    wait_for(AddrWayPower, 32'h0000_8001, 32'h0000_8001, 200, "ways 0 and 15 powered off");
+    wait_for(AddrWayPower, 32'h0000_8001, 32'h0000_8001, DrainLimit, "ways 0 and 15 powered off");
     check(way_enable === 16'h7FFE, "ways 0 and 15 disabled");
+    check(drain_walks_seen == 2, $sformatf("%0d drain walks for three drained ways", drain_walks_seen));
     rows_before = walk_log.size();
     apb_write(AddrWayEnable, 32'h7FFF);
     wait_for(AddrWayStatus, 32'h0000_FFFF, 32'h0000_7FFF, 4 * Rows, "way 0 enabled again");
@@ -1152,14 +1203,550 @@ module tb_dhn_pm #(
     read_expect(AddrIrqStatus, 32'h0, "IRQ_STATUS reset again");
   endtask
 
+  //--------------------------------------------------------------------------
+  // Pipeline, BI tracker and write queue model for flush and drain passes.
+  // A pass comes back PassLatency cycles after it is taken, moves the lowest
+  // way that is valid, not held and not damaged into a free BI entry, and
+  // leaves a write in a queue slot for a few cycles. The set stays locked
+  // until the pass is back.
+
+  localparam int unsigned PassLatency = 5;
+  localparam int unsigned DrainLimit = 40000;
+
+  typedef struct {
+    int unsigned set;
+    logic [Ways-1:0] ways;
+    walk_kind_e kind;
+    int unsigned due;
+  } pass_rec_t;
+
+  bit dir_valid[Sets][Ways];
+  bit dir_held[Sets][Ways];
+  bit dir_damaged[Sets][Ways];
+  pass_rec_t passes[$];
+  int unsigned bi_until[BiSlots];
+  int unsigned slot_until[QueueSlots];
+  int unsigned last_write_end[Ways];
+  int unsigned last_bi_end;
+  int unsigned drain_passes[Ways];
+  int unsigned drain_walks_seen;
+  int unsigned flush_sweeps_seen;
+  int unsigned flush_max_set;
+  int unsigned moved_total;
+  int unsigned held_passes;
+  logic [Ways-1:0] readable_at_pass;
+  bit pass_ways_ok = 1'b1;
+  bit model_free;
+  bit model_alloc;
+  bit occ_alloc;
+  bit occ_free;
+  bit bi_hold_full = 1'b0;
+  int unsigned bi_wake_count;
+
+  assign entry_alloc = occ_alloc || model_alloc;
+  assign entry_free = occ_free || model_free;
+
+  function automatic bit set_locked(walk_req_t request);
+    if (request.kind inside {WalkInit, WalkWayInit}) return 1'b0;
+    foreach (passes[i]) if (passes[i].set == int'(request.row)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned bi_idle_slot();
+    if (bi_hold_full) return BiSlots;
+    for (int unsigned i = 0; i < BiSlots; i++) if (bi_until[i] <= cycle) return i;
+    return BiSlots;
+  endfunction
+
+  // Passes taken
+  always @(posedge clk) begin
+    if (rst_sync_n && walk_valid && walk_ready && walk.kind inside {WalkFlush, WalkDrain}) begin
+      passes.push_back('{set: int'(walk.row), ways: walk.ways[Ways-1:0], kind: walk.kind,
+                         due: cycle + PassLatency});
+      if ((walk.ways[Ways-1:0] & ~way_enable) != '0) pass_ways_ok = 1'b0;
+      if (walk.kind == WalkDrain) begin
+        for (int w = 0; w < Ways; w++) if (walk.ways[w]) drain_passes[w]++;
+        if (walk.row == 0) drain_walks_seen++;
+      end else begin
+        if (walk.row == 0) flush_sweeps_seen++;
+        if (int'(walk.row) > flush_max_set) flush_max_set = walk.row;
+      end
+    end
+  end
+
+  // Results of passes, one a cycle at most
+  always @(negedge clk) begin
+    walk_done_valid <= 1'b0;
+    model_free <= 1'b0;
+    if (!rst_sync_n) begin
+      passes.delete();
+      for (int i = 0; i < BiSlots; i++) bi_until[i] = 0;
+      for (int i = 0; i < QueueSlots; i++) slot_until[i] = 0;
+    end else if (passes.size() > 0 && passes[0].due <= cycle) begin
+      pass_rec_t pass;
+      logic [Ways-1:0] valid;
+      logic [Ways-1:0] held;
+      logic [Ways-1:0] damaged;
+      logic [Ways-1:0] moved;
+      int unsigned slot;
+      int unsigned bi;
+      pass = passes.pop_front();
+      valid = '0;
+      held = '0;
+      damaged = '0;
+      moved = '0;
+      for (int w = 0; w < Ways; w++) begin
+        if (pass.ways[w] && dir_valid[pass.set][w]) begin
+          valid[w] = 1'b1;
+          if (dir_damaged[pass.set][w]) damaged[w] = 1'b1;
+          else if (dir_held[pass.set][w]) held[w] = 1'b1;
+        end
+      end
+      if (held != '0) held_passes++;
+      bi = bi_idle_slot();
+      for (int w = 0; w < Ways; w++) begin
+        if (moved == '0 && bi < BiSlots && valid[w] && !held[w] && !damaged[w]) begin
+          moved[w] = 1'b1;
+          dir_valid[pass.set][w] = 1'b0;
+          bi_until[bi] = cycle + $urandom_range(60, 10);
+          if (bi_until[bi] > last_bi_end) last_bi_end = bi_until[bi];
+          moved_total++;
+          model_free <= 1'b1;
+        end
+      end
+      walk_done_valid <= 1'b1;
+      walk_done_set <= 12'(pass.set);
+      walk_done_remaining <= valid & ~moved;
+      walk_done_held <= held;
+      walk_done_damaged <= damaged;
+      slot = $urandom_range(QueueSlots - 1);
+      if (slot_until[slot] < cycle + 2) slot_until[slot] = cycle + 2 + $urandom_range(12);
+      for (int w = 0; w < Ways; w++) begin
+        if (pass.ways[w] && slot_until[slot] > last_write_end[w]) last_write_end[w] = slot_until[slot];
+      end
+    end
+    // The pipeline wakes the tracker in the cycle before a pass decides
+    model_wake <= 1'b0;
+    foreach (passes[i]) if (passes[i].due == cycle + 1) model_wake <= 1'b1;
+    for (int i = 0; i < BiSlots; i++) bi_valid[i] <= bi_until[i] > cycle;
+    for (int i = 0; i < QueueSlots; i++) queue_slots[i] <= slot_until[i] > cycle;
+    bi_free <= bi_idle_slot() < BiSlots;
+  end
+
+  // Directory contents. Entries come and go with allocation and free
+  // pulses, so OCCUPANCY follows them. No walk runs while these are used.
+  task automatic add_entry(input int unsigned set, input int unsigned way);
+    @(negedge clk);
+    dir_valid[set][way] = 1'b1;
+    model_alloc = 1'b1;
+    @(negedge clk);
+    model_alloc = 1'b0;
+  endtask
+
+  task automatic remove_entry(input int unsigned set, input int unsigned way);
+    @(negedge clk);
+    dir_valid[set][way] = 1'b0;
+    dir_held[set][way] = 1'b0;
+    dir_damaged[set][way] = 1'b0;
+    occ_free = 1'b1;
+    @(negedge clk);
+    occ_free = 1'b0;
+  endtask
+
+  task automatic clear_directory();
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (dir_valid[s][w]) remove_entry(s, w);
+        dir_held[s][w] = 1'b0;
+        dir_damaged[s][w] = 1'b0;
+      end
+    end
+  endtask
+
+  function automatic bit set_empty(int unsigned set);
+    for (int w = 0; w < Ways; w++) if (dir_valid[set][w]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Fills entries, and OCCUPANCY with them, one allocation a cycle
+  task automatic fill_entries(input int unsigned count, input logic [Ways-1:0] ways);
+    int unsigned placed = 0;
+    while (placed < count) begin
+      int unsigned set = $urandom_range(Sets - 1);
+      int unsigned way = $urandom_range(Ways - 1);
+      if (!ways[way] || dir_valid[set][way]) continue;
+      @(negedge clk);
+      dir_valid[set][way] = 1'b1;
+      model_alloc = 1'b1;
+      placed++;
+    end
+    @(negedge clk);
+    model_alloc = 1'b0;
+  endtask
+
+  function automatic int unsigned valid_in_way(int unsigned way);
+    int unsigned count = 0;
+    for (int s = 0; s < Sets; s++) count += dir_valid[s][way];
+    return count;
+  endfunction
+
+  function automatic int unsigned valid_entries(bit damaged_too);
+    int unsigned count = 0;
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) count += dir_valid[s][w] && (damaged_too || !dir_damaged[s][w]);
+    end
+    return count;
+  endfunction
+
+  // Counter model of the way events, from the ports
+  logic [Ways-1:0] power_off_last;
+  logic [Ways-1:0] enabled_last;
+  bit [Ways-1:0] been_off;
+  bit [Ways-1:0] been_read;
+
+  always @(negedge clk) begin
+    if (!rst_sync_n) begin
+      power_off_last = '0;
+      enabled_last = '0;
+      been_off = '0;
+      been_read = '0;
+    end else begin
+      for (int w = 0; w < Ways; w++) begin
+        if (way_enable[w]) been_read[w] = 1'b1;
+        if (way_power_off[w] && !power_off_last[w] && init_done) begin
+          if (been_read[w]) expected_count[CntWayDrains]++;
+          been_off[w]  = 1'b1;
+          been_read[w] = 1'b0;
+        end
+        if (way_enable[w] && !way_draining[w] && !enabled_last[w] && been_off[w]) begin
+          expected_count[CntWayEnables]++;
+          been_off[w] = 1'b0;
+        end
+      end
+      power_off_last = way_power_off;
+      enabled_last = way_enable & ~way_draining;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Flush and drain tests
+
+  // Flush under allocations: entries held by active requests come back later,
+  // damaged entries stay, and lines allocated behind the walk stay valid
+  task automatic test_flush();
+    logic [31:0] rdata;
+    int unsigned held_sets[$];
+    int unsigned behind[$];
+    int unsigned start_cycle;
+    int unsigned release_cycle;
+    int unsigned end_cycle;
+    int unsigned sweeps_before;
+    int unsigned damaged_count;
+    clear_directory();
+    ready_percent = 70;
+    pass_ways_ok = 1'b1;
+    fill_entries(1500, '1);
+    // A few held and damaged entries
+    for (int i = 0; i < 12; i++) begin
+      int unsigned set = $urandom_range(Sets - 1);
+      int unsigned way = $urandom_range(Ways - 1);
+      if (dir_valid[set][way]) continue;
+      add_entry(set, way);
+      dir_held[set][way] = 1'b1;
+      held_sets.push_back(set);
+    end
+    for (int i = 0; i < 3; i++) begin
+      int unsigned set = $urandom_range(Sets - 1);
+      if (!dir_valid[set][i]) add_entry(set, i);
+      dir_damaged[set][i] = 1'b1;
+    end
+    damaged_count = valid_entries(1'b1) - valid_entries(1'b0);
+    apb_write(AddrIrqStatus, 32'hF);
+    apb_write(AddrIrqEnable, IrqFlushDone);
+    apb_write(AddrRevisitWait, 32'd200);
+    sweeps_before = flush_sweeps_seen;
+    flush_max_set = 0;
+    held_passes = 0;
+    apb_write(AddrCtrl, 32'h1);
+    start_cycle = cycle;
+    read_expect(AddrStatus, StatusInitDone | StatusFlushBusy, "FLUSH_BUSY once started");
+    read_expect(AddrCtrl, 32'h0, "CTRL.FLUSH reads 0");
+    apb_write(AddrCtrl, 32'h1);
+    // Allocate behind the walk, in sets that held nothing when it began
+    while (behind.size() < 20) begin
+      int unsigned set;
+      cycles(50);
+      set = $urandom_range(Sets - 1);
+      if (set + 8 >= flush_max_set || !set_empty(set)) continue;
+      add_entry(set, 0);
+      behind.push_back(set);
+    end
+    release_cycle = cycle + 1500;
+    wait (cycle >= release_cycle);
+    @(negedge clk);
+    foreach (held_sets[i]) for (int w = 0; w < Ways; w++) dir_held[held_sets[i]][w] = 1'b0;
+    wait_for(AddrStatus, StatusFlushBusy, 32'h0, 60000, "flush finished");
+    end_cycle = last_access_cycle;
+    check(end_cycle > release_cycle, "the flush waited for the held entries");
+    check(cycle >= last_bi_end, "every BI entry of the flush completed before FLUSH_BUSY cleared");
+    check_eq(64'(valid_entries(1'b1)), 64'(damaged_count + behind.size()),
+             "entries left after the flush: damaged ones and those allocated behind the walk");
+    foreach (behind[i]) check(dir_valid[behind[i]][0], "a line allocated behind the walk stays");
+    check(pass_ways_ok, "flush passes cover enabled ways only");
+    check_eq(64'(flush_sweeps_seen - sweeps_before), 64'(1), "a second FLUSH while busy is ignored");
+    check(held_passes > 0 && held_passes < 12 * ((release_cycle - start_cycle) / 200 + 4), $sformatf(
+          "%0d passes met held entries", held_passes));
+    read_expect(AddrIrqStatus, IrqFlushDone, "FLUSH_DONE cause");
+    check(irq === 1'b1, "irq for FLUSH_DONE");
+    apb_write(AddrIrqStatus, IrqFlushDone);
+    apb_write(AddrIrqEnable, 32'h0);
+    apb_write(AddrRevisitWait, RevisitWaitReset);
+    check_occupancy("after the flush");
+    ready_percent = 100;
+  endtask
+
+  task automatic check_occupancy(input string when);
+    cycles(4);
+    read_expect(AddrOccupancy, valid_entries(1'b1), {"OCCUPANCY ", when});
+  endtask
+
+  // Drain of a way with entries, one held for a while and one damaged way
+  task automatic test_drain();
+    logic [31:0] rdata;
+    int unsigned set;
+    int unsigned off_cycle;
+    int unsigned drains_before;
+    clear_directory();
+    ready_percent = 80;
+    fill_entries(300, 16'h0200);
+    do set = $urandom_range(Sets - 1); while (dir_valid[set][9]);
+    add_entry(set, 9);
+    dir_held[set][9] = 1'b1;
+    drains_before = drain_walks_seen;
+    apb_write(AddrWayEnable, 32'hFDFF);
+    cycles(3);
+    check(way_enable[9] && way_draining[9], "a draining way is still looked up and takes no allocations");
+    read_expect(AddrWayStatus, 32'h0200_FDFF, "WAY_STATUS while draining");
+    read_expect(AddrStatus, StatusInitDone | StatusDrainBusy, "DRAIN_BUSY");
+    cycles(3000);
+    check(!way_power_off[9], "no power-off while an entry is held");
+    dir_held[set][9] = 1'b0;
+    wait (way_power_off[9] === 1'b1);
+    off_cycle = cycle;
+    @(negedge clk);
+    check_eq(64'(valid_in_way(9)), 64'(0), "way 9 empty at power-off");
+    check(off_cycle > last_write_end[9], "power-off after the last write of the drain");
+    check(!way_enable[9] && !way_draining[9], "a powered-off way is not read");
+    read_expect(AddrWayStatus, 32'h0000_FDFF, "WAY_STATUS after the drain");
+    read_expect(AddrStatus, StatusInitDone, "STATUS after the drain");
+    check_eq(64'(drain_walks_seen - drains_before), 64'(1), "one drain walk");
+
+    // A damaged entry keeps its way draining and powered on
+    add_entry(set, 4);
+    dir_damaged[set][4] = 1'b1;
+    fill_entries(100, 16'h0010);
+    apb_write(AddrWayEnable, 32'hFDEF);
+    cycles(4);
+    wait_for(AddrStatus, StatusDrainBusy, 32'h0, DrainLimit, "drain with a damaged entry ends");
+    read_expect(AddrWayStatus, 32'h0010_FDEF, "a way with a damaged entry stays draining");
+    check(!way_power_off[4] && way_enable[4] && way_draining[4], "and is never powered off");
+    check_eq(64'(valid_in_way(4)), 64'(1), "only the damaged entry is left");
+    apb_write(AddrWayEnable, 32'hFDFF);
+    cycles(3);
+    read_expect(AddrWayStatus, 32'h0000_FDFF, "way 4 takes allocations again");
+    remove_entry(set, 4);
+
+    // Setting the bit of a draining way stops the drain
+    fill_entries(200, 16'h0040);
+    apb_write(AddrWayEnable, 32'hFDBF);
+    cycles(400);
+    apb_write(AddrWayEnable, 32'hFDFF);
+    cycles(4);
+    read_expect(AddrWayStatus, 32'h0000_FDFF, "drain stopped by WAY_ENABLE");
+    wait_for(AddrStatus, StatusDrainBusy, 32'h0, DrainLimit, "stopped drain ends");
+    check(valid_in_way(6) > 0 && !way_power_off[6], "way 6 keeps the entries it still holds");
+    check_occupancy("after the drains");
+    ready_percent = 100;
+  endtask
+
+  // Power-good that never comes leaves the way closed, and WAY_ENABLE can
+  // send it back off
+  task automatic test_power_good_missing();
+    int unsigned rows_before;
+    power_follows = 1'b0;
+    for (int w = 0; w < Ways; w++) way_power_good[w] = 1'b1;
+    apb_write(AddrWayEnable, 32'hFFFF);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows, "way 9 back");
+    apb_write(AddrWayEnable, 32'h7FFF);
+    wait_for(AddrWayPower, 32'h0000_8000, 32'h0000_8000, DrainLimit, "way 15 off");
+    @(negedge clk);
+    way_power_good[15] = 1'b0;
+    rows_before = walk_log.size();
+    apb_write(AddrWayEnable, 32'hFFFF);
+    cycles(3000);
+    check(!way_power_off[15] && !way_enable[15], "way 15 waits for power-good, closed");
+    read_expect(AddrStatus, StatusInitDone | StatusWayInitBusy, "WAY_INIT_BUSY without power-good");
+    check_eq(64'(walk_log.size() - rows_before), 64'(0), "no way init walk without power-good");
+    apb_write(AddrWayEnable, 32'h7FFF);
+    cycles(3);
+    check(way_power_off[15], "way 15 off again");
+    read_expect(AddrStatus, StatusInitDone, "nothing busy");
+    way_power_good[15] = 1'b1;
+    apb_write(AddrWayEnable, 32'hFFFF);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows, "way 15 enabled once powered");
+    check_eq(64'(walk_log.size() - rows_before), 64'(Rows), "one way init walk");
+  endtask
+
+  // Walks run one at a time in the order asked for: a flush, then a drain,
+  // then a way init asked for while the drain runs
+  task automatic test_walk_order();
+    int unsigned first_drain = 0;
+    int unsigned last_flush = 0;
+    int unsigned first_init = 0;
+    int unsigned log_before;
+    clear_directory();
+    power_follows = 1'b1;
+    apb_write(AddrWayEnable, 32'hFFFE);
+    cycles(4);
+    wait_for(AddrWayPower, 32'h1, 32'h1, DrainLimit, "way 0 off");
+    log_before = walk_log.size();
+    fill_entries(200, 16'h0100);
+    apb_write(AddrCtrl, 32'h1);
+    apb_write(AddrWayEnable, 32'hFEFE);
+    cycles(4);
+    read_expect(AddrStatus, StatusInitDone | StatusFlushBusy | StatusDrainBusy, "both queued");
+    apb_write(AddrWayEnable, 32'hFEFF);
+    cycles(4);
+    wait_for(AddrStatus, 32'hE, 32'h0, 3 * DrainLimit, "all three walks done");
+    for (int i = log_before; i < walk_log.size(); i++) begin
+      if (walk_log[i].kind == WalkFlush) last_flush = walk_cycles[i];
+      if (walk_log[i].kind == WalkDrain && first_drain == 0) first_drain = walk_cycles[i];
+      if (walk_log[i].kind == WalkWayInit && first_init == 0) first_init = walk_cycles[i];
+    end
+    check(last_flush != 0 && first_drain > last_flush, "the drain starts after the flush");
+    check(first_init > first_drain, "the way init waits for the drain");
+    read_expect(AddrWayStatus, 32'hFEFF, "way 0 back, way 8 off");
+    check_occupancy("after the ordered walks");
+    apb_write(AddrWayEnable, 32'hFFFF);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows, "every way back");
+  endtask
+
+  // Automatic control: drains from the top down to MIN_WAYS below LOW_WM,
+  // brings one way back above HIGH_WM and then holds between the two
+  task automatic test_auto();
+    logic [31:0] rdata;
+    logic [63:0] drains_before;
+    logic [63:0] enables_before;
+    logic [63:0] value;
+    clear_directory();
+    power_follows = 1'b1;
+    apb_write(AddrCounterCtrl, 32'h2);
+    clear_model();
+    fill_entries(100, 16'h00FF);
+    apb_write(AddrLowWm, 32'd10);
+    apb_write(AddrHighWm, 32'd20);
+    apb_write(AddrMinWays, 32'd12);
+    apb_write(AddrCtrl, 32'h4);
+    // 100 < 10 x E until E = 12, one way at a time, highest first
+    wait_for(AddrWayEnable, 32'hFFFF, 32'h0FFF, 6 * DrainLimit, "automatic drains down to MIN_WAYS");
+    wait_for(AddrStatus, 32'hE, 32'h0, DrainLimit, "last drain done");
+    cycles(2000);
+    read_expect(AddrWayEnable, 32'h0FFF, "no way below MIN_WAYS");
+    read_expect(AddrWayPower, 32'hF000, "ways 12 to 15 off", 32'hFFFF);
+    apb_write(AddrWayEnable, 32'hFFFF);
+    read_expect(AddrWayEnable, 32'h0FFF, "software writes dropped in automatic mode");
+    // 241 > 20 x 12 brings way 12 back, and 241 < 20 x 13 then holds
+    fill_entries(141, 16'h00FF);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'h1FFF, 4 * Rows + 200, "way 12 enabled above HIGH_WM");
+    cycles(3000);
+    read_expect(AddrWayEnable, 32'h1FFF, "held between the watermarks");
+    apb_write(AddrCounterCtrl, 32'h1);
+    read_counter(CntWayDrains, value);
+    check_eq(value, 64'(4), "WAY_DRAINS");
+    check_eq(value, expected_count[CntWayDrains], "WAY_DRAINS against the port model");
+    read_counter(CntWayEnables, value);
+    check_eq(value, 64'(1), "WAY_ENABLES");
+    apb_write(AddrCounterCtrl, 32'h0);
+
+    // A way waiting for power-good stops the controller
+    power_follows = 1'b0;
+    way_power_good[13] = 1'b0;
+    fill_entries(40, 16'h00FF);
+    wait_for(AddrWayEnable, 32'hFFFF, 32'h3FFF, 200, "way 13 asked for above HIGH_WM");
+    fill_entries(200, 16'h00FF);
+    cycles(500);
+    read_expect(AddrWayEnable, 32'h3FFF, "no action while way 13 waits for power-good");
+    way_power_good[13] = 1'b1;
+    power_follows = 1'b1;
+    wait_for(AddrWayEnable, 32'hFFFF, 32'hFFFF, 8 * Rows, "controller resumes");
+    apb_write(AddrCtrl, 32'h0);
+    apb_write(AddrLowWm, 32'h0);
+    apb_write(AddrHighWm, 32'hFFFF);
+    apb_write(AddrMinWays, 32'h1);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows, "every way on");
+    clear_directory();
+    cycles(4);
+    read_expect(AddrOccupancy, 32'h0, "OCCUPANCY empty after the automatic test");
+  endtask
+
+  // Walk engine and BI tracker gates, and the gated-cycle counters
+  int unsigned bi_edges;
+  always @(posedge bi_clk) bi_edges++;
+
+  task automatic test_walk_gates();
+    logic [63:0] first;
+    logic [63:0] second;
+    int unsigned edges;
+    apb_write(AddrClockGate, 32'hF);
+    gate_wake = 1'b0;
+    cycles(4);
+    edges = bi_edges;
+    cycles(50);
+    check_eq(64'(bi_edges - edges), 64'(0), "BI clock stopped while idle");
+    // A wake in cycle t opens the gate for the edge that ends cycle t + 1
+    @(negedge clk);
+    gate_wake = 1'b1;
+    edges = bi_edges;
+    @(negedge clk);
+    gate_wake = 1'b0;
+    check_eq(64'(bi_edges - edges), 64'(0), "no BI edge in the cycle of the wake");
+    @(negedge clk);
+    check_eq(64'(bi_edges - edges), 64'(1), "one BI edge at the end of the next cycle");
+    cycles(10);
+    check_eq(64'(bi_edges - edges), 64'(1), "and no more");
+    // CLOCK_GATE.WALK = 0 keeps both clocks running
+    apb_write(AddrCounterCtrl, 32'h2);
+    apb_write(AddrClockGate, 32'h7);
+    edges = bi_edges;
+    cycles(100);
+    check(bi_edges - edges >= 97, "BI clock runs with CLOCK_GATE.WALK clear");
+    apb_write(AddrCounterCtrl, 32'h1);
+    read_counter(CntGatedWalk, first);
+    read_counter(CntGatedBi, second);
+    check(first < 8 && second < 8, $sformatf("gated cycles with the gate forced on: %0d, %0d", first, second));
+    apb_write(AddrCounterCtrl, 32'h2);
+    apb_write(AddrClockGate, 32'hF);
+    cycles(1000);
+    apb_write(AddrCounterCtrl, 32'h1);
+    read_counter(CntGatedWalk, first);
+    read_counter(CntGatedBi, second);
+    check(first > 990 && first < 1020, $sformatf("GATED_WALK %0d over about 1000 idle cycles", first));
+    check(second > 990 && second < 1020, $sformatf("GATED_BI %0d over about 1000 idle cycles", second));
+    for (int g = 0; g < 3; g++) begin
+      read_counter(CntGatedAlu + g, first);
+      check(first > 990 && first < 1020, $sformatf("gated cycles of unit %0d: %0d", g, first));
+    end
+    apb_write(AddrCounterCtrl, 32'h0);
+  endtask
+
   initial begin
     apb_req = '0;
     walk_ready = 1'b0;
     way_power_good = '1;
     inject_done = 1'b0;
     ecc_event = '0;
-    entry_alloc = 1'b0;
-    entry_free = 1'b0;
+    occ_alloc = 1'b0;
+    occ_free = 1'b0;
     mem_err_valid = '0;
     mem_err_write = '0;
     for (int p = 0; p < 2; p++) begin
@@ -1167,6 +1754,8 @@ module tb_dhn_pm #(
       mem_err_line[p] = '0;
     end
     cg_work = '0;
+    gate_wake = 1'b0;
+    event_wake = 1'b0;
     idle_events();
 
     test_reset_access();
@@ -1181,6 +1770,12 @@ module tb_dhn_pm #(
     test_clock_gates();
     test_counters();
     test_ways();
+    test_walk_gates();
+    test_flush();
+    test_drain();
+    test_power_good_missing();
+    test_walk_order();
+    test_auto();
     test_carry();
     test_reset_mid_walk();
 

@@ -1,0 +1,94 @@
+// Automatic way control. While the ways are settled and no flush is in
+// progress, it drains the highest enabled way when occupancy falls below
+// LOW_WM entries per enabled way, and enables the lowest disabled way when it
+// rises above HIGH_WM entries per enabled way. The two limits are registered
+// products, one cycle behind WAY_ENABLE, which is harmless because the ways
+// stay unsettled for many cycles after every change.
+module dhn_pm_auto #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    localparam int unsigned NumWays = CFG.NumWays,
+    localparam int unsigned OccupancyW = $clog2(CFG.NumSets * CFG.NumWays + 1),
+    localparam int unsigned WmW = dhn_pm_pkg::WmW,
+    localparam int unsigned MinWaysW = dhn_pm_pkg::MinWaysW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic auto_i,
+    input logic settled_i,
+    input logic [NumWays-1:0] want_i,
+    input logic [OccupancyW-1:0] occupancy_i,
+    input logic [WmW-1:0] low_wm_i,
+    input logic [WmW-1:0] high_wm_i,
+    input logic [MinWaysW-1:0] min_ways_i,
+
+    output logic [NumWays-1:0] clear_o,
+    output logic [NumWays-1:0] set_o
+);
+
+  localparam int unsigned CountW = $clog2(NumWays + 1);
+  localparam int unsigned LimitW = WmW + CountW;
+  localparam int unsigned CompareW = (LimitW > OccupancyW) ? LimitW : OccupancyW;
+
+  logic [  CountW-1:0] enabled;
+  logic [MinWaysW-1:0] min_ways;
+
+  assign enabled  = CountW'($countones(want_i));
+  assign min_ways = (min_ways_i == '0) ? MinWaysW'(1) : min_ways_i;
+
+  // Limits
+  logic [LimitW-1:0] low_limit_q;
+  logic [LimitW-1:0] high_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_limit_q  <= '0;
+      high_limit_q <= '0;
+    end else begin
+      low_limit_q  <= LimitW'(low_wm_i) * LimitW'(enabled);
+      high_limit_q <= LimitW'(high_wm_i) * LimitW'(enabled);
+    end
+  end
+
+  // Decision
+  logic below;
+  logic above;
+  logic shrink;
+  logic grow;
+
+  assign below = CompareW'(occupancy_i) < CompareW'(low_limit_q);
+  assign above = CompareW'(occupancy_i) > CompareW'(high_limit_q);
+  assign shrink = auto_i && settled_i && below && MinWaysW'(enabled) > min_ways
+      && enabled > CountW'(1);
+  assign grow = auto_i && settled_i && !shrink && above && enabled < CountW'(NumWays);
+
+  // Highest enabled and lowest disabled way
+  logic [NumWays-1:0] highest;
+  logic [NumWays-1:0] lowest;
+  logic [NumWays-1:0] above_mask;
+  logic [NumWays-1:0] below_mask;
+
+  always_comb begin
+    above_mask = '0;
+    below_mask = '0;
+    for (int w = NumWays - 2; w >= 0; w--) above_mask[w] = above_mask[w+1] || want_i[w+1];
+    for (int unsigned w = 1; w < NumWays; w++) below_mask[w] = below_mask[w-1] || !want_i[w-1];
+    highest = want_i & ~above_mask;
+    lowest  = ~want_i & ~below_mask;
+  end
+
+  assign clear_o = shrink ? highest : '0;
+  assign set_o   = grow ? lowest : '0;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  a_one_action: assert property ($onehot0({clear_o, set_o}));
+  a_clear_enabled: assert property ((clear_o & ~want_i) == '0);
+  a_set_disabled: assert property ((set_o & want_i) == '0);
+  a_keep_one: assert property (clear_o != '0 |-> $countones(want_i) > 1);
+  // verilog_format: on
+`endif
+
+endmodule
