@@ -1621,8 +1621,9 @@ write clears the register).
      - VALUE
      - 15:0
      - RW
-     - Cycles from the start of one revisit round to the next, counted while
-       a walk has passed over held entries. 0 starts the next round at once.
+     - Cycles a flush or drain walk waits before it visits again the sets
+       it passed over for held entries, counted from the first such set or
+       from the end of the previous round. 0 starts the next round at once.
    * - IRQ_STATUS
      - ECC_CORR
      - 0

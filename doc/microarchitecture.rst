@@ -411,9 +411,9 @@ damaged ways. The engine sorts each result into one of two small queues:
    * - Revisit
      - Sets whose only remaining entries are held. They go back in rounds.
        A round takes the sets that were waiting when it began and starts
-       REVISIT_WAIT cycles after the previous one, so a held entry is
-       visited again a few times while its request completes, not every
-       cycle.
+       REVISIT_WAIT cycles after the previous one has sent its last set, so
+       a held entry is visited again a few times while its request
+       completes, not every cycle.
 
 The sweep sends set 0 to NumSets - 1 when neither queue has a set to send.
 Passes in flight plus sets in both queues never exceed eight, so a returning
