@@ -191,6 +191,33 @@ module dhn_pm #(
   logic [NumWays-1:0] damaged;
   logic walk_done;
 
+  // Pass results and the tracker's free flag come out of F5 logic, so they
+  // are registered here before the walk engine acts on them
+  logic done_valid_q;
+  logic [SetW-1:0] done_set_q;
+  logic [NumWays-1:0] done_remaining_q;
+  logic [NumWays-1:0] done_held_q;
+  logic [NumWays-1:0] done_damaged_q;
+  logic bi_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_set_q <= '0;
+      done_remaining_q <= '0;
+      done_held_q <= '0;
+      done_damaged_q <= '0;
+      bi_free_q <= 1'b0;
+    end else begin
+      done_valid_q <= walk_done_valid_i;
+      done_set_q <= walk_done_set_i;
+      done_remaining_q <= walk_done_remaining_i;
+      done_held_q <= walk_done_held_i;
+      done_damaged_q <= walk_done_damaged_i;
+      bi_free_q <= bi_free_i;
+    end
+  end
+
   dhn_clock_gate u_walk_gate (
       .clk_i    (clk_i),
       .en_i     (walk_clock_on_q),
@@ -210,15 +237,15 @@ module dhn_pm #(
       .start_ready_o   (start_ready),
       .pass_ways_i     (pass_ways),
       .revisit_wait_i  (revisit_wait),
-      .bi_free_i       (bi_free_i),
+      .bi_free_i       (bi_free_q),
       .walk_valid_o    (walk_valid_o),
       .walk_o          (walk_o),
       .walk_ready_i    (walk_ready_i),
-      .done_valid_i    (walk_done_valid_i),
-      .done_set_i      (walk_done_set_i),
-      .done_remaining_i(walk_done_remaining_i),
-      .done_held_i     (walk_done_held_i),
-      .done_damaged_i  (walk_done_damaged_i),
+      .done_valid_i    (done_valid_q),
+      .done_set_i      (done_set_q),
+      .done_remaining_i(done_remaining_q),
+      .done_held_i     (done_held_q),
+      .done_damaged_i  (done_damaged_q),
       .queue_slots_i   (queue_slots_i),
       .bi_valid_i      (bi_valid_i),
       .passes_done_o   (passes_done),
@@ -353,7 +380,7 @@ module dhn_pm #(
   // The walk engine must see every handshake it takes part in
   a_walk_clocked: assert property (walk_valid_o && walk_ready_i |-> walk_clock_on_q || test_en_i);
   a_init_clocked: assert property (!init_done_o |-> walk_clock_on_q || test_en_i);
-  a_walk_done_clocked: assert property (walk_done_valid_i |-> walk_clock_on_q || test_en_i);
+  a_walk_done_clocked: assert property (done_valid_q |-> walk_clock_on_q || test_en_i);
   a_bi_clocked: assert property (bi_alloc_i || bi_valid_i != '0 |-> bi_clock_on_q || test_en_i);
   a_way_state_disjoint: assert property ((way_draining_o & ~way_enable_o) == '0
       && (way_enable_o & way_power_off_o) == '0);
