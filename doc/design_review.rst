@@ -118,7 +118,7 @@ First review
      - The region match moves to the allocation cycle beside the CAM. F0
        only picks and checks the set interlock.
      - ``make synth`` per unit at full size. The region lookup round trip in
-       the allocation cycle leaves about 88 ps before wires. Layout not yet
+       the allocation cycle leaves about 58 ps before wires. Layout not yet
        run.
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to

@@ -19,7 +19,7 @@ Running the flow
 front end, ``abc_speed`` mapped at the 1,739 ps clock) at full size, in both
 builds, and then times the netlist with OpenSTA at the slow corner (SS,
 0.63 V, 100 C). We synthesize unit by unit because the slice top level is not
-complete yet, and because the largest units alone (``dhn_poc`` at 122,000
+complete yet, and because the largest units alone (``dhn_poc`` at 136,000
 cells, ``dhn_region_filter`` and ``dhn_sf_pipe`` at 82,000) add up to far more
 than the 40,000 cells that the flow takes in one piece. ``make synth-<unit>``
 runs one unit. The target fails when a unit does not synthesize or has
@@ -140,9 +140,9 @@ least the sum of the two slacks that ``ports.rpt`` lists for its ends, less
 1,043 ps (the period less both port budgets), and a path that passes through
 a third unit's in-to-out logic loses another 1,043 ps. For example, the
 region match in the allocation cycle runs from the POC's ``region_line_o``
-(+799 ps) through the region filter's lookup (+399 ps) to the POC's
-``region_hit_i`` (+976 ps), so it has at least 799 + 399 + 976 - 2,086 =
-+88 ps before wires.
+(+774 ps) through the region filter's lookup (+399 ps) to the POC's
+``region_hit_i`` (+971 ps), so it has at least 774 + 399 + 971 - 2,086 =
++58 ps before wires.
 
 Results
 =======
@@ -219,13 +219,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +589
      - Write queue ``read_ptr_q`` to a wide macro's ``wd_in`` (15)
    * - ``dhn_poc``
-     - 122,461
-     - 10,087
-     - 0
-     - 15,533
-     - +274
-     - +718
-     - ``bi_new_valid_i`` to ``buf_rsv_req_o`` (16)
+     - 135,879
+     - 10,448
+     - 3
+     - 17,593
+     - +209
+     - +724
+     - ``bi_new_valid_i`` to ``buf_rsv_req_o`` (17)
    * - ``dhn_ingress``
      - 1,969
      - 395
@@ -265,7 +265,7 @@ least +772 ps, and the commit path from the pipeline through the filter and
 back has at least +907 ps. The F0 pick leaves the POC about 990 ps after the
 clock (``op_o``, 18 levels) and meets the pipeline's ``op_i`` with at least
 +603 ps. The thinnest path between units is the allocation-cycle region match
-above, at +88 ps before wires.
+above, at +58 ps before wires.
 
 Layout
 ======
