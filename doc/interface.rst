@@ -961,7 +961,10 @@ Retry and credit grants
 
 The slice has ``PocEntries`` (64) transaction entries. ``IoReservedEntries``
 (2) of them belong to the I/O ports, one each, so agent requests hold at most
-62 entries at once. The ingress takes one REQ flit a cycle.
+62 entries at once. The ingress takes one REQ flit a cycle. An I/O port uses
+its own entry for its first line request in flight and takes each further
+one from the agents' 62, only while at least two of those stay free and
+unreserved beyond the RetryAcks still owed a PCrdGrant.
 
 A request with ``allow_retry`` = 1 gets an entry only if, after taking it, at
 least as many entries stay free and unreserved as there are RetryAcks still
@@ -1049,7 +1052,8 @@ this order:
 
    * - Burst
      - Response
-   * - ``burst`` = FIXED
+   * - ``burst`` = FIXED or the reserved value 3, ``size`` above 5, or WRAP
+       with a length other than 2, 4, 8 or 16 beats
      - SLVERR on every R beat, or on B
    * - A byte outside one 64-byte line, or PA[8:6] not equal to
        ``slice_id_i``
@@ -1058,8 +1062,16 @@ this order:
      - Performed as a normal access and answered OKAY, never EXOKAY
 
 The W beats of a refused write are taken and dropped, and refused bursts keep
-their place in the port's response order. ``cache``, ``prot`` and ``qos``
-are ignored. A port may hold ``w_ready`` low until the write's AW handshake.
+their place in the port's response order. The R beats of a refused read
+carry zero data. ``cache``, ``prot`` and ``qos`` are ignored. A port may
+hold ``w_ready`` low until the write's AW handshake, and W strobes outside a
+beat's own byte lanes are ignored.
+
+A port holds at most ``IoBufMax`` (8) bursts that have not been answered,
+refused ones included, and keeps ``aw_ready`` and ``ar_ready`` low while it
+is full. When both AR and AW are offered it takes them in turn. While
+CLOCK_GATE.IO0 (IO1) is set, a port with nothing in flight takes a new
+burst one cycle after its valid rises.
 
 An R beat carries the whole aligned 32-byte half of the line that holds the
 transfer, so lanes outside the transfer carry line data too. A write applies

@@ -372,6 +372,85 @@ port merges a partial write over the owner's dirty data in the buffer with
 the burst's byte strobes, and writes memory under the strobes when there is
 no dirty data.
 
+I/O ports
+=========
+
+Each port (``dhn_io_port``) is an AXI4 slave on its own gated clock, made of
+a line-request queue (``dhn_io_queue``) and the W and R data paths
+(``dhn_io_data``). The interconnect has already split bursts at line
+boundaries, so every burst becomes exactly one line request.
+
+The queue has ``IoBufMax`` (8) slots, which reads and writes take in the
+order the port accepts them, AR and AW taking turns when both are offered.
+A refused burst also takes a slot, so that it keeps its place in the
+response order, but it gets no buffer line and no line request. Pointers
+walk the slots in order, one slot a cycle each, and step over slots that are
+not their kind. A slot is reused only when every pointer has passed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Pointer
+     - Job
+   * - reserve
+     - Takes a buffer line for each burst from the buffer's line staged for
+       this port, so lines are reserved in request order.
+   * - W data
+     - Hands the oldest write that has its line to the W path, which writes
+       each beat into that line under its strobes.
+   * - issue
+     - Sends the line request to the POC from a register: ``ReqIoRead``,
+       ``ReqIoWriteFull`` when the burst's strobes cover all 64 bytes, else
+       ``ReqIoWritePart``. A write waits until its last beat is in the buffer.
+   * - read
+     - Hands a read whose data is in the buffer to the R path, in AR order.
+   * - release
+     - Releases a write whose memory write has its B response to the POC, in
+       AW order, and frees its buffer line.
+   * - B
+     - Answers a released write on B, in AW order.
+
+In the POC an I/O line request is an entry like any other, with the port in
+its ``src`` field and the slot in ``txn``. ``dhn_poc_io`` picks the request
+for the single allocation stage round-robin among the ingress and the two
+ports. A port's first entry in use is its reserved one. Further entries
+come from the agents' pool through the ingress, and only while at least two
+entries stay free beyond the PCrdGrants owed, so a port never starves a
+retried agent and an agent never starves a port.
+
+The entry already holds the port's buffer line, so a read that is awake and
+misses the region registers sends its memory read from the allocation cycle,
+as an agent read does. Otherwise F5 plans ``GrantIo``: a SnpOnce to the
+owner, and a memory read unless the owner returned its data. The read
+completes when the data is in the buffer, and its retirement tells the port
+the slot and the memory error. The line stays with the port, which frees it
+after the last R beat has been read out.
+
+A write snoops first (SnpMakeInvalid for a full line, SnpUnique for a
+partial one) and then writes memory. Snoop data for a partial write is
+written into the buffer under the complement of the burst's strobes
+(``dhn_dat_in`` gets that mask through the POC), so the merge happens in
+place and the whole line is written. Without dirty data the memory job
+carries the burst's own strobes. The B response goes straight to the port,
+and the entry keeps its line hazard until the port releases it. Take two
+writes of port 0, A to line X and then B to line Y, where Y's memory write
+finishes first. B's entry waits until A's has been released, so no request
+can see the new Y before the new X.
+
+An R beat reads the whole 32-byte half of the line that holds it, one buffer
+read a beat, into a four-beat FIFO whose room is counted before the read. A
+W beat is written from a one-beat stage under its strobes, limited to the
+beat's own byte lanes, and the slot's 64-bit strobe mask collects them. Both
+paths keep one beat a cycle, so a port moves at most half a line a cycle.
+
+The port reports work (a valid on AW, W or AR, or anything in flight) one
+cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready
+signals are low while the gate is closed, so an idle gated port takes a new
+burst one cycle after its valid rises. In the cycle before the ports open
+after the init walk both gates are held open, so the first ready comes with
+the first REQ credit.
+
 Power and maintenance
 =====================
 

@@ -7,4 +7,5 @@
 -f rtl/snoop/snoop.f
 -f rtl/pm/pm.f
 -f rtl/poc/poc.f
+-f rtl/io/io.f
 rtl/top/dhn_slice.sv

@@ -618,6 +618,24 @@ package dhn_pkg;
     logic [MaxWays-1:0] ways;
   } walk_req_t;
 
+  // I/O port line requests. Each port tracks at most MaxIoSlots bursts, and a
+  // line request names its slot so that completions find their way back.
+  localparam int unsigned NumIoPorts = 2;
+  localparam int unsigned MaxIoSlots = 8;
+  localparam int unsigned IoSlotW = 3;
+
+  typedef struct packed {
+    req_op_e            op;
+    logic [LineW-1:0]   line;
+    logic [IoSlotW-1:0] slot;
+    logic [BufIdxW-1:0] buf_line;
+  } io_line_req_t;
+
+  typedef struct packed {
+    logic [IoSlotW-1:0] slot;
+    resp_err_e          err;
+  } io_line_done_t;
+
   // ECC event from either array
   typedef struct packed {
     logic               valid;

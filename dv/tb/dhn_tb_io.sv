@@ -130,6 +130,9 @@ module dhn_tb_io #(
     int unsigned index = 0;
     int unsigned waited = 0;
 
+    // A burst begun in the time step that releases reset waits for the
+    // release, or the reset branch above would clear its ticket
+    while (!rst_ni) @(posedge clk_i);
     wait (!aw_busy);
     aw_busy = 1'b1;
     ticket = b_issued[id]++;
@@ -193,6 +196,7 @@ module dhn_tb_io #(
     int unsigned ticket;
     int unsigned waited = 0;
 
+    while (!rst_ni) @(posedge clk_i);
     wait (!ar_busy);
     ar_busy = 1'b1;
     ticket = r_issued[id]++;

@@ -929,6 +929,10 @@ module dhn_tb_top;
     u_mem.fixed_latency = arg_int("mem_fixed", 0);
     u_mem.reorder = arg_int("mem_reorder", 1) != 0;
     u_mem.interleave = arg_int("mem_interleave", 1) != 0;
+    // A partial I/O write without dirty data writes memory under its own
+    // strobes, so tests with I/O writes turn the whole-line check off and
+    // rely on the reference model's per-flow strobe check.
+    u_mem.full_strobes = arg_int("full_strobes", 1) != 0;
     first_r_beat = -1;
 
     $display("test %s, %s build, %0d agents, %0d sets, seed %0d", test_name,

@@ -987,6 +987,49 @@ module dhn_top_tests #(
     report_filtering("read-mostly table", served);
   endtask
 
+  // Line rate of one I/O port for back-to-back full-line reads, then writes,
+  // of lines nobody holds. The memory latency comes from +mem_fixed. More
+  // bursts are offered at once than the port keeps in flight.
+  int unsigned io_streams_open;
+
+  task automatic io_stream_part(bit write, int unsigned first, int unsigned step, int unsigned lines,
+                                line_t base);
+    for (int unsigned index = first; index < lines; index += step) begin
+      if (write) io_write(0, base + line_t'(index), 0, 64);
+      else io_read_line(0, base + line_t'(index));
+    end
+    io_streams_open--;
+  endtask
+
+  task automatic io_stream(bit write, int unsigned lines, line_t base, output real rate);
+    int unsigned streams = arg_int("io_streams", 16);
+    longint start = dhn_tb_top.edge_count;
+    io_streams_open = streams;
+    for (int unsigned stream = 0; stream < streams; stream++) begin
+      automatic int unsigned first = stream;
+      fork
+        io_stream_part(write, first, streams, lines, base);
+      join_none
+    end
+    while (io_streams_open != 0) cycles(1);
+    rate = real'(lines) / real'(dhn_tb_top.edge_count - start);
+  endtask
+
+  task automatic test_io_bandwidth();
+    int unsigned lines = arg_int("io_lines", 2000);
+    longint bursts = ref_model::io_bursts_checked;
+    real read_rate;
+    real write_rate;
+    io_stream(1'b0, lines, line_t'(1) << 27, read_rate);
+    settle();
+    io_stream(1'b1, lines, line_t'(1) << 28, write_rate);
+    settle();
+    $display("I/O port 0, memory latency %0d: full-line reads %0.3f lines a cycle, writes %0.3f lines a cycle (%0d lines each)",
+             arg_int("mem_fixed", 0), read_rate, write_rate, lines);
+    tb_check(ref_model::io_bursts_checked == bursts + 2 * lines,
+             $sformatf("%0d of %0d bursts were answered", ref_model::io_bursts_checked - bursts, 2 * lines));
+  endtask
+
   // Snoop accuracy over a random mix
   task automatic test_accuracy();
     longint count_before = ref_model::inaccurate_snoops;
@@ -1034,6 +1077,7 @@ module dhn_top_tests #(
       "accept_latency": test_latency();
       "accept_latency_atomic": test_latency_atomic();
       "read_bandwidth": test_bandwidth();
+      "io_bandwidth": test_io_bandwidth();
       "tag_reads": test_filtering();
       "snoop_accuracy": test_accuracy();
       default: run_counterexample(name, known);

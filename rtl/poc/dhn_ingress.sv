@@ -29,7 +29,12 @@ module dhn_ingress #(
     input  logic      alloc_ready_i,
 
     // An agent entry retired in the POC
-    input logic agent_freed_i
+    input logic agent_freed_i,
+
+    // I/O ports beyond their reserved entries borrow from the agents' pool
+    output logic io_room_o,
+    input  logic io_take_i,
+    input  logic io_return_i
 );
 
   localparam int unsigned Agents = CFG.NumAgents;
@@ -124,8 +129,13 @@ module dhn_ingress #(
   // than retries pending, and each takes its own entry.
   always_comb begin
     avail_d = avail_q + EntryCountW'(agent_freed_i) - EntryCountW'(grant_fire)
-        - EntryCountW'(head_fire && head_action == HeadAdmit && !head_credited);
+        - EntryCountW'(head_fire && head_action == HeadAdmit && !head_credited)
+        + EntryCountW'(io_return_i) - EntryCountW'(io_take_i);
   end
+
+  // A port borrows only while one entry stays for each owed grant plus one
+  // for an admission in the same cycle, so it never starves a retried agent.
+  assign io_room_o = $bits(pending_total_q)'(avail_q) > pending_total_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,6 +251,7 @@ module dhn_ingress #(
   a_pending_total: assert property (pending_any == '0 |-> pending_total_q == '0);
   a_pending_no_wrap: assert property (pending_q[head_agent] != '1);
   a_grant_needs_entry: assert property (grant_fire |-> avail_q != '0);
+  a_io_take_room: assert property (io_take_i |-> io_room_o);
   a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_flit_o));
   a_alloc_stable: assert property (alloc_valid_o && !alloc_ready_i
     |=> alloc_valid_o && $stable(alloc_flit_o));

@@ -10,7 +10,8 @@ module dhn_poc #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type req_flit_t = dhn_pkg::req_flit_t,
     parameter type rsp_flit_t = dhn_pkg::rsp_flit_t,
-    parameter type io_req_t = dhn_pkg::req_flit_t,
+    parameter type io_req_t = dhn_pkg::io_line_req_t,
+    parameter type io_done_t = dhn_pkg::io_line_done_t,
     parameter type pipe_op_t = dhn_pkg::pipe_op_t,
     parameter type pipe_result_t = dhn_pkg::pipe_result_t,
     parameter type snoop_job_t = dhn_pkg::snoop_job_t,
@@ -36,10 +37,23 @@ module dhn_poc #(
     output logic      alloc_ready_o,
     output logic      agent_freed_o,
 
-    // Admission from the I/O ports
-    input  logic    [1:0] io_req_valid_i,
-    input  io_req_t [1:0] io_req_i,
-    output logic    [1:0] io_req_ready_o,
+    // I/O ports: admission, entries shared with the agents, completions
+    input logic [1:0] io_req_valid_i,
+    input io_req_t [1:0] io_req_i,
+    output logic [1:0] io_req_ready_o,
+    input logic io_room_i,
+    output logic io_take_o,
+    output logic io_return_o,
+    output logic [1:0] io_accept_o,
+    output logic [1:0] io_read_done_valid_o,
+    output io_done_t [1:0] io_read_done_o,
+    output logic [1:0] io_write_done_valid_o,
+    output io_done_t [1:0] io_write_done_o,
+    input logic [1:0] io_release_valid_i,
+    input logic [1:0][dhn_pkg::IoSlotW-1:0] io_release_slot_i,
+    input logic [1:0][dhn_pkg::MaxIoSlots-1:0][dhn_pkg::LineBytes-1:0] io_strb_i,
+    input logic [IdxW-1:0] keep_idx_i,
+    output logic [dhn_pkg::LineBytes-1:0] keep_mask_o,
 
     // Region registers
     output logic [LineW-1:0] region_line_o[2],
@@ -231,14 +245,16 @@ module dhn_poc #(
   logic alloc_read;
   logic alloc_buf_req;
   logic [N-1:0] alloc_onehot;
+  logic alloc_io;
+  req_op_e alloc_op;
+  logic [AgentIdW-1:0] alloc_src;
+  logic [TxnW-1:0] alloc_txn;
+  logic [BufW-1:0] alloc_io_buf;
+  logic alloc_io_fast;
 
-  assign alloc_line = alloc_flit_i.addr[PaW-1:PaW-LineW];
   assign alloc_set = alloc_line[SetW-1:0];
   assign cam_line = bi_new_valid_i ? bi_new_line_i : alloc_line;
-  assign alloc_ready_o = spare_valid_q && !bi_new_valid_i;
-  assign alloc_fire = alloc_valid_i && alloc_ready_o;
   assign alloc_onehot = decode(alloc_fire, spare_idx_q);
-  assign io_req_ready_o = '0;
 
   for (genvar entry = 0; entry < N; entry++) begin : g_cam
     assign cam_match[entry] = entry_valid_q[entry] && entry_line_q[entry] == cam_line;
@@ -259,8 +275,71 @@ module dhn_poc #(
 
   assign region_line_o[0] = alloc_line;
   assign alloc_region_hit = region_hit_i[0] || bi_match != '0;
-  assign alloc_read = alloc_flit_i.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
+  assign alloc_read = alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read;
+  assign alloc_io_fast = alloc_fire && alloc_io && alloc_awake && !alloc_region_hit
+      && alloc_op == ReqIoRead;
+
+  // I/O ports and the choice of request for the allocation stage
+  logic [N-1:0] strobed;
+  logic [N-1:0] io_hold;
+  logic [N-1:0] io_release;
+  logic [LineBytes-1:0] io_mem_strb;
+  logic [IdxW-1:0] mem_out_idx;
+
+  dhn_poc_io #(
+      .CFG       (CFG),
+      .req_flit_t(req_flit_t),
+      .io_req_t  (io_req_t),
+      .io_done_t (io_done_t),
+      .mem_done_t(mem_done_t)
+  ) u_io (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_open_i      (spare_valid_q && !bi_new_valid_i),
+      .agent_valid_i     (alloc_valid_i),
+      .agent_flit_i      (alloc_flit_i),
+      .agent_ready_o     (alloc_ready_o),
+      .io_req_valid_i    (io_req_valid_i),
+      .io_req_i          (io_req_i),
+      .io_req_ready_o    (io_req_ready_o),
+      .io_room_i         (io_room_i),
+      .io_take_o         (io_take_o),
+      .io_return_o       (io_return_o),
+      .agent_freed_o     (agent_freed_o),
+      .alloc_fire_o      (alloc_fire),
+      .alloc_io_o        (alloc_io),
+      .alloc_line_o      (alloc_line),
+      .alloc_op_o        (alloc_op),
+      .alloc_src_o       (alloc_src),
+      .alloc_txn_o       (alloc_txn),
+      .alloc_buf_line_o  (alloc_io_buf),
+      .entry_op_i        (entry_op_q),
+      .entry_src_i       (entry_src_q),
+      .entry_txn_i       (entry_txn_q),
+      .entry_err_i       (err),
+      .entry_strobed_i   (strobed),
+      .entry_hold_i      (io_hold),
+      .retire_fire_i     (retire_fire),
+      .retire_idx_i      (retire_idx),
+      .mem_done_valid_i  (mem_done_valid_i),
+      .mem_done_i        (mem_done_i),
+      .read_done_valid_o (io_read_done_valid_o),
+      .read_done_o       (io_read_done_o),
+      .write_done_valid_o(io_write_done_valid_o),
+      .write_done_o      (io_write_done_o),
+      .release_valid_i   (io_release_valid_i),
+      .release_slot_i    (io_release_slot_i),
+      .release_o         (io_release),
+      .strb_i            (io_strb_i),
+      .mem_idx_i         (mem_out_idx),
+      .mem_strb_o        (io_mem_strb),
+      .keep_idx_i        (keep_idx_i),
+      .keep_mask_o       (keep_mask_o)
+  );
+
+  assign io_accept_o[0] = alloc_fire && alloc_io && alloc_op == ReqIoRead;
+  assign io_accept_o[1] = alloc_fire && alloc_io && alloc_op != ReqIoRead;
 
   // BI insertion at the head of its chain
   logic [N-1:0] bi_head_onehot;
@@ -294,7 +373,6 @@ module dhn_poc #(
 
   assign retire_fire   = retire_valid;
   assign retire_onehot = retire_sched_onehot;
-  assign agent_freed_o = retire_fire;
 
   always_comb begin
     chain_wake = '0;
@@ -379,9 +457,9 @@ module dhn_poc #(
       if (alloc_onehot[entry]) begin
         entry_line_q[entry] <= alloc_line;
         entry_set_q[entry]  <= alloc_set;
-        entry_op_q[entry]   <= alloc_flit_i.op;
-        entry_src_q[entry]  <= alloc_flit_i.src;
-        entry_txn_q[entry]  <= alloc_flit_i.txn;
+        entry_op_q[entry]   <= alloc_op;
+        entry_src_q[entry]  <= alloc_src;
+        entry_txn_q[entry]  <= alloc_txn;
       end
       if (alloc_fire && tail_match[entry]) begin
         next_idx_q[entry] <= spare_idx_q;
@@ -515,13 +593,13 @@ module dhn_poc #(
   logic mem_fast;
   logic mem_load;
   logic [IdxW-1:0] mem_load_idx;
-  logic [IdxW-1:0] mem_out_idx;
   logic [N-1:0] mem_take;
 
   assign result_idx = IdxW'(result_i.poc_idx);
-  assign mem_bypass = !memsel_valid && result_proceed && result_i.grant == GrantCompData
-      && !result_i.snoop_valid && bypass_ok[result_idx];
-  assign mem_fast = alloc_buf_req && buf_rsv_gnt_i && !alloc_region_hit;
+  assign mem_bypass = !memsel_valid && result_proceed && !result_i.mem_write
+      && result_i.grant inside {GrantCompData, GrantIo} && !result_i.snoop_valid
+      && bypass_ok[result_idx];
+  assign mem_fast = (alloc_buf_req && buf_rsv_gnt_i && !alloc_region_hit) || alloc_io_fast;
   assign mem_load = (mem_bypass && !mem_job_ready_i) || (mem_fast && memsel_free);
   assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : spare_idx_q;
 
@@ -552,41 +630,41 @@ module dhn_poc #(
     mem_job_o.write = memsel_valid && mem_write[memsel_idx];
     mem_job_o.line = entry_line_q[mem_out_idx];
     mem_job_o.buf_line = buf_idx[mem_out_idx];
-    mem_job_o.strb = '1;
+    mem_job_o.strb = io_mem_strb;
   end
 
-  // Snoop jobs
-  logic snpsel_valid;
-  logic [IdxW-1:0] snpsel_idx;
-  logic [N-1:0] snpsel_onehot;
+  // Snoop jobs and Comp or WbGrant responses
+  logic [N-1:0] snoop_take;
+  logic [N-1:0] rsp_take;
 
-  dhn_poc_sched #(
-      .N(N)
-  ) u_snoop (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_snoop),
-      .take_i      (snpsel_valid && snoop_job_ready_i),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (snpsel_valid),
-      .idx_o       (snpsel_idx),
-      .onehot_o    (snpsel_onehot)
+  dhn_poc_out #(
+      .CFG        (CFG),
+      .rsp_flit_t (rsp_flit_t),
+      .snoop_job_t(snoop_job_t)
+  ) u_out (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .entry_line_i     (entry_line_q),
+      .entry_src_i      (entry_src_q),
+      .entry_txn_i      (entry_txn_q),
+      .snoop_op_i       (snoop_op),
+      .holders_i        (holders),
+      .buf_valid_i      (buf_valid),
+      .buf_idx_i        (buf_idx),
+      .rsp_op_i         (rsp_op),
+      .grant_state_i    (grant_state),
+      .err_i            (err),
+      .wants_snoop_i    (wants_snoop),
+      .snoop_take_o     (snoop_take),
+      .snoop_job_valid_o(snoop_job_valid_o),
+      .snoop_job_o      (snoop_job_o),
+      .snoop_job_ready_i(snoop_job_ready_i),
+      .wants_rsp_i      (wants_rsp),
+      .rsp_take_o       (rsp_take),
+      .rsp_valid_o      (rsp_valid_o),
+      .rsp_flit_o       (rsp_flit_o),
+      .rsp_ready_i      (rsp_ready_i)
   );
-
-  assign snoop_job_valid_o = snpsel_valid;
-
-  always_comb begin
-    snoop_job_o = '0;
-    snoop_job_o.home_txn = home_txn(snpsel_idx);
-    snoop_job_o.line = entry_line_q[snpsel_idx];
-    snoop_job_o.op = snoop_op[snpsel_idx];
-    snoop_job_o.targets = MaxAgents'(holders[snpsel_idx]);
-    snoop_job_o.fwd_tgt = entry_src_q[snpsel_idx];
-    snoop_job_o.fwd_txn = entry_txn_q[snpsel_idx];
-    snoop_job_o.buf_valid = buf_valid[snpsel_idx];
-    snoop_job_o.buf_line = buf_idx[snpsel_idx];
-  end
 
   // Data responses
   logic datsel_valid;
@@ -620,37 +698,6 @@ module dhn_poc #(
     dat_job_o.buf_line = buf_idx[datsel_idx];
     dat_job_o.single_flit = 1'b0;
     dat_job_o.free_after = 1'b1;
-  end
-
-  // Comp and WbGrant
-  logic rspsel_valid;
-  logic [IdxW-1:0] rspsel_idx;
-  logic [N-1:0] rspsel_onehot;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_rsp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_rsp),
-      .take_i      (rspsel_valid && rsp_ready_i),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (rspsel_valid),
-      .idx_o       (rspsel_idx),
-      .onehot_o    (rspsel_onehot)
-  );
-
-  assign rsp_valid_o = rspsel_valid;
-
-  always_comb begin
-    rsp_flit_o = '0;
-    rsp_flit_o.node = entry_src_q[rspsel_idx];
-    rsp_flit_o.op = rsp_op[rspsel_idx];
-    rsp_flit_o.txn = entry_txn_q[rspsel_idx];
-    rsp_flit_o.home_txn = home_txn(rspsel_idx);
-    rsp_flit_o.state = (rsp_op[rspsel_idx] == RspComp) ? grant_state[rspsel_idx] : StI;
-    rsp_flit_o.err = err[rspsel_idx];
   end
 
   // Filter pipeline issue
@@ -723,9 +770,9 @@ module dhn_poc #(
         .alloc_i           (alloc_onehot[entry]),
         .alloc_awake_i     (alloc_awake),
         .alloc_region_hit_i(alloc_region_hit),
-        .alloc_buf_i       (alloc_buf_req && buf_rsv_gnt_i),
-        .alloc_buf_idx_i   (buf_rsv_idx_i),
-        .alloc_op_i        (alloc_flit_i.op),
+        .alloc_buf_i       ((alloc_buf_req && buf_rsv_gnt_i) || alloc_io),
+        .alloc_buf_idx_i   (alloc_io ? alloc_io_buf : buf_rsv_idx_i),
+        .alloc_op_i        (alloc_op),
         .wake_i            (chain_wake[entry]),
         .wait_event_i      (wait_event[entry]),
         .has_prev_i        (prev_valid_q[entry] || bi_head_onehot[entry]),
@@ -752,7 +799,7 @@ module dhn_poc #(
         .buf_free_i        (buf_free_apply[entry]),
         .wants_snoop_o     (wants_snoop[entry]),
         .snoop_op_o        (snoop_op[entry]),
-        .snoop_take_i      (snpsel_onehot[entry] && snoop_job_ready_i),
+        .snoop_take_i      (snoop_take[entry]),
         .snoop_done_i      (snoop_done_onehot[entry]),
         .snoop_done_data_i (snoop_done_i),
         .wants_mem_o       (wants_mem[entry]),
@@ -765,11 +812,14 @@ module dhn_poc #(
         .dat_take_i        (datsel_onehot[entry] && dat_job_ready_i),
         .wants_rsp_o       (wants_rsp[entry]),
         .rsp_op_o          (rsp_op[entry]),
-        .rsp_take_i        (rspsel_onehot[entry] && rsp_ready_i),
+        .rsp_take_i        (rsp_take[entry]),
         .grant_state_o     (grant_state[entry]),
         .err_o             (err[entry]),
         .compack_i         (compack_onehot[entry]),
         .wb_data_i         (wb_data_onehot[entry]),
+        .strobed_o         (strobed[entry]),
+        .io_hold_o         (io_hold[entry]),
+        .io_release_i      (io_release[entry]),
         .done_o            (done[entry]),
         .retire_i          (retire_onehot[entry])
     );
@@ -778,9 +828,9 @@ module dhn_poc #(
   assign wb_query_buf_o  = buf_idx[wb_query_idx_i];
   assign mem_done_line_o = entry_line_q[mem_done_i.home_txn[IdxW-1:0]];
 
-  // Fields the entries do not use, and the I/O admission that is not built
+  // Fields the entries do not use
   logic unused_inputs;
-  assign unused_inputs = ^{alloc_flit_i, io_req_i, mem_done_i.write};
+  assign unused_inputs = ^{alloc_flit_i, mem_done_i.write};
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -788,9 +838,8 @@ module dhn_poc #(
   default disable iff (!rst_ni);
 
   // Only the requests that are built get entries
-  a_alloc_supported: assert property (alloc_fire |-> allocates(alloc_flit_i.op)
-    || alloc_flit_i.op inside {ReqWriteBackFull, ReqEvict});
-  a_io_not_built: assert property (io_req_valid_i == '0);
+  a_alloc_supported: assert property (alloc_fire |-> allocates(alloc_op)
+    || alloc_op inside {ReqWriteBackFull, ReqEvict, ReqIoRead, ReqIoWriteFull, ReqIoWritePart});
 
   // Chains
   a_alloc_spare_free: assert property (alloc_fire |-> !entry_valid_q[spare_idx_q]);
@@ -812,16 +861,10 @@ module dhn_poc #(
   // Handshakes
   a_mem_stable: assert property (mem_job_valid_o && !mem_job_ready_i
     |=> mem_job_valid_o && $stable(mem_job_o));
-  a_snoop_stable: assert property (snoop_job_valid_o && !snoop_job_ready_i
-    |=> snoop_job_valid_o && $stable(snoop_job_o));
   a_dat_stable: assert property (dat_job_valid_o && !dat_job_ready_i
     |=> dat_job_valid_o && $stable(dat_job_o));
-  a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i
-    |=> rsp_valid_o && $stable(rsp_flit_o));
   a_mem_still_wanted: assert property (memsel_valid |-> wants_mem[memsel_idx]);
-  a_snoop_still_wanted: assert property (snpsel_valid |-> wants_snoop[snpsel_idx]);
   a_dat_still_wanted: assert property (datsel_valid |-> wants_dat[datsel_idx]);
-  a_rsp_still_wanted: assert property (rspsel_valid |-> wants_rsp[rspsel_idx]);
   a_result_valid_entry: assert property (result_valid_i |-> entry_valid_q[result_idx]);
   a_compack_valid_entry: assert property (compack_valid_i |-> entry_valid_q[compack_idx_i]);
   // verilog_format: on

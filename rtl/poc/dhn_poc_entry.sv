@@ -83,6 +83,11 @@ module dhn_poc_entry #(
     input  logic                 compack_i,
     input  logic                 wb_data_i,
 
+    // I/O line request: strobed memory write and in-order release
+    output logic strobed_o,
+    output logic io_hold_o,
+    input  logic io_release_i,
+
     // Retirement
     output logic done_o,
     input  logic retire_i
@@ -95,10 +100,24 @@ module dhn_poc_entry #(
     return op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   endfunction
 
+  function automatic logic is_io(req_op_e op);
+    return op inside {ReqIoRead, ReqIoWriteFull, ReqIoWritePart};
+  endfunction
+
   logic read_type;
   logic acked;
+  logic io_entry;
+  logic io_write;
   assign read_type = is_read(op_i);
   assign acked = allocates(op_i);
+  assign io_entry = is_io(op_i);
+  assign io_write = op_i inside {ReqIoWriteFull, ReqIoWritePart};
+
+  // Reads that go to memory from allocation on a region miss
+  logic alloc_reads_memory;
+  logic alloc_io_write;
+  assign alloc_reads_memory = is_read(alloc_op_i) || alloc_op_i == ReqIoRead;
+  assign alloc_io_write = alloc_op_i inside {ReqIoWriteFull, ReqIoWritePart};
 
   function automatic logic snoop_returns_data(snp_op_e op);
     return op inside {SnpOnce, SnpShared, SnpUnique};
@@ -139,6 +158,7 @@ module dhn_poc_entry #(
   logic ack_q;
   logic wb_wait_q;
   resp_err_e err_q;
+  logic io_hold_q;
 
   // Result decode
   logic proceed;
@@ -166,6 +186,7 @@ module dhn_poc_entry #(
   logic plan_read;
   logic plan_rsp;
   rsp_op_e plan_rsp_op;
+  logic plan_write;
 
   assign rewrite_now = snoop_done_i && broadcast_q;
   assign plan_now = (proceed && !result_data_i.snoop_valid) || (snoop_done_i && !broadcast_q);
@@ -184,6 +205,7 @@ module dhn_poc_entry #(
     plan_read = 1'b0;
     plan_rsp = 1'b0;
     plan_rsp_op = RspComp;
+    plan_write = 1'b0;
     case (plan_grant)
       GrantCompData: begin
         plan_data = !forwarded;
@@ -200,6 +222,12 @@ module dhn_poc_entry #(
         plan_rsp = 1'b1;
         plan_rsp_op = (snoop_done_i && snoop_op_q == SnpOnce && !snoop_done_data_i.data_valid)
             ? RspComp : RspWbGrant;
+      end
+      // The port takes the line's data from the buffer, so only the memory
+      // access is planned here
+      GrantIo: begin
+        plan_write = io_write;
+        plan_read  = !io_write && !data_d && !mem_wait_q && !mem_read_q;
       end
       default: ;
     endcase
@@ -251,6 +279,7 @@ module dhn_poc_entry #(
       ack_q         <= 1'b0;
       wb_wait_q     <= 1'b0;
       err_q         <= RespOkay;
+      io_hold_q     <= 1'b0;
     end else if (retire_i) begin
       awake_q     <= 1'b0;
       waiting_q   <= 1'b0;
@@ -279,7 +308,7 @@ module dhn_poc_entry #(
       snoop_q      <= 1'b0;
       snoop_wait_q <= 1'b0;
       broadcast_q  <= 1'b0;
-      mem_read_q   <= alloc_awake_i && !alloc_region_hit_i && is_read(alloc_op_i);
+      mem_read_q   <= alloc_awake_i && !alloc_region_hit_i && alloc_reads_memory;
       mem_wait_q   <= 1'b0;
       mem_write_q  <= 1'b0;
       write_wait_q <= 1'b0;
@@ -291,6 +320,7 @@ module dhn_poc_entry #(
       ack_q        <= 1'b0;
       wb_wait_q    <= 1'b0;
       err_q        <= RespOkay;
+      io_hold_q    <= alloc_io_write;
     end else begin
       // Wake
       if (wake_i || (waiting_q && wait_event_i)) begin
@@ -370,6 +400,9 @@ module dhn_poc_entry #(
           mem_read_q <= !mem_take_i;
           mem_wait_q <= mem_take_i;
         end
+        if (plan_write) begin
+          mem_write_q <= 1'b1;
+        end
       end
 
       // Memory
@@ -418,6 +451,9 @@ module dhn_poc_entry #(
       if (buf_free_i) begin
         buf_valid_q <= 1'b0;
       end
+      if (io_release_i) begin
+        io_hold_q <= 1'b0;
+      end
     end
   end
 
@@ -442,7 +478,9 @@ module dhn_poc_entry #(
   assign wants_buf_o = awake_q && !buf_valid_q && buf_wanted;
   assign buf_valid_o = buf_valid_q;
   assign buf_idx_o = buf_idx_q;
-  assign wants_buf_free_o = buf_valid_q && (decided_q ? !buf_needed : (!awake_q && !data_kept));
+  // The line of an I/O request belongs to its port, which frees it
+  assign wants_buf_free_o = buf_valid_q && !io_entry
+      && (decided_q ? !buf_needed : (!awake_q && !data_kept));
 
   assign wants_snoop_o = snoop_q && (buf_valid_q || !snoop_returns_data(snoop_op_q));
   assign snoop_op_o = snoop_op_q;
@@ -459,7 +497,10 @@ module dhn_poc_entry #(
 
   assign done_o = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
       && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !ack_q && !wb_wait_q
-      && !buf_valid_q;
+      && (!buf_valid_q || io_entry) && !io_hold_q;
+
+  assign strobed_o = op_i == ReqIoWritePart && !dirty_q;
+  assign io_hold_o = io_hold_q;
 
   // Result and response fields that other units act on
   logic unused_fields;
@@ -480,6 +521,8 @@ module dhn_poc_entry #(
   a_free_owned: assert property (buf_free_i |-> buf_valid_q);
   a_dat_has_line: assert property (dat_take_i |-> buf_valid_q && data_q);
   a_mem_has_line: assert property (mem_take_i |-> buf_valid_q);
+  a_io_release_expected: assert property (io_release_i |-> io_hold_q && !write_wait_q);
+  a_io_has_line: assert property (io_entry && decided_q |-> buf_valid_q);
   // verilog_format: on
 `endif
 

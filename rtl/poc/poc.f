@@ -2,4 +2,6 @@ rtl/poc/dhn_ingress.sv
 rtl/poc/dhn_poc_sched.sv
 rtl/poc/dhn_poc_issue.sv
 rtl/poc/dhn_poc_entry.sv
+rtl/poc/dhn_poc_io.sv
+rtl/poc/dhn_poc_out.sv
 rtl/poc/dhn_poc.sv

@@ -27,6 +27,9 @@ module dhn_dat_in #(
     output logic [ dhn_pkg::PocIdxW-1:0] wb_query_idx_o,
     input  logic [             IdxW-1:0] wb_query_buf_i,
 
+    // Bytes of the line that a partial I/O write owns, by POC entry
+    input logic [dhn_pkg::LineBytes-1:0] snp_query_keep_i,
+
     // Data buffer write port
     output logic             buf_wr_valid_o,
     input  logic             buf_wr_ready_i,
@@ -62,6 +65,7 @@ module dhn_dat_in #(
     logic                has_line;
     logic [IdxW-1:0]     idx;
     logic                beat;
+    logic [MaskW-1:0]    mask;
     logic [HomeTxnW-1:0] home_txn;
     line_state_e         state;
     logic                pass_dirty;
@@ -77,12 +81,18 @@ module dhn_dat_in #(
   assign snp_query_txn_o = dat_flit_i.home_txn;
   assign wb_query_idx_o = PocIdxW'(dat_flit_i.home_txn);
 
+  // Snoop data never lands on the bytes of a partial I/O write
+  logic [LineBytes-1:0] keep;
+
+  assign keep = (!writeback && 32'(dat_flit_i.home_txn) < CFG.PocEntries) ? snp_query_keep_i : '0;
+
   always_comb begin
     incoming.writeback = writeback;
     incoming.slot = slot_of(dat_flit_i.home_txn);
     incoming.has_line = writeback || snp_query_valid_i;
     incoming.idx = writeback ? wb_query_buf_i : snp_query_idx_i;
     incoming.beat = dat_flit_i.beat;
+    incoming.mask = ~keep[dat_flit_i.beat*MaskW+:MaskW];
     incoming.home_txn = dat_flit_i.home_txn;
     incoming.state = dat_flit_i.state;
     incoming.pass_dirty = dat_flit_i.pass_dirty;
@@ -100,7 +110,7 @@ module dhn_dat_in #(
   assign buf_wr_valid_o = stage_valid_q && stage_q.has_line;
   assign buf_wr_idx_o = stage_q.idx;
   assign buf_wr_beat_o = stage_q.beat;
-  assign buf_wr_mask_o = '1;
+  assign buf_wr_mask_o = stage_q.mask;
   assign buf_wr_data_o = stage_q.data;
   assign stage_done = stage_valid_q && (!stage_q.has_line || buf_wr_ready_i);
   assign dat_ready_o = !stage_valid_q || stage_done;

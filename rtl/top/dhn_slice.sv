@@ -56,11 +56,9 @@ module dhn_slice #(
     input  mem_rsp_t mem_rsp_i,
 
     // I/O-coherent slave ports
-    // verilator lint_off UNUSEDSIGNAL
     input  io_req_t io0_req_i,
     output io_rsp_t io0_rsp_o,
     input  io_req_t io1_req_i,
-    // verilator lint_on UNUSEDSIGNAL
     output io_rsp_t io1_rsp_o,
 
     // Power and maintenance
@@ -160,6 +158,9 @@ module dhn_slice #(
   logic      alloc_ready;
   req_flit_t alloc_flit;
   logic      agent_freed;
+  logic      io_room;
+  logic      io_take;
+  logic      io_return;
 
   dhn_ingress #(
       .CFG       (CFG),
@@ -177,7 +178,10 @@ module dhn_slice #(
       .alloc_valid_o(alloc_valid),
       .alloc_flit_o (alloc_flit),
       .alloc_ready_i(alloc_ready),
-      .agent_freed_i(agent_freed)
+      .agent_freed_i(agent_freed),
+      .io_room_o    (io_room),
+      .io_take_i    (io_take),
+      .io_return_i  (io_return)
   );
 
   // Region registers
@@ -386,33 +390,42 @@ module dhn_slice #(
   // Data buffer
   localparam int unsigned WrMem = 0;
   localparam int unsigned WrDatIn = 1;
+  localparam int unsigned WrIo = 2;
+  localparam int unsigned WritePorts = WrIo + NumIoPorts;
   localparam int unsigned RdEgress = 0;
   localparam int unsigned RdMem = 1;
+  localparam int unsigned RdIo = 2;
+  localparam int unsigned ReadPorts = RdIo + NumIoPorts;
   localparam int unsigned FreePoc = 0;
   localparam int unsigned FreeBi = 1;
   localparam int unsigned FreeEgress = 2;
+  localparam int unsigned FreeIo = 3;
+  localparam int unsigned FreePorts = FreeIo + 2 * NumIoPorts;
 
-  logic                              poc_buf_rsv_req;
-  logic                              poc_buf_rsv_gnt;
-  logic [BufIdxW-1:0]                poc_buf_rsv_idx;
-  logic                              poc_buf_free_valid;
-  logic [BufIdxW-1:0]                poc_buf_free_idx;
-  logic [        2:0]                buf_free_valid;
-  logic [        2:0][  BufIdxW-1:0] buf_free_idx;
-  logic [        1:0]                buf_wr_valid;
-  logic [        1:0]                buf_wr_ready;
-  logic [        1:0][  BufIdxW-1:0] buf_wr_idx;
-  logic [        1:0]                buf_wr_beat;
-  logic [        1:0][FlitBytes-1:0] buf_wr_mask;
-  logic [        1:0][    FlitW-1:0] buf_wr_data;
-  logic [        1:0]                buf_rd_valid;
-  logic [        1:0]                buf_rd_ready;
-  logic [        1:0][  BufIdxW-1:0] buf_rd_idx;
-  logic [        1:0]                buf_rd_beat;
-  logic [        1:0]                buf_rd_data_valid;
-  logic [        1:0][    FlitW-1:0] buf_rd_data;
-  logic                              egress_free_valid;
-  logic [BufIdxW-1:0]                egress_free_idx;
+  logic                                 poc_buf_rsv_req;
+  logic                                 poc_buf_rsv_gnt;
+  logic [   BufIdxW-1:0]                poc_buf_rsv_idx;
+  logic                                 poc_buf_free_valid;
+  logic [   BufIdxW-1:0]                poc_buf_free_idx;
+  logic [ FreePorts-1:0]                buf_free_valid;
+  logic [ FreePorts-1:0][  BufIdxW-1:0] buf_free_idx;
+  logic [WritePorts-1:0]                buf_wr_valid;
+  logic [WritePorts-1:0]                buf_wr_ready;
+  logic [WritePorts-1:0][  BufIdxW-1:0] buf_wr_idx;
+  logic [WritePorts-1:0]                buf_wr_beat;
+  logic [WritePorts-1:0][FlitBytes-1:0] buf_wr_mask;
+  logic [WritePorts-1:0][    FlitW-1:0] buf_wr_data;
+  logic [ ReadPorts-1:0]                buf_rd_valid;
+  logic [ ReadPorts-1:0]                buf_rd_ready;
+  logic [ ReadPorts-1:0][  BufIdxW-1:0] buf_rd_idx;
+  logic [ ReadPorts-1:0]                buf_rd_beat;
+  logic [ ReadPorts-1:0]                buf_rd_data_valid;
+  logic [ ReadPorts-1:0][    FlitW-1:0] buf_rd_data;
+  logic [NumIoPorts-1:0]                io_rsv_req;
+  logic [NumIoPorts-1:0]                io_rsv_gnt;
+  logic [NumIoPorts-1:0][  BufIdxW-1:0] io_rsv_idx;
+  logic                                 egress_free_valid;
+  logic [   BufIdxW-1:0]                egress_free_idx;
 
   assign buf_free_valid[FreePoc] = poc_buf_free_valid;
   assign buf_free_idx[FreePoc] = poc_buf_free_idx;
@@ -422,7 +435,10 @@ module dhn_slice #(
   assign buf_free_idx[FreeEgress] = egress_free_idx;
 
   dhn_data_buffer #(
-      .CFG(CFG)
+      .CFG          (CFG),
+      .NumWritePorts(WritePorts),
+      .NumReadPorts (ReadPorts),
+      .NumFreePorts (FreePorts)
   ) u_data_buffer (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -432,9 +448,9 @@ module dhn_slice #(
       .bi_rsv_req_i   (bi_buf_rsv_req),
       .bi_rsv_gnt_o   (bi_buf_rsv_gnt),
       .bi_rsv_idx_o   (bi_buf_rsv_idx),
-      .io_rsv_req_i   (2'b00),
-      .io_rsv_gnt_o   (),
-      .io_rsv_idx_o   (),
+      .io_rsv_req_i   (io_rsv_req),
+      .io_rsv_gnt_o   (io_rsv_gnt),
+      .io_rsv_idx_o   (io_rsv_idx),
       .unreserved_o   (),
       .free_valid_i   (buf_free_valid),
       .free_idx_i     (buf_free_idx),
@@ -516,6 +532,7 @@ module dhn_slice #(
   logic        [ HomeTxnW-1:0] snp_query_txn;
   logic                        snp_query_valid;
   logic        [  BufIdxW-1:0] snp_query_idx;
+  logic        [LineBytes-1:0] snp_query_keep;
 
   dhn_snoop #(
       .CFG       (CFG),
@@ -564,6 +581,7 @@ module dhn_slice #(
       .snp_query_idx_i     (snp_query_idx),
       .wb_query_idx_o      (wb_query_idx),
       .wb_query_buf_i      (wb_query_buf),
+      .snp_query_keep_i    (snp_query_keep),
       .buf_wr_valid_o      (buf_wr_valid[WrDatIn]),
       .buf_wr_ready_i      (buf_wr_ready[WrDatIn]),
       .buf_wr_idx_o        (buf_wr_idx[WrDatIn]),
@@ -593,6 +611,85 @@ module dhn_slice #(
       .link_flit_o (snp_flit_o)
   );
 
+  // I/O-coherent ports, each on its own gated clock. Their ready signals rise
+  // with the first REQ credit, a cycle after the init walk ends.
+  io_req_t io_req[NumIoPorts];
+  io_rsp_t io_rsp[NumIoPorts];
+  logic io_open_q;
+  logic [NumIoPorts-1:0] io_work;
+  logic [NumIoPorts-1:0] io_line_valid;
+  io_line_req_t [NumIoPorts-1:0] io_line;
+  logic [NumIoPorts-1:0] io_line_ready;
+  logic [NumIoPorts-1:0] io_read_done_valid;
+  io_line_done_t [NumIoPorts-1:0] io_read_done;
+  logic [NumIoPorts-1:0] io_write_done_valid;
+  io_line_done_t [NumIoPorts-1:0] io_write_done;
+  logic [NumIoPorts-1:0] io_release_valid;
+  logic [NumIoPorts-1:0][IoSlotW-1:0] io_release_slot;
+  logic [NumIoPorts-1:0][MaxIoSlots-1:0][LineBytes-1:0] io_strb;
+  logic [1:0] io_accept;
+  // The gate enable of the atomics ALU, bit 0, is not used yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic [dhn_pm_pkg::NumUnitGates-1:0] cg_enable;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign io_req[0] = io0_req_i;
+  assign io_req[1] = io1_req_i;
+  assign io0_rsp_o = io_rsp[0];
+  assign io1_rsp_o = io_rsp[1];
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      io_open_q <= 1'b0;
+    end else begin
+      io_open_q <= init_done;
+    end
+  end
+
+  for (genvar port = 0; port < NumIoPorts; port++) begin : g_io
+    dhn_io_port #(
+        .CFG      (CFG),
+        .axi_req_t(io_req_t),
+        .axi_rsp_t(io_rsp_t)
+    ) u_io_port (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .test_en_i         (test_en_i),
+        .slice_id_i        (slice_id_i),
+        .enable_i          (io_open_q),
+        .clock_on_i        (cg_enable[1+port]),
+        .work_o            (io_work[port]),
+        .axi_req_i         (io_req[port]),
+        .axi_rsp_o         (io_rsp[port]),
+        .rsv_req_o         (io_rsv_req[port]),
+        .rsv_gnt_i         (io_rsv_gnt[port]),
+        .rsv_idx_i         (io_rsv_idx[port]),
+        .wr_valid_o        (buf_wr_valid[WrIo+port]),
+        .wr_ready_i        (buf_wr_ready[WrIo+port]),
+        .wr_idx_o          (buf_wr_idx[WrIo+port]),
+        .wr_beat_o         (buf_wr_beat[WrIo+port]),
+        .wr_mask_o         (buf_wr_mask[WrIo+port]),
+        .wr_data_o         (buf_wr_data[WrIo+port]),
+        .rd_valid_o        (buf_rd_valid[RdIo+port]),
+        .rd_ready_i        (buf_rd_ready[RdIo+port]),
+        .rd_idx_o          (buf_rd_idx[RdIo+port]),
+        .rd_beat_o         (buf_rd_beat[RdIo+port]),
+        .rd_data_i         (buf_rd_data[RdIo+port]),
+        .free_valid_o      (buf_free_valid[FreeIo+2*port+:2]),
+        .free_idx_o        (buf_free_idx[FreeIo+2*port+:2]),
+        .line_req_valid_o  (io_line_valid[port]),
+        .line_req_o        (io_line[port]),
+        .line_req_ready_i  (io_line_ready[port]),
+        .read_done_valid_i (io_read_done_valid[port]),
+        .read_done_i       (io_read_done[port]),
+        .write_done_valid_i(io_write_done_valid[port]),
+        .write_done_i      (io_write_done[port]),
+        .release_valid_o   (io_release_valid[port]),
+        .release_slot_o    (io_release_slot[port]),
+        .strb_o            (io_strb[port])
+    );
+  end
+
   // POC
   logic      poc_rsp_valid;
   logic      poc_rsp_ready;
@@ -606,62 +703,75 @@ module dhn_slice #(
       .req_flit_t(req_flit_t),
       .rsp_flit_t(rsp_flit_t)
   ) u_poc (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_flit_i      (alloc_flit),
-      .alloc_ready_o     (alloc_ready),
-      .agent_freed_o     (agent_freed),
-      .io_req_valid_i    (2'b00),
-      .io_req_i          ('0),
-      .io_req_ready_o    (),
-      .region_line_o     (region_line),
-      .region_hit_i      (region_hit),
-      .bi_valid_i        (bi_valid),
-      .bi_line_i         (bi_line),
-      .bank_ready_i      (bank_ready),
-      .bi_new_valid_i    (bi_new_valid),
-      .bi_new_idx_i      (bi_new_idx),
-      .bi_new_line_i     (bi_new_line),
-      .bi_done_valid_i   (bi_done_valid),
-      .bi_done_idx_i     (bi_done_idx),
-      .buf_rsv_req_o     (poc_buf_rsv_req),
-      .buf_rsv_gnt_i     (poc_buf_rsv_gnt),
-      .buf_rsv_idx_i     (poc_buf_rsv_idx),
-      .buf_free_valid_o  (poc_buf_free_valid),
-      .buf_free_idx_o    (poc_buf_free_idx),
-      .op_valid_o        (op_valid),
-      .op_o              (op),
-      .op_ready_i        (op_ready),
-      .lock_valid_i      (lock_valid),
-      .lock_set_i        (lock_set),
-      .result_valid_i    (result_valid),
-      .result_i          (result),
-      .excl_set_i        (excl_set),
-      .excl_ways_o       (excl_ways),
-      .snoop_job_valid_o (poc_snoop_job_valid),
-      .snoop_job_o       (poc_snoop_job),
-      .snoop_job_ready_i (poc_snoop_job_ready),
-      .snoop_done_valid_i(poc_snoop_done_valid),
-      .snoop_done_i      (poc_snoop_done),
-      .mem_job_valid_o   (poc_mem_job_valid),
-      .mem_job_o         (poc_mem_job),
-      .mem_job_ready_i   (poc_mem_job_ready),
-      .mem_done_valid_i  (poc_mem_done_valid),
-      .mem_done_i        (poc_mem_done),
-      .dat_job_valid_o   (dat_job_valid),
-      .dat_job_o         (dat_job),
-      .dat_job_ready_i   (dat_job_ready),
-      .rsp_valid_o       (poc_rsp_valid),
-      .rsp_flit_o        (poc_rsp),
-      .rsp_ready_i       (poc_rsp_ready),
-      .compack_valid_i   (compack_valid),
-      .compack_idx_i     (rsp_in_pop.home_txn[EntryIdxW-1:0]),
-      .wb_data_valid_i   (wb_data_valid),
-      .wb_data_idx_i     (wb_data_idx),
-      .wb_query_idx_i    (wb_query_idx),
-      .wb_query_buf_o    (wb_query_buf),
-      .mem_done_line_o   (poc_mem_done_line)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_flit_i         (alloc_flit),
+      .alloc_ready_o        (alloc_ready),
+      .agent_freed_o        (agent_freed),
+      .io_req_valid_i       (io_line_valid),
+      .io_req_i             (io_line),
+      .io_req_ready_o       (io_line_ready),
+      .io_room_i            (io_room),
+      .io_take_o            (io_take),
+      .io_return_o          (io_return),
+      .io_accept_o          (io_accept),
+      .io_read_done_valid_o (io_read_done_valid),
+      .io_read_done_o       (io_read_done),
+      .io_write_done_valid_o(io_write_done_valid),
+      .io_write_done_o      (io_write_done),
+      .io_release_valid_i   (io_release_valid),
+      .io_release_slot_i    (io_release_slot),
+      .io_strb_i            (io_strb),
+      .keep_idx_i           (snp_query_txn[EntryIdxW-1:0]),
+      .keep_mask_o          (snp_query_keep),
+      .region_line_o        (region_line),
+      .region_hit_i         (region_hit),
+      .bi_valid_i           (bi_valid),
+      .bi_line_i            (bi_line),
+      .bank_ready_i         (bank_ready),
+      .bi_new_valid_i       (bi_new_valid),
+      .bi_new_idx_i         (bi_new_idx),
+      .bi_new_line_i        (bi_new_line),
+      .bi_done_valid_i      (bi_done_valid),
+      .bi_done_idx_i        (bi_done_idx),
+      .buf_rsv_req_o        (poc_buf_rsv_req),
+      .buf_rsv_gnt_i        (poc_buf_rsv_gnt),
+      .buf_rsv_idx_i        (poc_buf_rsv_idx),
+      .buf_free_valid_o     (poc_buf_free_valid),
+      .buf_free_idx_o       (poc_buf_free_idx),
+      .op_valid_o           (op_valid),
+      .op_o                 (op),
+      .op_ready_i           (op_ready),
+      .lock_valid_i         (lock_valid),
+      .lock_set_i           (lock_set),
+      .result_valid_i       (result_valid),
+      .result_i             (result),
+      .excl_set_i           (excl_set),
+      .excl_ways_o          (excl_ways),
+      .snoop_job_valid_o    (poc_snoop_job_valid),
+      .snoop_job_o          (poc_snoop_job),
+      .snoop_job_ready_i    (poc_snoop_job_ready),
+      .snoop_done_valid_i   (poc_snoop_done_valid),
+      .snoop_done_i         (poc_snoop_done),
+      .mem_job_valid_o      (poc_mem_job_valid),
+      .mem_job_o            (poc_mem_job),
+      .mem_job_ready_i      (poc_mem_job_ready),
+      .mem_done_valid_i     (poc_mem_done_valid),
+      .mem_done_i           (poc_mem_done),
+      .dat_job_valid_o      (dat_job_valid),
+      .dat_job_o            (dat_job),
+      .dat_job_ready_i      (dat_job_ready),
+      .rsp_valid_o          (poc_rsp_valid),
+      .rsp_flit_o           (poc_rsp),
+      .rsp_ready_i          (poc_rsp_ready),
+      .compack_valid_i      (compack_valid),
+      .compack_idx_i        (rsp_in_pop.home_txn[EntryIdxW-1:0]),
+      .wb_data_valid_i      (wb_data_valid),
+      .wb_data_idx_i        (wb_data_idx),
+      .wb_query_idx_i       (wb_query_idx),
+      .wb_query_buf_o       (wb_query_buf),
+      .mem_done_line_o      (poc_mem_done_line)
   );
 
   // RSP out: ingress and POC share the link
@@ -754,13 +864,14 @@ module dhn_slice #(
   logic       [dhn_pm_pkg::NumMemErrPorts-1:0] mem_err_write;
   resp_err_e                                   mem_err_resp  [dhn_pm_pkg::NumMemErrPorts];
   logic       [                     LineW-1:0] mem_err_line  [dhn_pm_pkg::NumMemErrPorts];
-  // Gate enables of the atomics ALU and the I/O ports, which are not built yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [  dhn_pm_pkg::NumUnitGates-1:0] cg_enable;
-  // verilator lint_on UNUSEDSIGNAL
+  logic       [  dhn_pm_pkg::NumUnitGates-1:0] cg_work;
+
+  // The port gates are held open in the cycle the ports open, so that their
+  // ready signals rise with the first REQ credit
+  assign cg_work = {io_work | {NumIoPorts{init_done && !io_open_q}}, 1'b0};
 
   // Requests are counted by class where the POC accepts them
-  assign accept_valid = {2'b00, alloc_valid && alloc_ready};
+  assign accept_valid = {io_accept, alloc_valid && alloc_ready};
   assign accept_class[0] = req_class(alloc_flit.op);
   assign accept_class[1] = ClassIoRead;
   assign accept_class[2] = ClassIoWrite;
@@ -817,12 +928,8 @@ module dhn_slice #(
       .mem_err_write_i (mem_err_write),
       .mem_err_resp_i  (mem_err_resp),
       .mem_err_line_i  (mem_err_line),
-      .cg_work_i       ('0),
+      .cg_work_i       (cg_work),
       .cg_enable_o     (cg_enable)
   );
-
-  // I/O-coherent ports: not built yet, so both refuse every transfer
-  assign io0_rsp_o = '0;
-  assign io1_rsp_o = '0;
 
 endmodule

@@ -136,7 +136,7 @@ module tb_dhn_poc #(
   logic agent_freed;
 
   logic [1:0] io_req_valid;
-  req_flit_t [1:0] io_req;
+  io_line_req_t [1:0] io_req;
   logic [1:0] io_req_ready;
   line_t region_line[2];
   logic region_hit[2];
@@ -199,7 +199,10 @@ module tb_dhn_poc #(
       .alloc_valid_o(alloc_valid),
       .alloc_flit_o (alloc_flit),
       .alloc_ready_i(alloc_ready),
-      .agent_freed_i(agent_freed)
+      .agent_freed_i(agent_freed),
+      .io_room_o    (),
+      .io_take_i    (1'b0),
+      .io_return_i  (1'b0)
   );
 
   dhn_poc #(
@@ -214,6 +217,19 @@ module tb_dhn_poc #(
       .io_req_valid_i    (io_req_valid),
       .io_req_i          (io_req),
       .io_req_ready_o    (io_req_ready),
+      .io_room_i         (1'b0),
+      .io_take_o         (),
+      .io_return_o       (),
+      .io_accept_o       (),
+      .io_read_done_valid_o(),
+      .io_read_done_o    (),
+      .io_write_done_valid_o(),
+      .io_write_done_o   (),
+      .io_release_valid_i('0),
+      .io_release_slot_i ('0),
+      .io_strb_i         ('0),
+      .keep_idx_i        ('0),
+      .keep_mask_o       (),
       .mem_done_line_o   (),
       .region_line_o     (region_line),
       .region_hit_i      (region_hit),
@@ -971,8 +987,8 @@ module tb_dhn_poc #(
       drive();
       cycle <= cycle + 1;
 
-      // The I/O ports are not built yet, so the POC admits no I/O line request
-      check(io_req_ready == 2'b00, "io_req_ready_o raised although I/O admission is not built");
+      // This testbench offers no I/O line request, so the POC admits none
+      check(io_req_ready == 2'b00, "io_req_ready_o raised without an I/O line request");
     end
   end
   // verilator lint_on BLKSEQ

@@ -47,6 +47,7 @@ module tb_dhn_dat_in;
       .snp_query_idx_i     (snp_query_idx),
       .wb_query_idx_o      (wb_query_idx),
       .wb_query_buf_i      (wb_query_buf),
+      .snp_query_keep_i    ('0),
       .buf_wr_valid_o      (wr_valid),
       .buf_wr_ready_i      (wr_ready),
       .buf_wr_idx_o        (wr_idx),

@@ -1,0 +1,123 @@
+// Snoop jobs and the Comp and WbGrant responses of the POC entries, each
+// picked round-robin from a registered winner.
+module dhn_poc_out #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    parameter type rsp_flit_t = dhn_pkg::rsp_flit_t,
+    parameter type snoop_job_t = dhn_pkg::snoop_job_t,
+    localparam int unsigned N = CFG.PocEntries,
+    localparam int unsigned IdxW = dhn_pkg::clog2_min1(CFG.PocEntries),
+    localparam int unsigned Agents = CFG.NumAgents
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Entry fields
+    input logic                 [N-1:0][   dhn_pkg::LineW-1:0] entry_line_i,
+    input logic                 [N-1:0][dhn_pkg::AgentIdW-1:0] entry_src_i,
+    input logic                 [N-1:0][    dhn_pkg::TxnW-1:0] entry_txn_i,
+    input dhn_pkg::snp_op_e     [N-1:0]                        snoop_op_i,
+    input logic                 [N-1:0][           Agents-1:0] holders_i,
+    input logic                 [N-1:0]                        buf_valid_i,
+    input logic                 [N-1:0][ dhn_pkg::BufIdxW-1:0] buf_idx_i,
+    input dhn_pkg::rsp_op_e     [N-1:0]                        rsp_op_i,
+    input dhn_pkg::line_state_e [N-1:0]                        grant_state_i,
+    input dhn_pkg::resp_err_e   [N-1:0]                        err_i,
+
+    // Snoop engine
+    input  logic       [N-1:0] wants_snoop_i,
+    output logic       [N-1:0] snoop_take_o,
+    output logic               snoop_job_valid_o,
+    output snoop_job_t         snoop_job_o,
+    input  logic               snoop_job_ready_i,
+
+    // Comp and WbGrant
+    input  logic      [N-1:0] wants_rsp_i,
+    output logic      [N-1:0] rsp_take_o,
+    output logic              rsp_valid_o,
+    output rsp_flit_t         rsp_flit_o,
+    input  logic              rsp_ready_i
+);
+
+  import dhn_pkg::*;
+
+  // Snoop jobs
+  logic snpsel_valid;
+  logic [IdxW-1:0] snpsel_idx;
+  logic [N-1:0] snpsel_onehot;
+
+  dhn_poc_sched #(
+      .N(N)
+  ) u_snoop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (wants_snoop_i),
+      .take_i      (snpsel_valid && snoop_job_ready_i),
+      .load_valid_i(1'b0),
+      .load_idx_i  ('0),
+      .valid_o     (snpsel_valid),
+      .idx_o       (snpsel_idx),
+      .onehot_o    (snpsel_onehot)
+  );
+
+  assign snoop_job_valid_o = snpsel_valid;
+  assign snoop_take_o = snoop_job_ready_i ? snpsel_onehot : '0;
+
+  always_comb begin
+    snoop_job_o = '0;
+    snoop_job_o.home_txn = HomeTxnW'(snpsel_idx);
+    snoop_job_o.line = entry_line_i[snpsel_idx];
+    snoop_job_o.op = snoop_op_i[snpsel_idx];
+    snoop_job_o.targets = MaxAgents'(holders_i[snpsel_idx]);
+    snoop_job_o.fwd_tgt = entry_src_i[snpsel_idx];
+    snoop_job_o.fwd_txn = entry_txn_i[snpsel_idx];
+    snoop_job_o.buf_valid = buf_valid_i[snpsel_idx];
+    snoop_job_o.buf_line = buf_idx_i[snpsel_idx];
+  end
+
+  // Comp and WbGrant
+  logic rspsel_valid;
+  logic [IdxW-1:0] rspsel_idx;
+  logic [N-1:0] rspsel_onehot;
+
+  dhn_poc_sched #(
+      .N(N)
+  ) u_rsp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (wants_rsp_i),
+      .take_i      (rspsel_valid && rsp_ready_i),
+      .load_valid_i(1'b0),
+      .load_idx_i  ('0),
+      .valid_o     (rspsel_valid),
+      .idx_o       (rspsel_idx),
+      .onehot_o    (rspsel_onehot)
+  );
+
+  assign rsp_valid_o = rspsel_valid;
+  assign rsp_take_o  = rsp_ready_i ? rspsel_onehot : '0;
+
+  always_comb begin
+    rsp_flit_o = '0;
+    rsp_flit_o.node = entry_src_i[rspsel_idx];
+    rsp_flit_o.op = rsp_op_i[rspsel_idx];
+    rsp_flit_o.txn = entry_txn_i[rspsel_idx];
+    rsp_flit_o.home_txn = HomeTxnW'(rspsel_idx);
+    rsp_flit_o.state = (rsp_op_i[rspsel_idx] == RspComp) ? grant_state_i[rspsel_idx] : StI;
+    rsp_flit_o.err = err_i[rspsel_idx];
+  end
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  a_snoop_stable: assert property (snoop_job_valid_o && !snoop_job_ready_i
+    |=> snoop_job_valid_o && $stable(snoop_job_o));
+  a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i
+    |=> rsp_valid_o && $stable(rsp_flit_o));
+  a_snoop_still_wanted: assert property (snpsel_valid |-> wants_snoop_i[snpsel_idx]);
+  a_rsp_still_wanted: assert property (rspsel_valid |-> wants_rsp_i[rspsel_idx]);
+  // verilog_format: on
+`endif
+
+endmodule
