@@ -43,9 +43,9 @@ First review
      - Every region lookup also compares the BI addresses and a match counts
        as a hit. A victim's count is decremented only when its BI entry
        completes.
-     - ``victim_rs`` covers ReadShared (passes). ``victim_atomic`` and
-       ``victim_ioread`` are written and fail because atomics and the I/O
-       ports are not built yet.
+     - ``victim_rs`` covers ReadShared and ``victim_ioread`` the I/O read
+       (both pass). ``victim_atomic`` is written and fails because atomics
+       are not built yet.
    * - DR-3
      - A holds X in M and sends WriteBackFull. An I/O read of X goes first
        with SnpOnce, and A returns the data and drops it as stale. The
@@ -64,7 +64,9 @@ First review
      - Deadlock
      - Each I/O port reserves buffer lines in its own request order, at most
        eight at a time, with one line per port kept for it alone.
-     - Not yet covered, because the I/O ports are not built.
+     - Top-level test ``io_hazard``: 57 reads through one port whose first
+       line waits behind an agent's ReadUnique, beside agent traffic, in the
+       small build where a port has four lines.
    * - DR-5
      - A wide way has one flipped bit. The operation sees a non-zero
        syndrome, replays without writing, reads the same word again and
@@ -189,8 +191,8 @@ Second review
        at 64 bytes and routes on PA[8:6], and a port answers DECERR without
        any access when PA[8:6] differs from ``slice_id_i`` or a burst leaves
        its line. Agent requests use PA[47:9] only.
-     - Not yet covered, because the I/O ports are not built. The rule is in
-       the interface specification.
+     - Top-level test ``flows_io`` reads another slice's line and across a
+       line boundary and expects DECERR (passes).
    * - 4
      - WriteBackFull meets a damaged entry and no clean hit. The home cannot
        tell whether R is still the owner. WbGrant to an agent that lost its
@@ -236,8 +238,7 @@ faults in the plan, recorded here in the same form.
      - An agent that answers UC or UD becomes the owner of a U entry in the
        rewrite.
      - Run ``case_rebuild`` of ``make -C model counterexamples`` (the fault
-       returns without the fix). No top-level test yet, because the I/O
-       ports are not built.
+       returns without the fix). No top-level test yet.
    * - P-1
      - Two back-to-back allocations in different sets both choose a register
        one below its maximum count, and the second increment overflows it.

@@ -414,7 +414,11 @@ not their kind. A slot is reused only when every pointer has passed it.
 In the POC an I/O line request is an entry like any other, with the port in
 its ``src`` field and the slot in ``txn``. ``dhn_poc_io`` picks the request
 for the single allocation stage round-robin among the ingress and the two
-ports. A port's first entry in use is its reserved one. Further entries
+ports. The allocation stage feeds the CAM and the region lookup, whose path
+has no room for an arbiter, so the choice is made a cycle ahead into a
+register. Only a request that is already waiting can be chosen, which means
+a port gets the stage at most every other cycle, and the ingress keeps it
+whenever no port is chosen. A port's first entry in use is its reserved one. Further entries
 come from the agents' pool through the ingress, and only while at least two
 entries stay free beyond the PCrdGrants owed, so a port never starves a
 retried agent and an agent never starves a port.
@@ -443,6 +447,11 @@ read a beat, into a four-beat FIFO whose room is counted before the read. A
 W beat is written from a one-beat stage under its strobes, limited to the
 beat's own byte lanes, and the slot's 64-bit strobe mask collects them. Both
 paths keep one beat a cycle, so a port moves at most half a line a cycle.
+The real limit is the eight lines a port may hold. A read holds its line
+from reservation to its last R beat and a write until its B response, about
+130 cycles with the 100-cycle memory, so one port sustains 0.061 lines a
+cycle of back-to-back full-line reads and 0.060 of full-line writes (``make
+measure``, test ``measure_io_bandwidth``).
 
 The port reports work (a valid on AW, W or AR, or anything in flight) one
 cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready

@@ -87,9 +87,14 @@ from ``make measure``.
      - Random mixes of every built request type with backpressure on every
        channel, and resets in mid-traffic with an access in the first allowed
        cycle after each.
-   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``*_io``, ``flush``, ``drain``
-     - The same with far atomics, the I/O ports and the walks, which are not
-       built yet. These are known issues.
+   * - ``flows_io``, ``victim_ioread``, ``wb_cross_io``, ``reset_io``,
+       ``io_hazard``
+     - Every I/O line request flow and both refusals, an I/O read under
+       back-invalidation and crossing a WriteBackFull, the first AR after a
+       reset, and a long read run behind an agent request.
+   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``flush``, ``drain``
+     - The same with far atomics and the walks, which are not built yet.
+       These are known issues.
    * - ``latency``
      - Accept to ARVALID on an idle slice.
 

@@ -1015,6 +1015,42 @@ module dhn_top_tests #(
     rate = real'(lines) / real'(dhn_tb_top.edge_count - start);
   endtask
 
+  // A run of I/O reads whose first line waits behind an agent request, beside
+  // agent traffic. The port holds its lines for in-order return, and every
+  // read must still complete within the bound.
+  line_t io_run_lines[$];
+
+  task automatic io_run_part(int unsigned first, int unsigned step);
+    for (int unsigned index = first; index < io_run_lines.size(); index += step) begin
+      io_read_line(0, io_run_lines[index]);
+    end
+    io_streams_open--;
+  endtask
+
+  task automatic test_io_hazard();
+    int unsigned streams = arg_int("io_streams", 16);
+    line_t first = fresh();
+    longint bursts = ref_model::io_bursts_checked;
+    store(1 % NumAgents, first);
+    io_run_lines.delete();
+    io_run_lines.push_back(first);
+    for (int index = 1; index < 57; index++) io_run_lines.push_back(fresh());
+    dhn_tb_top.start_traffic(arg_int("ops", 200), line_t'(1) << 28, 4 * CFG.NumSets, 1'b0);
+    push_read_unique(2 % NumAgents, first);
+    io_streams_open = streams;
+    for (int unsigned stream = 0; stream < streams; stream++) begin
+      automatic int unsigned start = stream;
+      fork
+        io_run_part(start, streams);
+      join_none
+    end
+    while (io_streams_open != 0) cycles(1);
+    settle();
+    tb_check(ref_model::io_bursts_checked == bursts + 57,
+             $sformatf("%0d of 57 I/O reads were answered", ref_model::io_bursts_checked - bursts));
+    u_invariants.check("after a run of I/O reads behind an agent request");
+  endtask
+
   task automatic test_io_bandwidth();
     int unsigned lines = arg_int("io_lines", 2000);
     longint bursts = ref_model::io_bursts_checked;
@@ -1028,6 +1064,9 @@ module dhn_top_tests #(
              arg_int("mem_fixed", 0), read_rate, write_rate, lines);
     tb_check(ref_model::io_bursts_checked == bursts + 2 * lines,
              $sformatf("%0d of %0d bursts were answered", ref_model::io_bursts_checked - bursts, 2 * lines));
+
+    // Agents read back a few of the written lines
+    for (int index = 0; index < 4; index++) load(index % NumAgents, (line_t'(1) << 28) + line_t'(index * 7));
   endtask
 
   // Snoop accuracy over a random mix
@@ -1078,6 +1117,7 @@ module dhn_top_tests #(
       "accept_latency_atomic": test_latency_atomic();
       "read_bandwidth": test_bandwidth();
       "io_bandwidth": test_io_bandwidth();
+      "io_hazard": test_io_hazard();
       "tag_reads": test_filtering();
       "snoop_accuracy": test_accuracy();
       default: run_counterexample(name, known);

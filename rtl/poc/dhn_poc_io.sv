@@ -82,7 +82,6 @@ module dhn_poc_io #(
   import dhn_pkg::*;
 
   localparam int unsigned Sources = 1 + Ports;
-  localparam int unsigned SourceW = $clog2(Sources);
   localparam int unsigned CountW = $clog2(CFG.PocEntries + 1);
 
   function automatic logic is_io(req_op_e op);
@@ -97,16 +96,22 @@ module dhn_poc_io #(
   logic [Ports-1:0] reserved_busy_q;
   logic [Ports-1:0][CountW-1:0] shared_q;
 
-  // Source choice
-  logic [Sources-1:0] eligible;
+  // Source choice. The allocation stage feeds the CAM and the region lookup,
+  // which leave no room for an arbiter in front, so the source of each cycle
+  // is chosen a cycle ahead into a register. A port is chosen only while its
+  // request waits unaccepted, because it then stays valid, and the agents
+  // keep the stage whenever no port is chosen.
+  logic [Sources-1:0] waiting;
   logic [Sources-1:0] source_gnt;
-  logic [SourceW-1:0] source_idx;
   logic source_any;
+  logic [Ports-1:0] chosen_q;
   logic [Ports-1:0] io_pick;
+  logic port_room;
 
-  assign eligible[0] = agent_valid_i;
-  for (genvar port = 0; port < Ports; port++) begin : g_eligible
-    assign eligible[1+port] = io_req_valid_i[port] && (!reserved_busy_q[port] || io_room_i);
+  assign waiting[0] = agent_valid_i && !agent_ready_o;
+  for (genvar port = 0; port < Ports; port++) begin : g_waiting
+    assign waiting[1+port] = io_req_valid_i[port] && !io_req_ready_o[port]
+        && (!reserved_busy_q[port] || io_room_i);
   end
 
   dhn_rr_arb #(
@@ -114,29 +119,39 @@ module dhn_poc_io #(
   ) u_source_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .advance_i(alloc_fire_o),
+      .req_i    (waiting),
+      .advance_i(source_any),
       .gnt_o    (source_gnt),
-      .gnt_idx_o(source_idx),
+      .gnt_idx_o(),
       .valid_o  (source_any)
   );
 
-  assign alloc_fire_o = alloc_open_i && source_any;
-  assign agent_ready_o = alloc_open_i && source_gnt[0];
-  assign io_pick = alloc_fire_o ? source_gnt[Sources-1:1] : '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chosen_q <= '0;
+    end else begin
+      chosen_q <= source_gnt[Sources-1:1];
+    end
+  end
+
+  // A chosen port without an entry for it lets the cycle pass
+  assign port_room = (chosen_q & reserved_busy_q) == '0 || io_room_i;
+  assign io_pick = (alloc_open_i && port_room) ? chosen_q : '0;
   assign io_req_ready_o = io_pick;
-  assign alloc_io_o = source_idx != '0;
+  assign agent_ready_o = alloc_open_i && chosen_q == '0;
+  assign alloc_fire_o = (agent_ready_o && agent_valid_i) || io_pick != '0;
+  assign alloc_io_o = chosen_q != '0;
 
   // Allocation fields. A port's entries carry the port in src and the slot in txn.
   io_req_t io_req;
 
-  assign io_req = io_req_i[(source_idx==SourceW'(1))?0 : 1];
+  assign io_req = io_req_i[chosen_q[0]?0 : 1];
 
   always_comb begin
     if (alloc_io_o) begin
       alloc_line_o = io_req.line;
       alloc_op_o = io_req.op;
-      alloc_src_o = AgentIdW'(source_idx - 1'b1);
+      alloc_src_o = AgentIdW'(chosen_q[1]);
       alloc_txn_o = TxnW'(io_req.slot);
       alloc_buf_line_o = io_req.buf_line;
     end else begin
@@ -211,9 +226,9 @@ module dhn_poc_io #(
   assign keep_mask_o = (entry_op_i[keep_idx_i] == ReqIoWritePart) ?
       strb_i[entry_src_i[keep_idx_i][0]][entry_txn_i[keep_idx_i][SlotW-1:0]] : '0;
 
-  // Agent fields that the entries take straight from the ingress
+  // The agents' own grant, and agent fields the entries do not keep
   logic unused_fields;
-  assign unused_fields = ^{agent_flit_i.allow_retry, agent_flit_i.atomic_wide,
+  assign unused_fields = ^{source_gnt[0], agent_flit_i.allow_retry, agent_flit_i.atomic_wide,
                            agent_flit_i.atomic_signed, agent_flit_i.operand, agent_flit_i.compare,
                            agent_flit_i.addr[PaW-LineW-1:0]};
 
@@ -222,7 +237,8 @@ module dhn_poc_io #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  a_one_source: assert property ($onehot0(io_pick) && !(agent_ready_o && io_pick != '0));
+  a_one_source: assert property ($onehot0(chosen_q) && !(agent_ready_o && io_pick != '0));
+  a_chosen_valid: assert property ((chosen_q & ~io_req_valid_i) == '0);
   a_io_fields: assert property (alloc_fire_o && alloc_io_o |-> is_io(alloc_op_o));
   a_agent_fields: assert property (agent_ready_o && agent_valid_i |-> !is_io(alloc_op_o));
   a_take_has_room: assert property (io_take_o |-> io_room_i);
