@@ -8,4 +8,5 @@
 -f rtl/pm/pm.f
 -f rtl/atomic/atomic.f
 -f rtl/poc/poc.f
+-f rtl/io/io.f
 rtl/top/dhn_slice.sv

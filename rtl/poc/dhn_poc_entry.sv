@@ -88,6 +88,10 @@ module dhn_poc_entry #(
     input  logic alu_take_i,
     input  logic alu_done_i,
     input  logic alu_sent_i,
+    // I/O line request: strobed memory write and in-order release
+    output logic strobed_o,
+    output logic io_hold_o,
+    input  logic io_release_i,
 
     // Retirement
     output logic done_o,
@@ -101,10 +105,24 @@ module dhn_poc_entry #(
     return op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique} || is_atomic(op);
   endfunction
 
+  function automatic logic is_io(req_op_e op);
+    return op inside {ReqIoRead, ReqIoWriteFull, ReqIoWritePart};
+  endfunction
+
   logic read_type;
   logic acked;
+  logic io_entry;
+  logic io_write;
   assign read_type = is_read(op_i);
   assign acked = allocates(op_i);
+  assign io_entry = is_io(op_i);
+  assign io_write = op_i inside {ReqIoWriteFull, ReqIoWritePart};
+
+  // Reads that go to memory from allocation on a region miss
+  logic alloc_reads_memory;
+  logic alloc_io_write;
+  assign alloc_reads_memory = is_read(alloc_op_i) || alloc_op_i == ReqIoRead;
+  assign alloc_io_write = alloc_op_i inside {ReqIoWriteFull, ReqIoWritePart};
 
   function automatic logic snoop_returns_data(snp_op_e op);
     return op inside {SnpOnce, SnpShared, SnpUnique};
@@ -148,6 +166,7 @@ module dhn_poc_entry #(
   logic alu_q;
   logic alu_wait_q;
   logic reply_q;
+  logic io_hold_q;
 
   // Result decode
   logic proceed;
@@ -176,6 +195,7 @@ module dhn_poc_entry #(
   logic plan_rsp;
   rsp_op_e plan_rsp_op;
   logic plan_alu;
+  logic plan_write;
 
   assign rewrite_now = snoop_done_i && broadcast_q;
   assign plan_now = (proceed && !result_data_i.snoop_valid) || (snoop_done_i && !broadcast_q);
@@ -195,6 +215,7 @@ module dhn_poc_entry #(
     plan_rsp = 1'b0;
     plan_rsp_op = RspComp;
     plan_alu = 1'b0;
+    plan_write = 1'b0;
     case (plan_grant)
       GrantCompData: begin
         plan_data = !forwarded;
@@ -215,6 +236,12 @@ module dhn_poc_entry #(
         plan_rsp = 1'b1;
         plan_rsp_op = (snoop_done_i && snoop_op_q == SnpOnce && !snoop_done_data_i.data_valid)
             ? RspComp : RspWbGrant;
+      end
+      // The port takes the line's data from the buffer, so only the memory
+      // access is planned here
+      GrantIo: begin
+        plan_write = io_write;
+        plan_read  = !io_write && !data_d && !mem_wait_q && !mem_read_q;
       end
       default: ;
     endcase
@@ -269,6 +296,7 @@ module dhn_poc_entry #(
       alu_q         <= 1'b0;
       alu_wait_q    <= 1'b0;
       reply_q       <= 1'b0;
+      io_hold_q     <= 1'b0;
     end else if (retire_i) begin
       awake_q     <= 1'b0;
       waiting_q   <= 1'b0;
@@ -297,7 +325,7 @@ module dhn_poc_entry #(
       snoop_q      <= 1'b0;
       snoop_wait_q <= 1'b0;
       broadcast_q  <= 1'b0;
-      mem_read_q   <= alloc_awake_i && !alloc_region_hit_i && is_read(alloc_op_i);
+      mem_read_q   <= alloc_awake_i && !alloc_region_hit_i && alloc_reads_memory;
       mem_wait_q   <= 1'b0;
       mem_write_q  <= 1'b0;
       write_wait_q <= 1'b0;
@@ -312,6 +340,7 @@ module dhn_poc_entry #(
       alu_q        <= 1'b0;
       alu_wait_q   <= 1'b0;
       reply_q      <= 1'b0;
+      io_hold_q    <= alloc_io_write;
     end else begin
       // Wake
       if (wake_i || (waiting_q && wait_event_i)) begin
@@ -392,6 +421,9 @@ module dhn_poc_entry #(
           mem_read_q <= !mem_take_i;
           mem_wait_q <= mem_take_i;
         end
+        if (plan_write) begin
+          mem_write_q <= 1'b1;
+        end
       end
 
       // Memory
@@ -454,6 +486,9 @@ module dhn_poc_entry #(
       if (buf_free_i) begin
         buf_valid_q <= 1'b0;
       end
+      if (io_release_i) begin
+        io_hold_q <= 1'b0;
+      end
     end
   end
 
@@ -478,7 +513,9 @@ module dhn_poc_entry #(
   assign wants_buf_o = awake_q && !buf_valid_q && buf_wanted;
   assign buf_valid_o = buf_valid_q;
   assign buf_idx_o = buf_idx_q;
-  assign wants_buf_free_o = buf_valid_q && (decided_q ? !buf_needed : (!awake_q && !data_kept));
+  // The line of an I/O request belongs to its port, which frees it
+  assign wants_buf_free_o = buf_valid_q && !io_entry
+      && (decided_q ? !buf_needed : (!awake_q && !data_kept));
 
   assign wants_snoop_o = snoop_q && (buf_valid_q || !snoop_returns_data(snoop_op_q));
   assign snoop_op_o = snoop_op_q;
@@ -496,7 +533,10 @@ module dhn_poc_entry #(
 
   assign done_o = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
       && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !ack_q && !wb_wait_q
-      && !buf_valid_q && !alu_q && !alu_wait_q && !reply_q;
+      && (!buf_valid_q || io_entry) && !io_hold_q && !alu_q && !alu_wait_q && !reply_q;
+
+  assign strobed_o = op_i == ReqIoWritePart && !dirty_q;
+  assign io_hold_o = io_hold_q;
 
   // Result and response fields that other units act on
   logic unused_fields;
@@ -520,6 +560,8 @@ module dhn_poc_entry #(
   a_alu_take_wanted: assert property (alu_take_i |-> wants_alu_o);
   a_alu_done_expected: assert property (alu_done_i |-> alu_wait_q);
   a_alu_sent_expected: assert property (alu_sent_i |-> reply_q);
+  a_io_release_expected: assert property (io_release_i |-> io_hold_q && !write_wait_q);
+  a_io_has_line: assert property (io_entry && decided_q |-> buf_valid_q);
   // verilog_format: on
 `endif
 

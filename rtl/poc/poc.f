@@ -4,4 +4,6 @@ rtl/poc/dhn_poc_issue.sv
 rtl/poc/dhn_poc_atomic.sv
 rtl/poc/dhn_poc_respond.sv
 rtl/poc/dhn_poc_entry.sv
+rtl/poc/dhn_poc_io.sv
+rtl/poc/dhn_poc_out.sv
 rtl/poc/dhn_poc.sv
