@@ -134,7 +134,10 @@ F1 to F6 and in the bank write queues, ``6 + NumBanks x WriteQueueDepth``
 lock slots) and the POC never issues into a locked set or into the set it
 issued last cycle. Writes wait in a small queue per bank and take any cycle in
 which their SRAM is not being read. A queued write keeps its set locked until
-it is done.
+it is done. The head of each queue sits in a register, and its wide codeword
+is copied into one register per way, loaded only when the head writes that
+way. Each copy then drives the data pins of its own way's macros (four at full
+size) rather than all 64 wide macros of the bank.
 
 The raw tags are compared in F4 while the syndrome is computed. An operation
 whose syndrome is non-zero and correctable makes no decision. Its F6 writes

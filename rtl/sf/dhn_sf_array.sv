@@ -1,8 +1,8 @@
 // One snoop-filter bank: the narrow way-valid word of each set and one wide
 // SRAM per way, so a single way can be read or written on its own. Writes
-// arrive as whole codewords, and a pending error injection flips the low one
-// or two bits of the codeword being written. Read data comes back raw and is
-// decoded by the pipeline after its bank select.
+// arrive as whole codewords, one per way, and a pending error injection flips
+// the low one or two bits of the codeword being written. Read data comes back
+// raw and is decoded by the pipeline after its bank select.
 module dhn_sf_array #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned NumWays = CFG.NumWays,
@@ -26,7 +26,7 @@ module dhn_sf_array #(
     input logic [    NumWays-1:0] write_ways_i,
     input logic [       RowW-1:0] write_row_i,
     input logic [NarrowCodeW-1:0] write_narrow_code_i,
-    input logic [  WideCodeW-1:0] write_wide_code_i,
+    input logic [  WideCodeW-1:0] write_wide_code_i  [NumWays],
     input logic [            1:0] flip_narrow_i,
     input logic [            1:0] flip_wide_i,
 
@@ -66,10 +66,9 @@ module dhn_sf_array #(
     assign way_req   = wide_read_i[w] || write_ways_i[w];
     assign way_addr  = wide_read_i[w] ? wide_read_row_i : write_row_i;
 
-    // We apply the late flip per way, gated by the way's write enable so
-    // synthesis keeps the copies apart. One shared gate after the pop
-    // decision would drive the write data pins of every macro in the bank.
-    assign way_wdata = write_wide_code_i ^ WideCodeW'(flip_wide_i & {2{write_ways_i[w]}});
+    // The late flip is gated per way, so no gate after the pop decision
+    // drives more than one way's macros
+    assign way_wdata = write_wide_code_i[w] ^ WideCodeW'(flip_wide_i & {2{write_ways_i[w]}});
 
     dhn_sram_1p #(
         .Width(WideCodeW),

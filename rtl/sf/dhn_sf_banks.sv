@@ -111,7 +111,13 @@ module dhn_sf_banks #(
     logic pop;
     logic head_valid;
     coded_write_t head;
+    // Only the ways and the wide codeword of the next head are read
+    // verilator lint_off UNUSEDSIGNAL
+    coded_write_t head_next;
+    // verilator lint_on UNUSEDSIGNAL
     coded_write_t slot[QueueDepth];
+    logic [WideCodeW-1:0] way_data_q[NumWays];
+    logic [WideCodeW-1:0] way_wdata[NumWays];
     logic narrow_busy;
     logic head_fits;
     logic [NumWays-1:0] write_ways;
@@ -131,6 +137,7 @@ module dhn_sf_banks #(
         .pop_i       (pop),
         .head_valid_o(head_valid),
         .head_o      (head),
+        .head_next_o (head_next),
         .slot_valid_o(slot_valid_o[b]),
         .slot_o      (slot),
         .count_o     (count_o[b])
@@ -138,6 +145,21 @@ module dhn_sf_banks #(
 
     for (genvar d = 0; d < QueueDepth; d++) begin : g_slot
       assign slot_row_o[b][d] = slot[d].row;
+    end
+
+    // Each way keeps its own copy of the head's wide codeword, loaded only
+    // when the head writes that way. A shared register would drive the data
+    // pins of every wide macro in the bank (64 at full size).
+    always_ff @(posedge clk_i) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        if (head_next.ways[w]) begin
+          way_data_q[w] <= head_next.wide;
+        end
+      end
+    end
+
+    for (genvar w = 0; w < NumWays; w++) begin : g_way_data
+      assign way_wdata[w] = walk_write_i ? init_wide_code : way_data_q[w];
     end
 
     // The head writes when none of its SRAMs is read this cycle
@@ -164,7 +186,7 @@ module dhn_sf_banks #(
         .write_ways_i       (write_ways),
         .write_row_i        (write_row),
         .write_narrow_code_i(walk_write_i ? init_narrow_code : head.narrow),
-        .write_wide_code_i  (walk_write_i ? init_wide_code : head.wide),
+        .write_wide_code_i  (way_wdata),
         .flip_narrow_i      (inject_narrow_here[b] ? flip_bits : 2'b00),
         .flip_wide_i        (inject_wide_here[b] ? flip_bits : 2'b00),
         .narrow_code_o      (narrow_code_o[b]),
@@ -213,6 +235,10 @@ module dhn_sf_banks #(
         |-> 32'(count_o[b]) < QueueDepth);
     a_no_access_on_hold: assert property (hold_i |-> !narrow_read_i[b] && wide_read_i[b] == '0
         && !g_bank[b].pop);
+    for (genvar w = 0; w < NumWays; w++) begin : g_way_checks
+      a_way_copy: assert property (g_bank[b].head_valid && g_bank[b].head.ways[w]
+          |-> g_bank[b].way_data_q[w] == g_bank[b].head.wide);
+    end
   end
   a_inject_one_bank: assert property ($onehot0(inject_narrow_here | inject_wide_here));
   // verilog_format: on

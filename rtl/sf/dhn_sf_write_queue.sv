@@ -11,6 +11,7 @@ module dhn_sf_write_queue #(
     input  logic              pop_i,
     output logic              head_valid_o,
     output T                  head_o,
+    output T                  head_next_o,
     output logic [ Depth-1:0] slot_valid_o,
     output T                  slot_o      [Depth],
     output logic [CountW-1:0] count_o
@@ -72,6 +73,7 @@ module dhn_sf_write_queue #(
 
   assign head_valid_o = slot_valid_q[read_ptr_q];
   assign head_o = head_q;
+  assign head_next_o = head_d;
   assign slot_valid_o = slot_valid_q;
   for (genvar d = 0; d < Depth; d++) begin : g_slot
     assign slot_o[d] = storage_q[d];
