@@ -1114,8 +1114,9 @@ Filter ECC
 ----------
 
 Both filter arrays carry SECDED. The narrow array holds, per set, a valid bit
-and a 6-bit partial tag (tag[5:0]) for each way. The wide array holds the full
-entries. An error is acted on only in the narrow word itself and in wide ways
+and a 6-bit partial tag for each way. Bit *i* of the partial tag is the XOR of
+every tag bit *j* with *j* mod 6 = *i*, over all 27 tag bits at full size. The
+wide array holds the full entries. An error is acted on only in the narrow word itself and in wide ways
 whose narrow valid bit is set, and it is counted and logged as given in
 `Registers`_.
 

@@ -153,7 +153,14 @@ Entry formats
 -------------
 
 The narrow word of a set holds, for each way, a valid bit and the partial
-tag tag[5:0], under one SECDED code (16 x 7 + 8 = 120 bits). The wide entry
+tag, under one SECDED code (16 x 7 + 8 = 120 bits). The partial tag is the
+whole tag folded into six bits by XOR (``dhn_sf_pkg::partial_tag``). Taking
+only tag[5:0] would make lines that sit a power of two apart share it. For
+example, per-agent buffers placed 512 MiB apart differ only from tag[8]
+upwards, so every agent's lines of a set would match each other's slots, and
+a lookup would read a wide way for nearly every request. The fold is formed
+from a flop in F2 and F5, and from the raw wide word in F4 when the narrow word
+is rebuilt. The wide entry
 is the authoritative copy. Every change of an entry, freeing included, is
 written to its wide way, and the narrow word always equals what the wide
 entries imply.

@@ -123,9 +123,9 @@ module dhn_top_tests #(
     return (line_t'(1) << 30) + (line_t'(index) << SetW) + line_t'(chosen);
   endfunction
 
-  // Lines of one set that share their partial tag
+  // Lines of one set that share their folded partial tag, for step below 64
   function automatic line_t alias_of(line_t line, int unsigned step);
-    return line + (line_t'(step) << (SetW + PartialTagW));
+    return line ^ (line_t'((step << PartialTagW) | step) << SetW);
   endfunction
 
   function automatic longint row_count(string row);

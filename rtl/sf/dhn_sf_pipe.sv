@@ -442,7 +442,7 @@ module dhn_sf_pipe #(
   ) u_narrow_check (
       .code_i        (f2_code),
       .narrow_read_i (f2_q.valid && f2_q.narrow_read),
-      .partial_i     (f2_q.op.line[SetW+:PartialW]),
+      .partial_i     (dhn_sf_pkg::partial_tag(LineW'(f2_q.op.line[LineW-1:SetW]))),
       .may_allocate_i(f2_q.may_allocate),
       .region_hit_i  (f2_q.op.region_hit),
       .walk_i        (f2_q.walk),
@@ -734,10 +734,13 @@ module dhn_sf_pipe #(
   );
 
   // Narrow word written back. A rebuild starts from the wide entries.
-  logic [NarrowW-1:0] narrow_base;
-  logic [NarrowW-1:0] narrow_next;
-  logic [NumWays-1:0] slot_clear;
-  logic [NumWays-1:0] slot_set;
+  logic [PartialW-1:0] f5_partial;
+  logic [ NarrowW-1:0] narrow_base;
+  logic [ NarrowW-1:0] narrow_next;
+  logic [ NumWays-1:0] slot_clear;
+  logic [ NumWays-1:0] slot_set;
+
+  assign f5_partial = dhn_sf_pkg::partial_tag(LineW'(f5_q.op.line[LineW-1:SetW]));
 
   always_comb begin
     narrow_base = f5_narrow_q.payload;
@@ -751,7 +754,7 @@ module dhn_sf_pipe #(
     narrow_next = narrow_base;
     for (int unsigned w = 0; w < NumWays; w++) begin
       if (slot_set[w]) begin
-        narrow_next[w*SlotW+:SlotW] = {f5_q.op.line[SetW+:PartialW], 1'b1};
+        narrow_next[w*SlotW+:SlotW] = {f5_partial, 1'b1};
       end else if (slot_clear[w]) begin
         narrow_next[w*SlotW] = 1'b0;
       end
@@ -1025,7 +1028,8 @@ module dhn_sf_pipe #(
     a_narrow_matches_wide: assert property (f6_write_q && f6_data_q.narrow_we && f6_data_q.ways[w]
         |-> f6_data_q.narrow[w*SlotW] == (written.state != dhn_pkg::DirI)
             && (written.state == dhn_pkg::DirI
-                || f6_data_q.narrow[w*SlotW+1+:PartialW] == written.line[SetW+:PartialW]));
+                || f6_data_q.narrow[w*SlotW+1+:PartialW]
+                    == dhn_sf_pkg::partial_tag(LineW'(written.line[LineW-1:SetW]))));
   end
   // verilog_format: on
 `endif

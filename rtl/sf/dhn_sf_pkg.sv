@@ -43,6 +43,17 @@ package dhn_sf_pkg;
     entry_t next_entry;
   } decision_t;
 
+  // Partial tag of the narrow array. Every tag bit is folded in by XOR, so
+  // lines whose low tag bits agree (buffers 512 MiB apart) still differ.
+  function automatic logic [dhn_pkg::PartialTagW-1:0] partial_tag(logic [dhn_pkg::LineW-1:0] tag);
+    logic [dhn_pkg::PartialTagW-1:0] folded;
+    folded = '0;
+    for (int unsigned i = 0; i < dhn_pkg::LineW; i++) begin
+      folded[i%dhn_pkg::PartialTagW] ^= tag[i];
+    end
+    return folded;
+  endfunction
+
   // Passes that may end in a new entry. A rewrite pass after an error
   // broadcast writes an exact entry whatever the request was.
   function automatic logic may_allocate(dhn_pkg::req_op_e op, dhn_pkg::pipe_pass_e pass);

@@ -7,7 +7,8 @@ module dhn_sf_wide_check #(
     localparam int unsigned PayloadW = dhn_pkg::dir_payload_w(CFG),
     localparam int unsigned WideCodeW = PayloadW + dhn_pkg::secded_check_w(PayloadW),
     localparam int unsigned TagW = dhn_pkg::tag_w(CFG),
-    localparam int unsigned PartialW = dhn_pkg::PartialTagW
+    localparam int unsigned PartialW = dhn_pkg::PartialTagW,
+    localparam int unsigned LineW = dhn_pkg::LineW
 ) (
     input logic [WideCodeW-1:0] code_i        [NumWays],
     input logic [  NumWays-1:0] read_i,
@@ -34,15 +35,19 @@ module dhn_sf_wide_check #(
 
   localparam int unsigned StateLsb = TagW;
 
-  logic [NumWays-1:0] acted;
-  logic [NumWays-1:0] raw_hit;
-  logic [NumWays-1:0] present;
+  logic [PartialW-1:0] request_partial;
+  logic [ NumWays-1:0] acted;
+  logic [ NumWays-1:0] raw_hit;
+  logic [ NumWays-1:0] present;
+
+  assign request_partial = dhn_sf_pkg::partial_tag(LineW'(tag_i));
 
   for (genvar w = 0; w < NumWays; w++) begin : g_way
     logic [dhn_pkg::secded_check_w(PayloadW)-1:0] syndrome;
     logic single_err;
     logic double_err;
-    logic raw_partial_match;
+    logic [PartialW-1:0] raw_partial;
+    logic [PartialW-1:0] partial;
 
     dhn_secded_dec #(
         .DataW(PayloadW)
@@ -67,12 +72,14 @@ module dhn_sf_wide_check #(
         && (code_i[w][StateLsb+:2] != dhn_pkg::DirI);
     assign hit_o[w] = raw_hit[w];
 
-    assign raw_partial_match = code_i[w][PartialW-1:0] == tag_i[PartialW-1:0];
-    assign damaged_o[w] = double_err_o[w] && (rebuild_i ? raw_partial_match : narrow_match_i[w]);
+    assign raw_partial = dhn_sf_pkg::partial_tag(LineW'(code_i[w][TagW-1:0]));
+    assign partial = dhn_sf_pkg::partial_tag(LineW'(payload_o[w][TagW-1:0]));
+    assign damaged_o[w] = double_err_o[w] && (rebuild_i ? raw_partial == request_partial
+        : narrow_match_i[w]);
 
     // Rebuilt narrow slot. A damaged way stays valid under its raw partial tag.
     assign present[w] = read_i[w] && (double_err || (payload_o[w][StateLsb+:2] != dhn_pkg::DirI));
-    assign partial_o[w] = double_err ? code_i[w][PartialW-1:0] : payload_o[w][PartialW-1:0];
+    assign partial_o[w] = double_err ? raw_partial : partial;
   end
 
   // Raw hit way

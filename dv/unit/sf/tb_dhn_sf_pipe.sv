@@ -236,8 +236,20 @@ module tb_dhn_sf_pipe #(
     return int'(line % longint'(NumSets));
   endfunction
 
+  // Partial tag: the tag folded by XOR into six bits
   function automatic int partial_of(longint line);
-    return int'((line >> SetW) % 64);
+    longint tag = line >> SetW;
+    int folded = 0;
+    while (tag != 0) begin
+      folded ^= int'(tag % 64);
+      tag = tag >> 6;
+    end
+    return folded;
+  endfunction
+
+  // A tag with the same partial tag, for step below 64
+  function automatic int alias_tag(int tag, int step);
+    return tag ^ (step << 6) ^ step;
   endfunction
 
   function automatic logic [MaxAgents-1:0] bit_of(int agent);
@@ -1581,9 +1593,9 @@ module tb_dhn_sf_pipe #(
     // An alias of the damaged partial tag broadcasts too
     rewrite_truth_holders = '0;
     rewrite_truth_owner_valid = 1'b0;
-    run(ReqReadShared, line_at(set, 'h600 + 64 * 3), 2);
-    run(ReqWriteBackFull, line_at(set, 'h600 + 64 * 5), 2);
-    run(ReqEvict, line_at(set, 'h600 + 64 * 6), 2);
+    run(ReqReadShared, line_at(set, alias_tag('h600, 3)), 2);
+    run(ReqWriteBackFull, line_at(set, alias_tag('h600, 5)), 2);
+    run(ReqEvict, line_at(set, alias_tag('h600, 6)), 2);
 
     // The damaged way is never a victim
     for (int i = 0; i < 6; i++) run(ReqReadShared, line_at(set, 'h610 + i), 3);
