@@ -121,7 +121,8 @@ four banks.
      - Read the wide ways whose partial tag matched, or every enabled way for
        a victim search, a narrow uncorrectable error or a walk.
    * - F4
-     - Wide SECDED, full tag compare, covering region search.
+     - Wide SECDED, full tag compare, covering region search, BI line
+       compare.
    * - F5
      - Decision: next directory state, victim, region commit, snoop, memory
        and grant plans to the POC. A victim holds F5 for a second cycle.
@@ -313,9 +314,16 @@ entry of its line chain, at whose head it was placed when it was created.
 
 An entry accepted before the victim was chosen may still meet it later,
 because POC entries learn their set and way only from their own lookup. Every
-operation therefore checks the BI addresses in F5 and, on a match, goes back
-to sleep in its place in the chain. The flush and drain walks use the same
-candidate rules and come back to a way that an active POC entry had recorded.
+operation therefore checks the BI addresses, and F5 sends one that matches
+back to sleep in its place in the chain. The lines are compared in F4 and the
+match is registered into F5, where it is masked with the entries' valid bits
+in every cycle that F5 holds, so an entry that completes in between no longer
+counts. An entry allocated in between cannot match. Every BI entry comes from
+the operation in F5 (its victim or walked entry, of its own set), and the
+interlock keeps that set apart from the set in F4.
+
+The flush and drain walks use the same candidate rules and come back to a way
+that an active POC entry had recorded.
 
 Buffer and entry reservations
 =============================

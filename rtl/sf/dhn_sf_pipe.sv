@@ -560,6 +560,37 @@ module dhn_sf_pipe #(
       && (f4_narrow_q.double_err || ((f4_narrow_q.free == '0)
           && ((f4_wide.hit == '0) || f4_q.op.pass == dhn_pkg::PassRewrite)));
 
+  // Back-invalidation compare, a stage ahead of its use. An entry that
+  // completes before F5 is masked there by its valid bit, and the match is
+  // masked again in every cycle that F5 holds, so a slot that is freed and
+  // taken again is never mistaken for the old entry. An entry allocated while
+  // the operation is in F4 comes from the operation in F5, whose set differs
+  // by the interlock, so it cannot match.
+  logic [BiEntries-1:0] f4_bi_match;
+  logic [BiIdxW-1:0] f4_bi_index;
+  logic [BiEntries-1:0] f5_bi_match_q;
+  logic [BiIdxW-1:0] f5_bi_index_q;
+
+  always_comb begin
+    f4_bi_index = '0;
+    for (int unsigned i = 0; i < BiEntries; i++) begin
+      f4_bi_match[i] = bi_valid_i[i] && bi_line_i[i] == f4_q.op.line;
+      f4_bi_index |= f4_bi_match[i] ? BiIdxW'(i) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f5_bi_match_q <= '0;
+      f5_bi_index_q <= '0;
+    end else if (!stall) begin
+      f5_bi_match_q <= f4_bi_match;
+      f5_bi_index_q <= f4_bi_index;
+    end else begin
+      f5_bi_match_q <= f5_bi_match_q & bi_valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f5_q <= '0;
@@ -637,28 +668,13 @@ module dhn_sf_pipe #(
   assign wide_double_way = lowest_way(f5_wide_q.double_err);
   assign fix_error = narrow_single || wide_single;
 
-  // Back-invalidation check
+  // Back-invalidation check on the F4 compare
   logic [BiEntries-1:0] bi_match;
-  logic [BiEntries-1:0] bi_below;
-  logic [BiEntries-1:0] bi_first;
-  logic [BiIdxW-1:0] bi_index;
   logic bi_hit;
   logic bi_free_q;
 
-  always_comb begin
-    for (int unsigned i = 0; i < BiEntries; i++) begin
-      bi_match[i] = bi_valid_i[i] && bi_line_i[i] == f5_q.op.line;
-    end
-    bi_below = '0;
-    for (int unsigned i = 1; i < BiEntries; i++) bi_below[i] = bi_below[i-1] | bi_match[i-1];
-    bi_first = bi_match & ~bi_below;
-    bi_index = '0;
-    for (int unsigned i = 0; i < BiEntries; i++) begin
-      bi_index |= bi_first[i] ? BiIdxW'(i) : '0;
-    end
-  end
-
-  assign bi_hit = !f5_q.walk && bi_match != '0;
+  assign bi_match = f5_bi_match_q & bi_valid_i;
+  assign bi_hit   = !f5_q.walk && bi_match != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -855,7 +871,7 @@ module dhn_sf_pipe #(
     result_o = '0;
     result_o.poc_idx = f5_q.op.poc_idx;
     result_o.outcome = outcome;
-    result_o.bi_idx = bi_index;
+    result_o.bi_idx = f5_bi_index_q;
     result_o.dir_hit = clean_hit;
     if (outcome == dhn_pkg::OutProceed) begin
       result_o.snoop_valid = decision.snoop_valid;
@@ -1001,7 +1017,16 @@ module dhn_sf_pipe #(
 
   // Way choices
   a_hit_onehot: assert property (f5_q.valid |-> $onehot0(clean_hit_ways));
-  a_bi_match_onehot: assert property (f5_q.valid |-> $onehot0(bi_match));
+  a_bi_match_onehot: assert property (f4_q.valid |-> $onehot0(f4_bi_match));
+
+  // The registered compare equals a compare made in F5
+  logic [BiEntries-1:0] bi_match_now;
+  always_comb begin
+    for (int unsigned i = 0; i < BiEntries; i++) begin
+      bi_match_now[i] = bi_valid_i[i] && bi_line_i[i] == f5_q.op.line;
+    end
+  end
+  a_bi_match_current: assert property (f5_q.valid |-> bi_match == bi_match_now);
   a_entry_way_onehot: assert property (proceed && (decision.write_entry || decision.allocate
       || decision.entry_freed) |-> $onehot(entry_way));
   a_victim_expected: assert property (use_victim |-> f5_wide_q.victim && second_q);
