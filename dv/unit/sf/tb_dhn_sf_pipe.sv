@@ -1626,6 +1626,21 @@ module tb_dhn_sf_pipe #(
     check(entry_of(line).present && entry_of(line).way == way && entry_of(line).owner == 2,
           "exact entry written over the old one");
 
+    // Two clean holders: the next ReadUnique snoops exactly them
+    id = add_op(ReqIoRead, line, 0);
+    ops[id].pass = PassRewrite;
+    ops[id].holders = bit_of(2) | bit_of(3);
+    wait_idle();
+    check(ops[id].last_outcome == OutProceed && entry_of(line).state == DirS
+          && !entry_of(line).coarse, "rewrite with two holders keeps an exact shared entry");
+    id = add_op(ReqReadUnique, line, 1);
+    wait_idle();
+    check(ops[id].last_result.snoop_valid && ops[id].last_result.snoop_op == SnpUnique
+          && ops[id].last_result.snoop_targets == (bit_of(2) | bit_of(3)),
+          $sformatf("ReadUnique after a rewrite snoops %h, expected the two rewritten holders",
+                    ops[id].last_result.snoop_targets));
+    check(entry_of(line).state == DirU && entry_of(line).owner == 1, "ReadUnique takes the line");
+
     // No holder left: entry freed
     id = add_op(ReqIoRead, line, 0);
     ops[id].pass = PassRewrite;
