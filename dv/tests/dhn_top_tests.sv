@@ -333,40 +333,6 @@ module dhn_top_tests #(
     end
   endtask
 
-  // Far atomics from I, S, U and O, and to a line Modified in another agent
-  task automatic test_flows_atomic();
-    string states[4] = '{"I", "S", "U", "O"};
-    for (int variant = 0; variant < 4; variant++) begin
-      line_t line = fresh();
-      longint count_before = row_count({"Atomic ", states[variant]});
-      case (variant)
-        1: make_shared(line, 0, 1 % NumAgents);
-        2: make_unique_clean(line, 1 % NumAgents);
-        3: make_owned(line, 1 % NumAgents, 2 % NumAgents);
-        default: ;
-      endcase
-      push_atomic(0, line, 8 * $urandom_range(7, 0), ReqAtomicAdd, {$urandom, $urandom});
-      settle();
-      expect_row({"Atomic ", states[variant]}, count_before);
-      clean('{line});
-    end
-    test_atomic_modified();
-  endtask
-
-  task automatic test_atomic_modified();
-    line_t line = fresh();
-    longint count_before = row_count("Atomic U");
-    longint applied = ref_model::atomics_applied;
-    store(1 % NumAgents, line);
-    push_atomic(0, line, 0, ReqAtomicMax, 64'h7FFF_0000_0000_0000, 0, 1'b1, 1'b1);
-    push_atomic(2 % NumAgents, line, 4, ReqAtomicCompare, 64'hFEED, 64'h0, 1'b0);
-    settle();
-    expect_row("Atomic U", count_before);
-    tb_check(ref_model::atomics_applied >= applied + 2, "the atomics to a Modified line did not both take effect");
-    load(1 % NumAgents, line);
-    clean('{line});
-  endtask
-
   // A clean eviction crossing an invalidating snoop and a forwarding one
   task automatic test_evict_cross();
     longint unique_before = ref_model::crossing_count("ReqEvict SnpUnique");
@@ -465,133 +431,73 @@ module dhn_top_tests #(
     case (op)
       ReqReadShared: push_load(requester, line);
       ReqWriteBackFull: push_evict(owner, line);
-      ReqIoRead: fork
-        io_read_line(0, line);
-      join_none
-      default: push_atomic(requester, line, 8, ReqAtomicAdd, 64'd1);
+      ReqIoRead: victim_io_read(requester, line);
+      default: victim_atomic(requester, line);
     endcase
   endtask
 
-  // I/O line requests
-  task automatic io_read_line(int port, line_t line);
-    logic [7:0] data[$];
-    resp_err_e resp;
-    if (port == 0) dhn_tb_top.u_io0.read_burst(4'(port), line_addr(line), 5, 64, data, resp);
-    else dhn_tb_top.u_io1.read_burst(4'(port), line_addr(line), 5, 64, data, resp);
-  endtask
+  // A count reaches zero in the cycle of a widening allocation. Every
+  // register holds one line. A new line V fills the set of Z, the only line
+  // of its register, so Z is back-invalidated and its count reaches zero when
+  // the BI completes. V itself widens the register of D, one bit away. W is
+  // sent a chosen number of cycles after V, so over the sweep its widening
+  // commit meets the BI's decrement. In the first pass W is one bit away from
+  // Z and widens Z's own register, which then does not free. In the second W
+  // is one bit away from a filler line and widens that line's register while
+  // Z's register frees. Both are counted at the region filter's commit port.
+  function automatic longint widen_hits(int variant);
+    return (variant == 0) ? u_invariants.zero_and_widen_same : u_invariants.free_and_widen;
+  endfunction
 
-  task automatic io_write(int port, line_t line, int unsigned offset, int unsigned length);
-    logic [7:0] data[$];
-    resp_err_e resp;
-    repeat (length) data.push_back(8'($urandom));
-    if (port == 0) dhn_tb_top.u_io0.write_burst(4'(port), line_addr(line, offset), 5, data, resp);
-    else dhn_tb_top.u_io1.write_burst(4'(port), line_addr(line, offset), 5, data, resp);
-  endtask
-
-  task automatic test_flows_io();
-    string states[4] = '{"I", "S", "U", "O"};
-    for (int variant = 0; variant < 4; variant++) begin
-      for (int kind = 0; kind < 3; kind++) begin
-        line_t line = fresh();
-        string row = (kind == 0) ? {"IoRead ", states[variant]} :
-            (kind == 1) ? {"I/O full write ", states[variant]} : {"I/O partial write ", states[variant]};
-        longint count_before = row_count(row);
-        case (variant)
-          1: make_shared(line, 0, 1 % NumAgents);
-          2: make_unique_clean(line, 1 % NumAgents);
-          3: make_owned(line, 1 % NumAgents, 2 % NumAgents);
-          default: ;
-        endcase
-        case (kind)
-          0: io_read_line(variant % 2, line);
-          1: io_write(variant % 2, line, 0, 64);
-          default: io_write(variant % 2, line, 5, 19);
-        endcase
-        settle();
-        expect_row(row, count_before);
-        load(0, line);
-        clean('{line});
-      end
-    end
-
-    // Refused bursts: another slice's line and a burst leaving its line
-    begin
-      logic [7:0] data[$];
-      resp_err_e resp;
-      longint bursts = ref_model::io_bursts_checked;
-      dhn_tb_top.u_io0.read_burst(4'd1, line_addr(fresh()) ^ (PaW'(1) << LineOffW), 5, 32, data, resp);
-      tb_check(resp == RespDecErr, $sformatf("read of another slice's line answered %0d", resp));
-      dhn_tb_top.u_io1.read_burst(4'd2, line_addr(fresh(), 48), 5, 32, data, resp);
-      tb_check(resp == RespDecErr, $sformatf("read across a line answered %0d", resp));
-      tb_check(ref_model::io_bursts_checked >= bursts + 2, "refused bursts were not seen at the port");
-    end
-  endtask
-
-  // WriteBackFull crossing the SnpOnce of an I/O read
-  task automatic test_wb_cross_io();
-    line_t line = fresh();
-    longint count_before = ref_model::crossing_count("ReqWriteBackFull SnpOnce");
-    store(0, line);
-    fork
-      io_read_line(0, line);
-    join_none
-    cycles(3);
-    push_evict(0, line);
-    settle();
-    expect_crossing("ReqWriteBackFull SnpOnce", count_before);
-    clean('{line});
-  endtask
-
-  // A register frees in the cycle of a widening allocation. Every register
-  // holds one line. A new line V fills the set of Z, the only line of its
-  // register, so Z is back-invalidated and its register frees when the BI
-  // completes. V itself widens the register of D, one bit away. W, one bit
-  // away from Z, is sent a chosen number of cycles after V and widens Z's
-  // register, so over the sweep its commit meets the BI's decrement.
   task automatic test_region_widen();
-    longint hits_before = u_invariants.free_and_widen;
     int unsigned span = arg_int("widen_span", 48);
-    for (int offset = 0; offset < span && u_invariants.free_and_widen == hits_before; offset++) begin
-      int set = $urandom_range(CFG.NumSets / 2 - 1, 0) * 2;
-      line_t z = fresh(set);
-      line_t mates[$];
-      line_t fillers[$];
-      line_t v;
-      line_t d;
-      line_t w;
-      restart();
-      fixed_mesh(2);
-      load(0, z);
-      for (int way = 1; way < CFG.NumWays; way++) begin
-        line_t line = fresh(set);
-        mates.push_back(line);
-        load(1 % NumAgents, line);
-        load(2 % NumAgents, line);
+    for (int variant = 0; variant < 2; variant++) begin
+      longint hits_before = widen_hits(variant);
+      for (int offset = 0; offset < span && widen_hits(variant) == hits_before; offset++) begin
+        int set = $urandom_range(CFG.NumSets / 2 - 1, 0) * 2;
+        line_t z = fresh(set);
+        line_t mates[$];
+        line_t fillers[$];
+        line_t v;
+        line_t d;
+        line_t w;
+        restart();
+        fixed_mesh(2);
+        load(0, z);
+        for (int way = 1; way < CFG.NumWays; way++) begin
+          line_t line = fresh(set);
+          mates.push_back(line);
+          load(1 % NumAgents, line);
+          load(2 % NumAgents, line);
+        end
+        v = fresh(set);
+        d = v ^ line_t'(1);
+        load(3 % NumAgents, d);
+        for (int index = CFG.NumWays + 1; index < CFG.NumRegions; index++) begin
+          line_t line = fresh((set + 3 + 2 * (index - CFG.NumWays - 1)) % CFG.NumSets);
+          fillers.push_back(line);
+          load(index % NumAgents, line);
+        end
+        w = (variant == 0 || fillers.size() == 0) ? z ^ line_t'(1) : fillers[0] ^ line_t'(1);
+        u_invariants.check("with every region register in use");
+        push_load(1 % NumAgents, v);
+        cycles(offset);
+        push_load(2 % NumAgents, w);
+        settle();
+        u_invariants.check($sformatf("after a BI beside a widening %0d cycles later", offset));
+        if (widen_hits(variant) != hits_before) begin
+          $display("cover: a count reached zero beside a widening of %s register, W sent %0d cycles after V",
+                   (variant == 0) ? "the same" : "another", offset);
+        end
+        clean('{z, v, d, w});
+        clean(mates);
+        clean(fillers);
       end
-      v = fresh(set);
-      d = v ^ line_t'(1);
-      w = z ^ line_t'(1);
-      load(3 % NumAgents, d);
-      for (int index = CFG.NumWays + 1; index < CFG.NumRegions; index++) begin
-        line_t line = fresh((set + 3 + 2 * (index - CFG.NumWays - 1)) % CFG.NumSets);
-        fillers.push_back(line);
-        load(index % NumAgents, line);
-      end
-      u_invariants.check("with every region register in use");
-      push_load(1 % NumAgents, v);
-      cycles(offset);
-      push_load(2 % NumAgents, w);
-      settle();
-      u_invariants.check($sformatf("after a BI beside a widening %0d cycles later", offset));
-      if (u_invariants.free_and_widen != hits_before) begin
-        $display("region register freed in the cycle of a widening allocation, W sent %0d cycles after V", offset);
-      end
-      clean('{z, v, d, w});
-      clean(mates);
-      clean(fillers);
+      fixed_mesh(1);
+      tb_check(widen_hits(variant) > hits_before,
+               $sformatf("no count reached zero in the cycle of a widening of %s register",
+                         (variant == 0) ? "the same" : "another"));
     end
-    fixed_mesh(1);
-    tb_check(u_invariants.free_and_widen > hits_before, "no register freed in the cycle of a widening allocation");
   endtask
 
   // Random mixes of every request type with backpressure on every channel
@@ -635,25 +541,6 @@ module dhn_top_tests #(
       settle();
       u_invariants.check($sformatf("after reset %0d", round));
     end
-  endtask
-
-  // I/O read in the cycle of the first REQ credit after reset
-  task automatic test_reset_io();
-    longint first_ar = -1;
-    dhn_tb_top.start_traffic(200, line_t'(1) << 28, 64, 1'b0);
-    cycles(500);
-    dhn_tb_top.reset_system(6);
-    fork
-      io_read_line(0, fresh());
-      begin
-        while (!(dhn_tb_top.io0_req.ar_valid && dhn_tb_top.io0_rsp.ar_ready)) @(posedge dhn_tb_top.clk);
-        first_ar = dhn_tb_top.edge_count;
-      end
-    join
-    tb_check(first_ar >= 0 && first_ar == dhn_tb_top.first_req_credit,
-             $sformatf("first I/O AR handshake in cycle %0d, first REQ credit in cycle %0d", first_ar,
-                       dhn_tb_top.first_req_credit));
-    settle();
   endtask
 
   // Uncorrectable error in a wide way: broadcast, exact rewrite and the log
@@ -724,28 +611,6 @@ module dhn_top_tests #(
     apb_read(RegEccCorrCount, count);
     tb_check(count <= injections, $sformatf("%0d correctable errors counted for %0d injections", count, injections));
     u_invariants.check("after single-bit errors");
-  endtask
-
-  // Flush walk under traffic while one agent holds back its CompAcks, so
-  // the walk meets entries whose grant is still on its way
-  task automatic test_flush();
-    longint bi_before = ref_model::bi_checked;
-    logic [ApbDataW-1:0] data;
-    dhn_tb_top.start_traffic(arg_int("ops", 300), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
-    cycles(1500);
-    for (int round = 0; round < 3; round++) begin
-      hold_acks[1 % NumAgents] = 1'b1;
-      apb_write_reg(RegCtrl, 32'h1);
-      cycles(200);
-      hold_acks[1 % NumAgents] = 1'b0;
-      apb_poll(RegStatus, 32'h0, 32'h2, 5000);
-      cycles(300);
-    end
-    settle();
-    apb_read(RegStatus, data);
-    tb_check(data[1] == 1'b0, $sformatf("STATUS %08h still shows a flush", data));
-    tb_check(ref_model::bi_checked > bi_before, "the flush back-invalidated nothing");
-    u_invariants.check("after flushes under traffic");
   endtask
 
   // Drain a way under traffic, let it power off, enable it again with its
@@ -855,16 +720,6 @@ module dhn_top_tests #(
     apb_write_reg(RegCtrl, 32'h0);
   endtask
 
-  task automatic test_latency_atomic();
-    dhn_tb_top.stall_pct = 0;
-    dhn_tb_top.u_mem.fixed_latency = 100;
-    fixed_mesh(1);
-    measure_latency("region miss, atomic", fresh(), 6, ReqAtomicAdd, 0);
-    apb_write_reg(RegCtrl, 32'h2);
-    measure_latency("lookup without snoop, atomic on I", fresh(), 9, ReqAtomicAdd, 0);
-    apb_write_reg(RegCtrl, 32'h0);
-  endtask
-
   // Read bandwidth: every agent reads lines nobody holds, within its share
   // of its cache, from a 100-cycle memory with 10% backpressure
   task automatic test_bandwidth();
@@ -908,6 +763,7 @@ module dhn_top_tests #(
     longint unsigned baseline_bits;
     longint unsigned requests;
     longint unsigned total = 0;
+    longint unsigned total_no_array = 0;
     longint unsigned no_array;
     longint unsigned no_wide;
     real avoided;
@@ -927,12 +783,15 @@ module dhn_top_tests #(
       if (requests == 0) continue;
       counter_read(CounterNoArray + class_index, no_array);
       counter_read(CounterNoWide + class_index, no_wide);
+      total_no_array += no_array;
       tb_check(no_array <= no_wide && no_wide <= requests, $sformatf("%s: class %0d NO_ARRAY %0d NO_WIDE %0d REQ %0d",
                                                                      workload, class_index, no_array, no_wide,
                                                                      requests));
       $display("  %s class %0d: %0d requests, no array %0.1f%%, no wide way %0.1f%%", workload, class_index, requests,
                100.0 * real'(no_array) / real'(requests), 100.0 * real'(no_wide) / real'(requests));
     end
+    $display("region lookups, %s, %0d region registers: %0.1f%% of %0d requests read no array (NO_ARRAY / REQ)",
+             workload, CFG.NumRegions, (total == 0) ? 0.0 : 100.0 * real'(total_no_array) / real'(total), total);
     tb_check(total != 0 && baseline_bits == total * CFG.NumWays * WideWordBits,
              $sformatf("%s: BASELINE_BITS %0d for %0d requests", workload, baseline_bits, total));
     apb_write_reg(RegCounterCtrl, 32'h0);
@@ -1001,6 +860,8 @@ module dhn_top_tests #(
   endtask
 
 `include "dhn_counterexamples.svh"
+`include "dhn_tests_atomic_io.svh"
+`include "dhn_tests_pm.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1029,14 +890,17 @@ module dhn_top_tests #(
       "ecc_double": test_ecc_double();
       "ecc_single": test_ecc_single();
       "ptr_coarse": test_ptr_coarse();
-      "flush": test_flush();
+      "flush": test_flush_result();
       "drain": test_drain();
       "accept_latency": test_latency();
       "accept_latency_atomic": test_latency_atomic();
       "read_bandwidth": test_bandwidth();
       "tag_reads": test_filtering();
       "snoop_accuracy": test_accuracy();
-      default: run_counterexample(name, known);
+      default: begin
+        run_pm(name, known);
+        if (!known) run_atomic_io(name, known);
+      end
     endcase
     if (sweep != ReqEvict) begin
       victim_sweep(sweep, (sweep == ReqWriteBackFull) ? "ReqWriteBackFull SnpUnique" : "BI with a request waiting");
