@@ -31,7 +31,7 @@ Units
      - 64 registers of base, mask and 16-bit count. Two lookup ports, the
        choice of register for a new entry, and the one commit port.
    * - Filter pipeline
-     - ``dhn_sf_pipe``
+     - ``dhn_sf_pipe``, ``dhn_sf_lookup``, ``dhn_sf_resolve``
      - Four banks of narrow and wide arrays, SECDED, tag compare and the
        decision tables (F0 to F6).
    * - Victim selection and BI
@@ -103,7 +103,9 @@ Filter pipeline
 ===============
 
 An awake entry is issued into the pipeline, one operation a cycle across the
-four banks.
+four banks. ``dhn_sf_pipe`` issues operations and walks, keeps the set
+interlock and holds the banks, ``dhn_sf_lookup`` covers F2 to F4, and
+``dhn_sf_resolve`` covers F5 and F6.
 
 .. list-table::
    :header-rows: 1

@@ -1,8 +1,9 @@
-// Snoop-filter pipeline. An operation reads the narrow way-valid word of its
-// set (F1, F2), then only the wide ways whose partial tag matched, or every
-// enabled way when it may need a victim (F3, F4), and decides the next
-// directory state in F5. Writes leave F6 through a small queue per bank that
-// keeps the set locked, so no stage ever forwards directory state.
+// Snoop-filter pipeline: issue, set interlock and banks. F0 issues an
+// operation or a walk into a set that no stage and no bank queue holds, and
+// F1 reads its narrow word. dhn_sf_lookup reads and checks the wide ways (F2
+// to F4), and dhn_sf_resolve decides (F5) and hands the writes to the bank
+// queues (F6). A queued write keeps its set locked, so no stage ever forwards
+// directory state.
 module dhn_sf_pipe #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type op_t = dhn_pkg::pipe_op_t,
@@ -92,14 +93,11 @@ module dhn_sf_pipe #(
     output logic                 entry_free_o
 );
 
-  import dhn_sf_pkg::entry_t;
   import dhn_sf_pkg::pointer_set_t;
-  import dhn_sf_pkg::decision_t;
 
   localparam int unsigned BankW = dhn_pkg::bank_w(CFG);
   localparam int unsigned RowW = dhn_pkg::bank_row_w(CFG);
   localparam int unsigned PartialW = dhn_pkg::PartialTagW;
-  localparam int unsigned SlotW = 1 + PartialW;
   localparam int unsigned PayloadW = dhn_pkg::dir_payload_w(CFG);
   localparam int unsigned WideCodeW = PayloadW + dhn_pkg::secded_check_w(PayloadW);
   localparam int unsigned NarrowW = dhn_pkg::narrow_payload_w(CFG);
@@ -119,16 +117,6 @@ module dhn_sf_pipe #(
     logic narrow_read;
     logic may_allocate;
   } stage_t;
-
-  typedef struct packed {
-    logic [NarrowW-1:0] payload;
-    logic [NumWays-1:0] valid;
-    logic [NumWays-1:0] match;
-    logic [NumWays-1:0] free;
-    logic [NumWays-1:0] read;
-    logic single_err;
-    logic double_err;
-  } narrow_t;
 
   typedef struct packed {
     logic [NarrowW-1:0] payload;
@@ -179,53 +167,24 @@ module dhn_sf_pipe #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic [NumWays-1:0] lowest_way(logic [NumWays-1:0] ways);
-    logic [NumWays-1:0] below;
-    below = '0;
-    for (int unsigned w = 1; w < NumWays; w++) below[w] = below[w-1] | ways[w-1];
-    return ways & ~below;
-  endfunction
-
-  function automatic logic [WayW-1:0] way_index(logic [NumWays-1:0] onehot);
-    logic [WayW-1:0] index;
-    index = '0;
-    for (int unsigned w = 0; w < NumWays; w++) index |= onehot[w] ? WayW'(w) : '0;
-    return index;
-  endfunction
-
-  function automatic dhn_pkg::dir_info_t info_of(entry_t entry);
-    dhn_pkg::dir_info_t info;
-    info.line = entry.line;
-    info.state = entry.state;
-    info.holders = dhn_sf_pkg::holders_of(entry, CFG.PointerDir);
-    info.coarse = CFG.PointerDir && entry.coarse;
-    info.owner_valid = entry.state inside {dhn_pkg::DirU, dhn_pkg::DirO};
-    info.owner = entry.owner;
-    info.region = entry.region;
-    return info;
-  endfunction
-
-  // Pipeline registers
+  // Stages
   stage_t f1_q;
-  stage_t f2_q;
-  stage_t f3_q;
-  stage_t f4_q;
-  stage_t f5_q;
-  narrow_t f3_narrow_q;
-  narrow_t f4_narrow_q;
-  narrow_kept_t f5_narrow_q;
-  wide_t f5_wide_q;
-  pointer_set_t f3_exact_q;
-  pointer_set_t f4_exact_q;
-  pointer_set_t f5_exact_q;
-  logic f6_valid_q;
-  logic f6_write_q;
-  logic [SetW-1:0] f6_set_q;
-  write_t f6_data_q;
+  stage_t f2;
+  stage_t f3;
+  stage_t f4;
+  stage_t f5;
+  logic f4_victim;
+  narrow_kept_t f5_narrow;
+  wide_t f5_wide;
+  pointer_set_t f5_exact;
+  logic [BiEntries-1:0] f5_bi_match;
+  logic [BiIdxW-1:0] f5_bi_index;
+  logic f6_valid;
+  logic f6_write;
+  logic [SetW-1:0] f6_set;
+  write_t f6_data;
   walk_write_t walk_write_q;
   logic stall;
-  logic second_q;
-  logic stalled_q;
 
   // Bank state
   logic [QueueCountW-1:0] queue_count[NumBanks];
@@ -241,17 +200,17 @@ module dhn_sf_pipe #(
 
   stage_t front[FrontStages];
   assign front[0] = f1_q;
-  assign front[1] = f2_q;
-  assign front[2] = f3_q;
-  assign front[3] = f4_q;
-  assign front[4] = f5_q;
+  assign front[1] = f2;
+  assign front[2] = f3;
+  assign front[3] = f4;
+  assign front[4] = f5;
 
   for (genvar s = 0; s < FrontStages; s++) begin : g_lock_front
     assign lock_valid_o[s] = front[s].valid;
     assign lock_set_o[s]   = front[s].set;
   end
-  assign lock_valid_o[FrontStages] = f6_valid_q;
-  assign lock_set_o[FrontStages]   = f6_set_q;
+  assign lock_valid_o[FrontStages] = f6_valid;
+  assign lock_set_o[FrontStages]   = f6_set;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_lock_queue
     for (genvar d = 0; d < QueueDepth; d++) begin : g_slot
@@ -273,7 +232,7 @@ module dhn_sf_pipe #(
       for (int unsigned s = 0; s < FrontStages; s++) begin
         inflight[b] += InflightW'(front[s].valid && bank_of(front[s].set) == BankW'(b));
       end
-      inflight[b] += InflightW'(f6_write_q && bank_of(f6_set_q) == BankW'(b));
+      inflight[b] += InflightW'(f6_write && bank_of(f6_set) == BankW'(b));
       bank_ready_o[b] = inflight[b] < InflightW'(QueueDepth - 1);
     end
   end
@@ -369,34 +328,13 @@ module dhn_sf_pipe #(
   end
 
   //--------------------------------------------------------------------------
-  // Stall for a victim choice
-  //
-  // An operation that may need a victim holds F5 for a second cycle while
-  // dhn_victim_bi picks the way. F1 to F5 hold and no array is accessed in
-  // that cycle, so the read data of F2 and F4 stays on the SRAM outputs.
-
-  assign stall = f5_q.valid && f5_wide_q.victim && !second_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      second_q  <= 1'b0;
-      stalled_q <= 1'b0;
-    end else begin
-      second_q  <= stall;
-      stalled_q <= stall;
-    end
-  end
-
-  //--------------------------------------------------------------------------
   // F1 narrow read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f1_q <= '0;
-      f2_q <= '0;
     end else if (!stall) begin
       f1_q <= f0_stage;
-      f2_q <= f1_q;
     end
   end
 
@@ -410,529 +348,95 @@ module dhn_sf_pipe #(
   assign choose_line_o = f1_q.op.line;
   assign choose_advance_o = !stall;
 
-  // Exact holder set of a rewrite pass in Pointer form
-  pointer_set_t f3_exact;
-
-  if (CFG.PointerDir) begin : g_exact
-    dhn_sf_exact_set u_exact_set (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .advance_i(!stall),
-        .holders_i(f1_q.op.holders),
-        .set_o    (f3_exact)
-    );
-  end else begin : g_no_exact
-    assign f3_exact = '0;
-  end
-
   //--------------------------------------------------------------------------
-  // F2 narrow check
+  // F2 to F4 lookup
 
-  // Bank select as AND-OR, since every bank index is in range
-  logic [NarrowCodeW-1:0] f2_code;
-
-  always_comb begin
-    f2_code = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      f2_code |= (bank_of(f2_q.set) == BankW'(b)) ? narrow_code[b] : '0;
-    end
-  end
-
-  narrow_t f2_narrow;
-
-  dhn_sf_narrow_check #(
-      .CFG(CFG)
-  ) u_narrow_check (
-      .code_i        (f2_code),
-      .narrow_read_i (f2_q.valid && f2_q.narrow_read),
-      .partial_i     (dhn_sf_pkg::partial_tag(LineW'(f2_q.op.line[LineW-1:SetW]))),
-      .may_allocate_i(f2_q.may_allocate),
-      .region_hit_i  (f2_q.op.region_hit),
-      .walk_i        (f2_q.walk),
-      .walk_ways_i   (f2_q.walk_ways),
+  dhn_sf_lookup #(
+      .CFG          (CFG),
+      .stage_t      (stage_t),
+      .narrow_kept_t(narrow_kept_t),
+      .wide_t       (wide_t)
+  ) u_lookup (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .advance_i     (!stall),
+      .f1_i          (f1_q),
+      .narrow_code_i (narrow_code),
+      .wide_code_i   (wide_code),
+      .wide_read_o   (wide_read),
+      .excl_set_o    (excl_set_o),
+      .excl_ways_i   (excl_ways_i),
+      .bi_valid_i    (bi_valid_i),
+      .bi_line_i     (bi_line_i),
+      .choice_i      (choice_i),
       .way_enable_i  (way_enable_i),
       .way_draining_i(way_draining_i),
-      .payload_o     (f2_narrow.payload),
-      .valid_o       (f2_narrow.valid),
-      .match_o       (f2_narrow.match),
-      .free_o        (f2_narrow.free),
-      .read_o        (f2_narrow.read),
-      .single_err_o  (f2_narrow.single_err),
-      .double_err_o  (f2_narrow.double_err)
+      .f2_o          (f2),
+      .f3_o          (f3),
+      .f4_o          (f4),
+      .f4_victim_o   (f4_victim),
+      .f5_o          (f5),
+      .f5_narrow_o   (f5_narrow),
+      .f5_wide_o     (f5_wide),
+      .f5_exact_o    (f5_exact),
+      .f5_bi_match_o (f5_bi_match),
+      .f5_bi_index_o (f5_bi_index)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f3_q <= '0;
-      f4_q <= '0;
-      f3_narrow_q <= '0;
-      f4_narrow_q <= '0;
-      f3_exact_q <= '0;
-      f4_exact_q <= '0;
-    end else if (!stall) begin
-      f3_q <= f2_q;
-      f4_q <= f3_q;
-      f3_narrow_q <= f2_narrow;
-      f4_narrow_q <= f3_narrow_q;
-      f3_exact_q <= f3_exact;
-      f4_exact_q <= f3_exact_q;
-    end
-  end
 
   //--------------------------------------------------------------------------
-  // F3 wide read
+  // F5 decision and F6
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_wide_read
-    assign wide_read[b] = (f3_q.valid && !stall && bank_of(
-        f3_q.set
-    ) == BankW'(b)) ? f3_narrow_q.read : '0;
-  end
-
-  assign excl_set_o = f3_q.set;
-
-  //--------------------------------------------------------------------------
-  // F4 wide check
-
-  // The exclusion answer belongs to the operation that was in F3 last cycle.
-  // After a stall it is kept, because F3 has been asked again meanwhile.
-  logic [NumWays-1:0] excl_saved_q;
-  logic [NumWays-1:0] f4_excluded;
-
-  assign f4_excluded = stalled_q ? excl_saved_q : excl_ways_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      excl_saved_q <= '0;
-    end else begin
-      excl_saved_q <= f4_excluded;
-    end
-  end
-
-  logic [WideCodeW-1:0] f4_code[NumWays];
-
-  always_comb begin
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      f4_code[w] = '0;
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        f4_code[w] |= (bank_of(f4_q.set) == BankW'(b)) ? wide_code[b][w] : '0;
-      end
-    end
-  end
-
-  logic [PayloadW-1:0] f4_payload[NumWays];
-  logic [PartialW-1:0] f4_partial[NumWays];
-  wide_t f4_wide;
-
-  dhn_sf_wide_check #(
-      .CFG(CFG)
-  ) u_wide_check (
-      .code_i        (f4_code),
-      .read_i        (f4_narrow_q.read),
-      .narrow_valid_i(f4_narrow_q.valid),
-      .narrow_match_i(f4_narrow_q.match),
-      .rebuild_i     (f4_narrow_q.double_err),
-      .tag_i         (f4_q.op.line[LineW-1:SetW]),
-      .way_enable_i  (way_enable_i),
-      .way_draining_i(way_draining_i),
-      .excluded_i    (f4_excluded),
-      .payload_o     (f4_payload),
-      .single_err_o  (f4_wide.single_err),
-      .double_err_o  (f4_wide.double_err),
-      .hit_o         (f4_wide.hit),
-      .damaged_o     (f4_wide.damaged),
-      .hit_payload_o (f4_wide.hit_payload),
-      .valid_o       (f4_wide.valid),
-      .free_o        (f4_wide.free),
-      .movable_o     (f4_wide.movable),
-      .candidate_o   (f4_wide.candidate),
-      .partial_o     (f4_partial)
+  dhn_sf_resolve #(
+      .CFG          (CFG),
+      .op_t         (op_t),
+      .result_t     (result_t),
+      .stage_t      (stage_t),
+      .narrow_kept_t(narrow_kept_t),
+      .wide_t       (wide_t),
+      .write_t      (write_t)
+  ) u_resolve (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .f5_i                 (f5),
+      .f5_narrow_i          (f5_narrow),
+      .f5_wide_i            (f5_wide),
+      .f5_exact_i           (f5_exact),
+      .f5_bi_match_i        (f5_bi_match),
+      .f5_bi_index_i        (f5_bi_index),
+      .hold_o               (stall),
+      .result_valid_o       (result_valid_o),
+      .result_o             (result_o),
+      .bi_free_i            (bi_free_i),
+      .bi_alloc_valid_o     (bi_alloc_valid_o),
+      .bi_alloc_o           (bi_alloc_o),
+      .vsel_valid_o         (vsel_valid_o),
+      .vsel_entries_o       (vsel_entries_o),
+      .vsel_candidates_o    (vsel_candidates_o),
+      .vsel_way_i           (vsel_way_i),
+      .vsel_found_i         (vsel_found_i),
+      .inc_valid_o          (inc_valid_o),
+      .inc_line_o           (inc_line_o),
+      .inc_choice_o         (inc_choice_o),
+      .inc_index_i          (inc_index_i),
+      .dec_valid_o          (dec_valid_o),
+      .dec_index_o          (dec_index_o),
+      .walk_done_valid_o    (walk_done_valid_o),
+      .walk_done_set_o      (walk_done_set_o),
+      .walk_done_remaining_o(walk_done_remaining_o),
+      .walk_done_held_o     (walk_done_held_o),
+      .walk_done_damaged_o  (walk_done_damaged_o),
+      .f6_valid_o           (f6_valid),
+      .f6_write_o           (f6_write),
+      .f6_set_o             (f6_set),
+      .f6_data_o            (f6_data),
+      .ecc_event_o          (ecc_event_o),
+      .pipe_event_o         (pipe_event_o),
+      .entry_alloc_o        (entry_alloc_o),
+      .entry_free_o         (entry_free_o)
   );
-
-  for (genvar w = 0; w < NumWays; w++) begin : g_f4_pack
-    assign f4_wide.payload[w] = f4_payload[w];
-    assign f4_wide.partial[w] = f4_partial[w];
-  end
-
-  assign f4_wide.choice = choice_i;
-
-  // A possible victim is flagged from the raw hit and the narrow free vector,
-  // ahead of the syndromes. A rebuild always holds, because its free vector
-  // is known only from the wide entries. A rewrite pass ignores the raw hit,
-  // because the way that hits may be the damaged one it is replacing.
-  assign f4_wide.victim = f4_q.valid && f4_q.may_allocate && !f4_narrow_q.single_err
-      && (f4_narrow_q.double_err || ((f4_narrow_q.free == '0)
-          && ((f4_wide.hit == '0) || f4_q.op.pass == dhn_pkg::PassRewrite)));
-
-  // Back-invalidation compare, a stage ahead of its use. An entry that
-  // completes before F5 is masked there by its valid bit, and the match is
-  // masked again in every cycle that F5 holds, so a slot that is freed and
-  // taken again is never mistaken for the old entry. An entry allocated while
-  // the operation is in F4 comes from the operation in F5, whose set differs
-  // by the interlock, so it cannot match.
-  logic [BiEntries-1:0] f4_bi_match;
-  logic [BiIdxW-1:0] f4_bi_index;
-  logic [BiEntries-1:0] f5_bi_match_q;
-  logic [BiIdxW-1:0] f5_bi_index_q;
-
-  always_comb begin
-    f4_bi_index = '0;
-    for (int unsigned i = 0; i < BiEntries; i++) begin
-      f4_bi_match[i] = bi_valid_i[i] && bi_line_i[i] == f4_q.op.line;
-      f4_bi_index |= f4_bi_match[i] ? BiIdxW'(i) : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f5_bi_match_q <= '0;
-      f5_bi_index_q <= '0;
-    end else if (!stall) begin
-      f5_bi_match_q <= f4_bi_match;
-      f5_bi_index_q <= f4_bi_index;
-    end else begin
-      f5_bi_match_q <= f5_bi_match_q & bi_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f5_q <= '0;
-      f5_narrow_q <= '0;
-      f5_wide_q <= '0;
-      f5_exact_q <= '0;
-    end else if (!stall) begin
-      f5_q <= f4_q;
-      f5_narrow_q <= '{
-          payload: f4_narrow_q.payload,
-          read: f4_narrow_q.read,
-          single_err: f4_narrow_q.single_err,
-          double_err: f4_narrow_q.double_err
-      };
-      f5_wide_q <= f4_wide;
-      f5_exact_q <= f4_exact_q;
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // F5 decision
-
-  logic f5_emit;
-  logic f5_request;
-  logic f5_walk;
-
-  assign f5_emit = f5_q.valid && !stall;
-  assign f5_request = f5_emit && !f5_q.walk;
-  assign f5_walk = f5_emit && f5_q.walk;
-
-  // Hit entry
-  entry_t hit_entry;
-  logic [NumWays-1:0] clean_hit_ways;
-  logic clean_hit;
-  logic damaged;
-
-  dhn_sf_entry_unpack #(
-      .CFG(CFG)
-  ) u_hit_unpack (
-      .payload_i(f5_wide_q.hit_payload),
-      .set_i    (f5_q.set),
-      .entry_o  (hit_entry)
-  );
-
-  assign clean_hit_ways = f5_wide_q.hit & ~f5_wide_q.double_err;
-  assign clean_hit = clean_hit_ways != '0;
-  assign damaged = !clean_hit && f5_q.op.region_hit && (f5_wide_q.damaged != '0);
-
-  decision_t decision;
-
-  dhn_sf_decide #(
-      .CFG (CFG),
-      .op_t(op_t)
-  ) u_decide (
-      .op_i      (f5_q.op),
-      .hit_i     (clean_hit),
-      .entry_i   (hit_entry),
-      .damaged_i (damaged),
-      .exact_i   (f5_exact_q),
-      .decision_o(decision)
-  );
-
-  // Errors
-  logic narrow_single;
-  logic rebuild;
-  logic wide_single;
-  logic [NumWays-1:0] wide_single_way;
-  logic [NumWays-1:0] wide_double_way;
-  logic fix_error;
-
-  assign narrow_single = f5_narrow_q.single_err;
-  assign rebuild = f5_narrow_q.double_err;
-  assign wide_single = f5_wide_q.single_err != '0;
-  assign wide_single_way = lowest_way(f5_wide_q.single_err);
-  assign wide_double_way = lowest_way(f5_wide_q.double_err);
-  assign fix_error = narrow_single || wide_single;
-
-  // Back-invalidation check on the F4 compare
-  logic [BiEntries-1:0] bi_match;
-  logic bi_hit;
-  logic bi_free_q;
-
-  assign bi_match = f5_bi_match_q & bi_valid_i;
-  assign bi_hit   = !f5_q.walk && bi_match != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bi_free_q <= 1'b0;
-    end else begin
-      bi_free_q <= bi_free_i;
-    end
-  end
-
-  // Way for a new entry: the lowest free way, else the chosen victim
-  logic [NumWays-1:0] free_way;
-  logic have_free;
-  logic [NumWays-1:0] victim_way;
-  logic have_victim;
-  logic [NumWays-1:0] alloc_way;
-  logic [NumWays-1:0] entry_way;
-
-  assign free_way = lowest_way(f5_wide_q.free);
-  assign have_free = f5_wide_q.free != '0;
-  assign victim_way = NumWays'(1) << vsel_way_i;
-  assign have_victim = f5_wide_q.victim && bi_free_q && (f5_wide_q.candidate != '0);
-  assign alloc_way = have_free ? free_way : victim_way;
-  assign entry_way = decision.allocate ? alloc_way : clean_hit_ways;
-
-  // Outcome
-  dhn_pkg::pipe_outcome_e outcome;
-  logic proceed;
-  logic allocate;
-  logic use_victim;
-  logic freed;
-
-  always_comb begin
-    if (fix_error) begin
-      outcome = dhn_pkg::OutReplay;
-    end else if (bi_hit) begin
-      outcome = dhn_pkg::OutSleepBi;
-    end else if (decision.allocate && !have_free && !have_victim) begin
-      outcome = dhn_pkg::OutWait;
-    end else if (decision.allocate && f5_wide_q.choice.kind == dhn_pkg::RegNone) begin
-      outcome = dhn_pkg::OutReplay;
-    end else begin
-      outcome = dhn_pkg::OutProceed;
-    end
-  end
-
-  assign proceed = f5_request && outcome == dhn_pkg::OutProceed;
-  assign allocate = proceed && decision.allocate;
-  assign use_victim = allocate && !have_free;
-  assign freed = proceed && decision.entry_freed;
-
-  // Walk move: the lowest movable way of the walk
-  logic [NumWays-1:0] walk_way;
-  logic walk_move;
-
-  assign walk_way  = lowest_way(f5_wide_q.movable & f5_q.walk_ways);
-  assign walk_move = f5_walk && !fix_error && bi_free_q && walk_way != '0;
-
-  // Entry written back
-  entry_t next_entry;
-  logic [PayloadW-1:0] next_payload;
-
-  always_comb begin
-    next_entry = decision.next_entry;
-    next_entry.line = f5_q.op.line;
-    next_entry.region = decision.allocate ? inc_index_i : hit_entry.region;
-  end
-
-  dhn_sf_entry_pack #(
-      .CFG(CFG)
-  ) u_pack (
-      .entry_i  (next_entry),
-      .payload_o(next_payload)
-  );
-
-  // Narrow word written back. A rebuild starts from the wide entries.
-  logic [PartialW-1:0] f5_partial;
-  logic [ NarrowW-1:0] narrow_base;
-  logic [ NarrowW-1:0] narrow_next;
-  logic [ NumWays-1:0] slot_clear;
-  logic [ NumWays-1:0] slot_set;
-
-  assign f5_partial = dhn_sf_pkg::partial_tag(LineW'(f5_q.op.line[LineW-1:SetW]));
-
-  always_comb begin
-    narrow_base = f5_narrow_q.payload;
-    if (rebuild) begin
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        narrow_base[w*SlotW+:SlotW] = {f5_wide_q.partial[w], f5_wide_q.valid[w]};
-      end
-    end
-    slot_set = allocate ? entry_way : '0;
-    slot_clear = (freed ? entry_way : '0) | (walk_move ? walk_way : '0);
-    narrow_next = narrow_base;
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      if (slot_set[w]) begin
-        narrow_next[w*SlotW+:SlotW] = {f5_partial, 1'b1};
-      end else if (slot_clear[w]) begin
-        narrow_next[w*SlotW] = 1'b0;
-      end
-    end
-  end
-
-  write_t f5_write;
-  logic   f5_has_write;
-
-  always_comb begin
-    f5_write = '0;
-    f5_write.row = row_of(f5_q.set);
-    f5_write.narrow = narrow_next;
-    if (narrow_single) begin
-      f5_write.narrow_we = 1'b1;
-      f5_write.narrow = f5_narrow_q.payload;
-    end else if (wide_single) begin
-      f5_write.narrow_we = rebuild;
-      f5_write.ways = wide_single_way;
-      for (int unsigned w = 0; w < NumWays; w++) begin
-        f5_write.wide |= wide_single_way[w] ? f5_wide_q.payload[w] : '0;
-      end
-    end else begin
-      f5_write.narrow_we = rebuild || allocate || freed || walk_move;
-      if (proceed && (decision.write_entry || decision.allocate || decision.entry_freed)) begin
-        f5_write.ways = entry_way;
-        f5_write.wide = freed ? '0 : next_payload;
-      end else if (walk_move) begin
-        f5_write.ways = walk_way;
-      end
-    end
-  end
-
-  assign f5_has_write = f5_emit && (f5_write.narrow_we || f5_write.ways != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f6_valid_q <= 1'b0;
-      f6_write_q <= 1'b0;
-      f6_set_q   <= '0;
-      f6_data_q  <= '0;
-    end else begin
-      f6_valid_q <= f5_emit;
-      f6_write_q <= f5_has_write;
-      f6_set_q   <= f5_q.set;
-      f6_data_q  <= f5_write;
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // F5 results
-
-  // Victim select
-  dhn_pkg::dir_info_t way_info[NumWays];
-
-  for (genvar w = 0; w < NumWays; w++) begin : g_way_info
-    entry_t way_entry;
-    dhn_sf_entry_unpack #(
-        .CFG(CFG)
-    ) u_unpack (
-        .payload_i(f5_wide_q.payload[w]),
-        .set_i    (f5_q.set),
-        .entry_o  (way_entry)
-    );
-    assign way_info[w] = info_of(way_entry);
-  end
-
-  assign vsel_valid_o = stall;
-  assign vsel_entries_o = way_info;
-  assign vsel_candidates_o = f5_wide_q.candidate;
-
-  // Back-invalidation of a victim or a walked entry
-  logic [NumWays-1:0] moved_way;
-
-  assign moved_way = use_victim ? victim_way : walk_way;
-  assign bi_alloc_valid_o = use_victim || walk_move;
 
   // The tracker's clock gate opens a cycle ahead of a victim choice or move
-  assign bi_wake_o = (f4_q.valid && f4_q.walk) || f4_wide.victim || stall;
-
-  always_comb begin
-    bi_alloc_o = '0;
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      if (moved_way[w]) bi_alloc_o.entry = way_info[w];
-    end
-    bi_alloc_o.way = way_index(moved_way);
-  end
-
-  // Region commit
-  assign inc_valid_o = allocate;
-  assign inc_line_o = f5_q.op.line;
-  assign inc_choice_o = f5_wide_q.choice;
-  assign dec_valid_o = freed;
-  assign dec_index_o = hit_entry.region;
-
-  assign entry_alloc_o = allocate;
-  assign entry_free_o = freed || bi_alloc_valid_o;
-
-  // Result to the POC
-  always_comb begin
-    result_o = '0;
-    result_o.poc_idx = f5_q.op.poc_idx;
-    result_o.outcome = outcome;
-    result_o.bi_idx = f5_bi_index_q;
-    result_o.dir_hit = clean_hit;
-    if (outcome == dhn_pkg::OutProceed) begin
-      result_o.snoop_valid = decision.snoop_valid;
-      result_o.snoop_op = decision.snoop_op;
-      result_o.snoop_targets = decision.snoop_targets;
-      result_o.broadcast = decision.broadcast;
-      result_o.mem_read = decision.mem_read;
-      result_o.mem_write = decision.mem_write;
-      result_o.grant = decision.grant;
-      result_o.grant_state = decision.grant_state;
-      result_o.entry_freed = decision.entry_freed;
-      result_o.way = way_index(entry_way);
-    end
-  end
-
-  assign result_valid_o = f5_request;
-
-  // Walk progress
-  assign walk_done_valid_o = f5_walk;
-  assign walk_done_set_o = f5_q.set;
-  assign walk_done_remaining_o = f5_q.walk_ways & f5_wide_q.valid & ~(walk_move ? walk_way : '0);
-  assign walk_done_damaged_o = f5_q.walk_ways & f5_wide_q.double_err;
-
-  // Ways left for a later visit because an active POC entry recorded them. A
-  // narrow correctable error reads no wide way, so its pass only replays.
-  assign walk_done_held_o = narrow_single ? '0
-      : f5_q.walk_ways & f5_wide_q.valid & ~f5_wide_q.movable & ~f5_wide_q.double_err;
-
-  // Events
-  always_comb begin
-    pipe_event_o = '0;
-    pipe_event_o.valid = f5_request;
-    pipe_event_o.req_class = dhn_pkg::req_class(f5_q.op.op);
-    pipe_event_o.first_pass = f5_q.op.pass == dhn_pkg::PassLookup;
-    pipe_event_o.narrow_read = f5_q.narrow_read;
-    pipe_event_o.wide_ways_read = (WayW + 1)'($countones(f5_narrow_q.read));
-  end
-
-  always_comb begin
-    ecc_event_o = '0;
-    ecc_event_o.set = 16'(f5_q.set);
-    if (narrow_single || rebuild) begin
-      ecc_event_o.valid = f5_emit;
-      ecc_event_o.uncorrectable = rebuild && !narrow_single;
-    end else if (wide_single) begin
-      ecc_event_o.valid = f5_emit;
-      ecc_event_o.wide  = 1'b1;
-      ecc_event_o.way   = way_index(wide_single_way);
-    end else if (wide_double_way != '0) begin
-      ecc_event_o.valid = f5_emit;
-      ecc_event_o.uncorrectable = 1'b1;
-      ecc_event_o.wide = 1'b1;
-      ecc_event_o.way = way_index(wide_double_way);
-    end
-  end
+  assign bi_wake_o = (f4.valid && f4.walk) || f4_victim || stall;
 
   //--------------------------------------------------------------------------
   // F6 writes, bank queues and arrays
@@ -947,10 +451,10 @@ module dhn_sf_pipe #(
       .narrow_read_i  (narrow_read),
       .narrow_row_i   (row_of(f1_q.set)),
       .wide_read_i    (wide_read),
-      .wide_row_i     (row_of(f3_q.set)),
-      .push_i         (f6_write_q),
-      .push_bank_i    (bank_of(f6_set_q)),
-      .push_data_i    (f6_data_q),
+      .wide_row_i     (row_of(f3.set)),
+      .push_i         (f6_write),
+      .push_bank_i    (bank_of(f6_set)),
+      .push_data_i    (f6_data),
       .walk_write_i   (walk_write_q.valid),
       .walk_init_i    (walk_write_q.init),
       .walk_row_i     (walk_write_q.row),
@@ -1027,61 +531,8 @@ module dhn_sf_pipe #(
   end
   a_one_result_per_op: assert property (requests_open_q == requests_in_front);
 
-  // Way choices
-  a_hit_onehot: assert property (f5_q.valid |-> $onehot0(clean_hit_ways));
-  a_bi_match_onehot: assert property (f4_q.valid |-> $onehot0(f4_bi_match));
-
-  // The registered compare equals a compare made in F5
-  logic [BiEntries-1:0] bi_match_now;
-  always_comb begin
-    for (int unsigned i = 0; i < BiEntries; i++) begin
-      bi_match_now[i] = bi_valid_i[i] && bi_line_i[i] == f5_q.op.line;
-    end
-  end
-  a_bi_match_current: assert property (f5_q.valid |-> bi_match == bi_match_now);
-  a_entry_way_onehot: assert property (proceed && (decision.write_entry || decision.allocate
-      || decision.entry_freed) |-> $onehot(entry_way));
-  a_victim_expected: assert property (use_victim |-> f5_wide_q.victim && second_q);
-  a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_q.candidate != '0));
-  a_victim_candidate: assert property (use_victim |-> (f5_wide_q.candidate & victim_way) != '0);
-  a_region_miss_no_hit: assert property (f5_request && !f5_q.op.region_hit |-> !clean_hit);
-
-  // F2 forms the read mask against the ways enabled in its own cycle, so a way
-  // that has just been closed can still be read once from F3
-  logic [NumWays-1:0] f3_enable_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f3_enable_q <= '0;
-    end else if (!stall) begin
-      f3_enable_q <= way_enable_i;
-    end
-  end
-  a_read_enabled: assert property (f3_q.valid |-> (f3_narrow_q.read & ~f3_enable_q) == '0);
   a_way_init_disabled: assert property (walk_write_q.valid && !walk_write_q.init
       |-> (walk_write_q.ways & way_enable_i) == '0);
-  a_walk_left_unmoved: assert property (walk_done_valid_o
-      |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0
-          && (walk_done_held_o & walk_done_damaged_o) == '0);
-
-  // Narrow word matches the wide entries written with it
-  for (genvar w = 0; w < NumWays; w++) begin : g_consistency
-    // Only the state and partial tag are compared
-    // verilator lint_off UNUSEDSIGNAL
-    entry_t written;
-    // verilator lint_on UNUSEDSIGNAL
-    dhn_sf_entry_unpack #(
-        .CFG(CFG)
-    ) u_check_unpack (
-        .payload_i(f6_data_q.wide),
-        .set_i    (f6_set_q),
-        .entry_o  (written)
-    );
-    a_narrow_matches_wide: assert property (f6_write_q && f6_data_q.narrow_we && f6_data_q.ways[w]
-        |-> f6_data_q.narrow[w*SlotW] == (written.state != dhn_pkg::DirI)
-            && (written.state == dhn_pkg::DirI
-                || f6_data_q.narrow[w*SlotW+1+:PartialW]
-                    == dhn_sf_pkg::partial_tag(LineW'(written.line[LineW-1:SetW]))));
-  end
   // verilog_format: on
 `endif
 

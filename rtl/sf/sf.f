@@ -8,4 +8,6 @@ rtl/sf/dhn_sf_narrow_check.sv
 rtl/sf/dhn_sf_wide_check.sv
 rtl/sf/dhn_sf_exact_set.sv
 rtl/sf/dhn_sf_decide.sv
+rtl/sf/dhn_sf_lookup.sv
+rtl/sf/dhn_sf_resolve.sv
 rtl/sf/dhn_sf_pipe.sv
