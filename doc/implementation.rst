@@ -20,7 +20,7 @@ front end, ``abc_speed`` mapped at the 1,739 ps clock) at full size, in both
 builds, and then times the netlist with OpenSTA at the slow corner (SS,
 0.63 V, 100 C). We synthesize unit by unit because the slice top level is not
 complete yet, and because the largest units alone (``dhn_poc`` at 122,000
-cells, ``dhn_region_filter`` and ``dhn_sf_pipe`` at 82,000) add up to far more
+cells, ``dhn_sf_pipe`` at 105,000 and ``dhn_region_filter`` at 82,000) add up to far more
 than the 40,000 cells that the flow takes in one piece. ``make synth-<unit>``
 runs one unit. The target fails when a unit does not synthesize or has
 negative setup slack, after all units have run.
@@ -211,13 +211,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +1,021
      - ``poc_job_i`` to ``bi_job_ready_o`` (7)
    * - ``dhn_sf_pipe``
-     - 81,862
-     - 5,663
+     - 104,961
+     - 10,718
      - 272
-     - 207,143
-     - -2,641
-     - +589
-     - Write queue ``read_ptr_q`` to a wide macro's ``wd_in`` (15)
+     - 210,675
+     - +275
+     - +584
+     - ``bi_valid_i`` to ``bi_alloc_o`` (17)
    * - ``dhn_poc``
      - 122,461
      - 10,087
@@ -243,13 +243,46 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +802
      - ``buf_query_txn_i`` to ``buf_query_idx_o`` (14)
 
-The one failing path is the write data of the wide filter arrays. A raw data
-bit and then its SECDED check bit each drive the 64 wide macros of a bank
-(16 ways of four fakeram_256x64 rows) with no buffering, and those two nets
-take 3.1 ns of the 4.3 ns. The logic on the path is about 700 ps, so
-placement will recover most of it, but a net across 64 macros will still
-cost a buffer tree and long wires. At 512 sets each bank has only 16 wide
-macros, so ``make pnr`` does not show the full-size fan-out.
+The pipeline alone has also been run in the Pointer build, measured by
+``make synth-dhn_sf_pipe`` on ``DhnPtrCfg``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 8 8 10 10 10 24
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Area
+     - Worst slack
+     - reg2reg slack
+     - Worst path (levels)
+   * - ``dhn_sf_pipe``
+     - 126,873
+     - 12,694
+     - 272
+     - 389,392
+     - +230
+     - +592
+     - ``bi_valid_i`` to ``bi_alloc_o`` (18)
+
+Every unit meets timing at synthesis. The wide arrays' write data used to
+fail by 2,641 ps, because one register drove the 64 wide macros of a bank
+(16 ways of four fakeram_256x64 rows). Each wide way now keeps its own copy
+of the bank write queue's head codeword, so a write data net drives the four
+macros of one way, and the worst path into a macro pin (``to_mem``) has
++766 ps. The copies (16 ways of 62 bits in each of four banks, 3,968 flops in
+Full-map) account for most of the growth of ``dhn_sf_pipe`` from 5,663 to
+10,718 flops and from 81,862 to 104,961 cells. At 512 sets each bank has
+only 16 wide macros, so ``make pnr`` does not show the full-size fan-out.
+
+The back-invalidation line compare now runs in F4, and F5 only masks the
+registered match with ``bi_valid_i``. The loop from the BI tracker through
+the pipeline and back has at least 1,151 + 666 + 862 - 2,086 = +593 ps before
+wires (``bi_valid_o`` of ``dhn_victim_bi``, the pipeline's
+``bi_alloc_valid_o`` and the tracker's ``bi_alloc_valid_i``), against +128 ps
+with the compare in F5, and ``bi_line_i`` itself has +980 ps.
 
 The split of F4 and F5 holds at synthesis. The region filter's covering
 choice (``choice_o``, +485 ps) meets the pipeline's ``choice_i`` with at
@@ -301,9 +334,15 @@ What has been run and what has not
 ==================================
 
 ``make synth`` has been run on ``DhnFullCfg`` for the ten units in the table.
-``dhn_atomic_alu``, ``dhn_io_port`` and the slice top level do not exist yet,
-and the whole slice has not been synthesized. The Pointer build
-(``DhnPtrCfg``) has not been synthesized. ``make pnr`` has been run on
+The ``dhn_sf_pipe`` rows come from a later ``make synth-dhn_sf_pipe`` in both
+builds, after the write data copies, the folded partial tag, the F4 BI
+compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
+tracker's port slacks in the BI loop above come from
+``make synth-dhn_victim_bi`` on ``DhnFullCfg`` run at the same time. The other
+units' rows predate those changes. ``dhn_atomic_alu``, ``dhn_io_port`` and the
+slice top level do not exist yet, and the whole slice has not been
+synthesized. No unit other than ``dhn_sf_pipe`` has been synthesized in the
+Pointer build (``DhnPtrCfg``). ``make pnr`` has been run on
 ``dhn_victim_bi`` only. ``dhn_poc`` and ``dhn_region_filter`` do not shrink
 at 512 sets and stay past 40,000 cells, so they need a reduced layout
 configuration (fewer POC entries and region registers), which does not exist
