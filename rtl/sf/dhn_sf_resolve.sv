@@ -477,7 +477,9 @@ module dhn_sf_resolve #(
   default disable iff (!rst_ni);
 
   // Way choices
-  a_hit_onehot: assert property (f5_i.valid |-> $onehot0(clean_hit_ways));
+  // Tags are compared raw, so a correctable error can make a second way hit.
+  // The operation then replays without deciding.
+  a_hit_onehot: assert property (f5_i.valid && !fix_error |-> $onehot0(clean_hit_ways));
   a_entry_way_onehot: assert property (proceed && (decision.write_entry || decision.allocate
       || decision.entry_freed) |-> $onehot(entry_way));
   a_victim_expected: assert property (use_victim |-> f5_wide_i.victim && second_q);

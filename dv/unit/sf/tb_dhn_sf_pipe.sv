@@ -1600,6 +1600,24 @@ module tb_dhn_sf_pipe #(
     // The damaged way is never a victim
     for (int i = 0; i < 6; i++) run(ReqReadShared, line_at(set, 'h610 + i), 3);
     check(way_line[set][way] == line, "damaged way kept");
+
+    // A flipped tag bit makes a neighbouring tag hit as well when a full set
+    // is read whole. The operation replays on the error and then hits once.
+    set = 0;
+    line = line_at(set, 'h910);
+    run(ReqReadShared, line, 0);
+    for (int i = 1; i < NumWays - 1; i++) run(ReqReadShared, line_at(set, 'h910 + 'h10 * i), 1);
+    inject_done_seen = 1'b0;
+    inject(1'b1, 1'b0);
+    run(ReqReadShared, line_at(set, 'h911), 2);
+    check(inject_done_seen && set_full(set), "neighbouring tag written with a flipped bit");
+    way = entry_of(line_at(set, 'h911)).way;
+    wide_error[set][way] = 1;
+    id = add_op(ReqReadShared, line, 3);
+    wait_idle();
+    check(ops[id].replays == 1 && ops[id].last_outcome == OutProceed && ops[id].last_result.dir_hit,
+          "a second raw hit replays once");
+    check(code_clean(256'(wide_word(set, way)), PayloadW), "neighbouring way corrected");
   endtask
 
 
