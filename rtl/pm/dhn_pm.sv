@@ -44,7 +44,8 @@ module dhn_pm #(
     input  logic                     bi_wake_i,
     output logic                     bi_clk_o,
 
-    // Filter ways
+    // Filter ways. Enabled ways are looked up, and draining ones among them
+    // take no allocations and are never victims.
     output logic [NumWays-1:0] way_enable_o,
     output logic [NumWays-1:0] way_draining_o,
     output logic [NumWays-1:0] way_power_off_o,
