@@ -87,9 +87,13 @@ from ``make measure``.
      - Random mixes of every built request type with backpressure on every
        channel, and resets in mid-traffic with an access in the first allowed
        cycle after each.
-   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``*_io``, ``flush``, ``drain``
-     - The same with far atomics, the I/O ports and the walks, which are not
-       built yet. These are known issues.
+   * - ``flush``, ``drain``
+     - Flushes under traffic while one agent holds back its CompAcks, and a
+       drain under traffic with power-off, a late power-good, the way init
+       walk and a narrow rebuild, each followed by the invariant check.
+   * - ``mix``, ``reset_traffic``, ``*_atomic``, ``*_io``
+     - The same with far atomics and the I/O ports, which are not built yet.
+       These are known issues.
    * - ``latency``
      - Accept to ARVALID on an idle slice.
 
