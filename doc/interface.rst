@@ -1690,7 +1690,9 @@ write clears the register).
      - ARM
      - 0
      - RW
-     - Write 1 to arm. It reads 1 until the injection has happened.
+     - Write 1 to arm. It reads 1 until the injection has happened, and
+       meanwhile a write with ARM clear changes nothing, so an armed
+       injection cannot be withdrawn.
    * - ECC_INJECT
      - WIDE
      - 1

@@ -8,12 +8,14 @@
   localparam logic [ApbAddrW-1:0] RegMinWays = 12'h038;
   localparam logic [ApbAddrW-1:0] RegOccupancy = 12'h03C;
   localparam logic [ApbAddrW-1:0] RegClockGate = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegRevisitWait = 12'h044;
   localparam logic [ApbAddrW-1:0] RegMemErrLog = 12'h070;
   localparam logic [ApbAddrW-1:0] RegMemErrAddrLo = 12'h074;
   localparam logic [ApbAddrW-1:0] RegMemErrAddrHi = 12'h078;
 
-  localparam int unsigned NumCounters = 38;
+  localparam int unsigned NumCounters = 45;
   localparam int unsigned CounterBiEntries = 34;
+  localparam int unsigned CounterGatedFirst = 40;
 
   localparam logic [ApbDataW-1:0] StatusInitDone = 32'h1;
   localparam logic [ApbDataW-1:0] StatusFlushBusy = 32'h2;
@@ -62,8 +64,9 @@
     map.push_back('{"MIN_WAYS", RegMinWays, AccessRw, 32'h1, 32'h1F});
     map.push_back('{"OCCUPANCY", RegOccupancy, AccessRo, 32'h0, 32'h0});
     map.push_back('{"CLOCK_GATE", RegClockGate, AccessRw, 32'hF, 32'hF});
+    map.push_back('{"REVISIT_WAIT", RegRevisitWait, AccessRw, 32'h40, 32'hFFFF});
     map.push_back('{"IRQ_STATUS", RegIrqStatus, AccessW1c, 32'h0, 32'h0});
-    map.push_back('{"IRQ_ENABLE", RegIrqEnable, AccessRw, 32'h0, 32'h7});
+    map.push_back('{"IRQ_ENABLE", RegIrqEnable, AccessRw, 32'h0, 32'hF});
     map.push_back('{"ECC_LOG", RegEccLog, AccessW1c, 32'h0, 32'h0});
     map.push_back('{"ECC_CORR_COUNT", RegEccCorrCount, AccessWc, 32'h0, 32'h0});
     map.push_back('{"ECC_UNCORR_COUNT", RegEccUncorrCount, AccessWc, 32'h0, 32'h0});
@@ -76,6 +79,12 @@
       map.push_back('{$sformatf("counter %0d %s", index / 2, (index % 2 != 0) ? "high" : "low"),
                       RegCounters + ApbAddrW'(4 * index), AccessRo, 32'h0, 32'h0});
     end
+  endfunction
+
+  // Low words of the counters that count cycles (CYCLES and the gated cycles)
+  function automatic bit counts_cycles(logic [ApbAddrW-1:0] offset);
+    int unsigned number = (int'(offset) - int'(RegCounters)) / 8;
+    return offset >= RegCounters && offset[2] == 1'b0 && (number == 0 || number >= CounterGatedFirst);
   endfunction
 
   function automatic bit mapped(logic [ApbAddrW-1:0] addr, const ref reg_spec_t map[$]);
@@ -107,8 +116,8 @@
       tb_check(dhn_tb_top.u_apb.last_wait_states == 1 && !slverr,
                $sformatf("%s read from cycle 1: %0d wait states, PSLVERR %0d", map[index].name,
                          dhn_tb_top.u_apb.last_wait_states, slverr));
-      if (map[index].offset == RegCounters) begin
-        tb_check(data < 4, $sformatf("CYCLES reads %0d in cycle 3 after reset", data));
+      if (counts_cycles(map[index].offset)) begin
+        tb_check(data < 4, $sformatf("%s reads %0d in cycle 3 after reset", map[index].name, data));
       end else begin
         tb_check(data == map[index].reset, $sformatf("%s reads %08h in cycle 3 after reset, reset value %08h",
                                                      map[index].name, data, map[index].reset));
@@ -136,7 +145,9 @@
     patterns[4] = $urandom;
     foreach (map[index]) begin
       logic [ApbDataW-1:0] kept = map[index].reset;
-      if (map[index].access != AccessRw) continue;
+      // ECC_INJECT keeps ARM and ignores other writes until an injection
+      // happens, which needs traffic, so the pm unit test covers it
+      if (map[index].access != AccessRw || map[index].offset == RegEccInject) continue;
       foreach (patterns[pattern]) begin
         logic [ApbDataW-1:0] expected = patterns[pattern] & map[index].writable;
         if (map[index].offset == RegWayEnable && expected == '0) expected = kept;
@@ -151,6 +162,10 @@
       apb_raw(1'b1, map[index].offset, map[index].reset, 4'hF, data, slverr);
     end
     apb_poll(RegWayStatus, AllWays, '1, 2000);
+
+    // The patterns with CTRL.FLUSH set started flushes, which set FLUSH_DONE
+    apb_poll(RegStatus, 32'h0, StatusFlushBusy, 4000);
+    apb_write_reg(RegIrqStatus, 32'hF);
 
     // Address bits [1:0], strb and prot are ignored
     apb_raw(1'b1, RegLowWm | 12'h3, 32'h1234, 4'h0, data, slverr);
@@ -170,7 +185,7 @@
     // every one reads its reset value afterwards.
     foreach (map[index]) begin
       logic [ApbDataW-1:0] previous;
-      if (map[index].access == AccessRw || map[index].offset == RegCounters
+      if (map[index].access == AccessRw || counts_cycles(map[index].offset)
           || map[index].offset == RegCounters + 4) begin
         continue;
       end
