@@ -346,8 +346,8 @@
   // chain when the BI entry is made (the first case of the design review).
   task automatic victim_atomic(int requester, line_t line);
     push_atomic(requester, line, 8, ReqAtomicAdd, 64'd1);
-    push_idle(0, 2);
-    push_load(0, line);
+    push_idle(2 % NumAgents, 2);
+    push_load(2 % NumAgents, line);
   endtask
 
   task automatic victim_io_read(int requester, line_t line);
@@ -361,7 +361,7 @@
     line_t line = fresh();
     string states[7] = '{"I", "S", "S", "U", "U", "O", "O"};
     string row = (kind == 0) ? {"IoRead ", states[state]} :
-        (kind == 1) ? {"I/O full write ", states[state]} : {"I/O partial write ", states[state]};
+        (kind == 2) ? {"I/O partial write ", states[state]} : {"I/O full write ", states[state]};
     longint count_before = row_count(row);
     string next_row;
     longint next_before;
@@ -378,12 +378,10 @@
         repeat (LineBytes) data.push_back(8'($urandom));
         io_wait(io_submit(port, 1'b1, 4'(port), line_addr(line), 3, data), resp, data);
         tb_check(resp == RespOkay, $sformatf("narrow full-line write answered %0d", resp));
-        row = {"I/O full write ", states[state]};
       end
     endcase
     settle();
-    if (kind != 3) expect_row(row, count_before);
-    else tb_check(row_count(row) > count_before, $sformatf("a full line in narrow beats was not a \"%s\"", row));
+    expect_row(row, count_before);
     if (kind == 0) begin
       next_row = (state == 0) ? "ReadShared I" : (state inside {1, 2}) ? "ReadShared S" :
           (state inside {3, 4}) ? "ReadShared U" : "ReadShared O";
