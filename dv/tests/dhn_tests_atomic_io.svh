@@ -327,18 +327,25 @@
   // Accept to ARVALID of every atomic opcode on an idle slice
   task automatic test_latency_atomic();
     req_op_e ops[5] = '{ReqAtomicAdd, ReqAtomicSwap, ReqAtomicCompare, ReqAtomicMin, ReqAtomicMax};
+    line_t lines[$];
     dhn_tb_top.stall_pct = 0;
     dhn_tb_top.u_mem.fixed_latency = 100;
     fixed_mesh(1);
     foreach (ops[index]) begin
-      measure_latency($sformatf("region miss, %s", ops[index].name()), fresh(), 6, ops[index], index % NumAgents);
+      lines.push_back(fresh());
+      measure_latency($sformatf("region miss, %s", ops[index].name()), lines[$], 6, ops[index], index % NumAgents);
     end
     apb_write_reg(RegCtrl, 32'h2);
     foreach (ops[index]) begin
-      measure_latency($sformatf("lookup without snoop, %s on I", ops[index].name()), fresh(), 9, ops[index],
+      lines.push_back(fresh());
+      measure_latency($sformatf("lookup without snoop, %s on I", ops[index].name()), lines[$], 9, ops[index],
                       index % NumAgents);
     end
     apb_write_reg(RegCtrl, 32'h0);
+
+    // Read the lines back, so the new values are checked in memory too
+    foreach (lines[index]) push_load(1 % NumAgents, lines[index]);
+    settle();
   endtask
 
   // Back-invalidation sweeps. An atomic to the victim line is followed by a
