@@ -315,7 +315,7 @@
       apb_read(12'h070, data);
       tb_check(data[0] && data[1] && data[3:2] == 2'd2, $sformatf("MEM_ERR_LOG %08h after a write SLVERR", data));
       apb_read(12'h074, data);
-      tb_check(data == line_addr(line) & 32'hFFFF_FFFF, $sformatf("MEM_ERR_ADDR_LO %08h for line %0h", data, line));
+      tb_check(data == 32'(line_addr(line)), $sformatf("MEM_ERR_ADDR_LO %08h for line %0h", data, line));
       apb_write_reg(12'h070, 32'h1);
       apb_write_reg(RegIrqStatus, 32'h7);
 
