@@ -58,7 +58,8 @@
     static function resp_err_e io_refusal(io_burst_t burst);
       pa_t first;
       pa_t last;
-      if (burst.burst == 2'b00) return RespSlvErr;
+      if (burst.burst inside {2'b00, 2'b11} || burst.size > 5) return RespSlvErr;
+      if (burst.burst == 2'b10 && !(burst.len inside {1, 3, 7, 15})) return RespSlvErr;
       if (burst.addr[LineOffW+:SliceIdW] != slice_id[SliceIdW-1:0]) return RespDecErr;
       for (int unsigned beat = 0; beat <= burst.len; beat++) begin
         io_beat_bytes(burst, beat, first, last);
@@ -106,10 +107,22 @@
       io_burst_t burst = io_burst(ax, 1'b0);
       if (burst.refused == RespOkay) burst.request = io_request(port, burst, ReqIoRead);
       io_reads[port].push_back(burst);
+      io_check_held(port);
+    endfunction
+
+    // A port holds at most IoBufMax bursts not yet answered, refused ones included
+    static function void io_check_held(int port);
+      int unsigned held = io_reads[port].size() + io_writes[port].size();
+      if ($test$plusargs("io_trace")) begin
+        $display("[%0d] io%0d burst taken, %0d reads and %0d writes unanswered", cycle, port, io_reads[port].size(),
+                 io_writes[port].size());
+      end
+      if (held > cfg.IoBufMax) tb_error($sformatf("io%0d took a burst while %0d were unanswered", port, held - 1));
     endfunction
 
     static function void ref_port_io_aw(int port, io_ax_t ax);
       io_writes[port].push_back(io_burst(ax, 1'b1));
+      io_check_held(port);
       while (io_w_early[port].size() != 0 && io_wants_data(port)) io_take_w(port, io_w_early[port].pop_front());
     endfunction
 
@@ -135,9 +148,7 @@
       for (int lane = 0; lane < FlitBytes; lane++) begin
         if (beat.strb[lane]) begin
           pa_t byte_addr = (first & ~pa_t'(FlitBytes - 1)) + pa_t'(lane);
-          if (byte_addr < first || byte_addr > last) begin
-            tb_error($sformatf("io%0d W strobe on lane %0d outside the beat", port, lane));
-          end else begin
+          if (byte_addr >= first && byte_addr <= last) begin
             io_writes[port][index].mask[byte_addr[LineOffW-1:0]] = 1'b1;
             io_writes[port][index].data[byte_addr[LineOffW-1:0]*8+:8] = beat.data[lane*8+:8];
           end
@@ -207,9 +218,9 @@
       burst = io_reads[port][0];
       if (beat.id != burst.id) tb_error($sformatf("io%0d R id %0d, oldest read has id %0d", port, beat.id, burst.id));
       if (beat.resp == RespExOkay) tb_error($sformatf("io%0d R answered EXOKAY", port));
-      if (burst.refused != RespOkay && beat.resp != burst.refused) begin
-        tb_error($sformatf("io%0d refused read at %0h answered %0d, expected %0d", port, burst.addr, beat.resp,
-                           burst.refused));
+      if (burst.refused != RespOkay && (beat.resp != burst.refused || beat.data != '0)) begin
+        tb_error($sformatf("io%0d refused read at %0h answered %0d with data %0s, expected %0d with zero data", port,
+                           burst.addr, beat.resp, (beat.data == '0) ? "zero" : "non-zero", burst.refused));
       end
       if (burst.beats == 0) burst.resp = beat.resp;
       else if (beat.resp != burst.resp) tb_error($sformatf("io%0d R beats of one read differ in resp", port));

@@ -38,20 +38,20 @@ module dhn_tb_io #(
   int unsigned r_expected_beats[NumIds][int unsigned];
   int unsigned r_beat_count[NumIds];
 
-  longint writes_done;
-  longint reads_done;
-  longint unexpected;
+  longint writes_done = 0;
+  longint reads_done = 0;
+  longint unexpected = 0;
 
   // Bursts that a caller has started and not yet seen answered, and the
   // resets seen, so that a burst cut off by a reset ends without an error
-  int unsigned open_bursts;
-  int unsigned generation;
-  longint abandoned;
+  int unsigned open_bursts = 0;
+  int unsigned generation = 0;
+  longint abandoned = 0;
 
   always @(negedge rst_ni) generation++;
 
   // Bursts that a test has queued for this port and not yet seen answered
-  int unsigned queued;
+  int unsigned queued = 0;
 
   function automatic bit idle();
     return open_bursts == 0 && traffic_ops == 0 && queued == 0;
@@ -61,10 +61,10 @@ module dhn_tb_io #(
   // bursts overlap. Most bursts are INCR or WRAP within one line, with every
   // size and start, and a few are FIXED, exclusive, or refused.
   localparam int unsigned MaxWorkers = 8;
-  int unsigned traffic_ops;
+  int unsigned traffic_ops = 0;
   int unsigned traffic_workers = 4;
-  line_t traffic_base;
-  int unsigned traffic_lines;
+  line_t traffic_base = 0;
+  int unsigned traffic_lines = 1;
   int unsigned traffic_write_pct = 50;
   int unsigned traffic_odd_pct = 4;
 
@@ -170,6 +170,9 @@ module dhn_tb_io #(
     int unsigned waited = 0;
     int unsigned born = generation;
 
+    // A burst begun in the time step that releases reset waits for the
+    // release, or the reset branch above would clear its ticket
+    while (!rst_ni) @(posedge clk_i);
     resp = RespOkay;
     open_bursts++;
     while (aw_busy && born == generation) @(posedge clk_i);
@@ -256,6 +259,9 @@ module dhn_tb_io #(
     int unsigned waited = 0;
     int unsigned born = generation;
 
+    // A burst begun in the time step that releases reset waits for the
+    // release, or the reset branch above would clear its ticket
+    while (!rst_ni) @(posedge clk_i);
     resp = RespOkay;
     data.delete();
     open_bursts++;

@@ -21,10 +21,10 @@
   resp_err_e io_job_resp[int];
   bit io_job_done[int];
   int io_queue[2][$];
-  int io_next_handle;
-  int unsigned io_jobs_open;
+  int io_next_handle = 0;
+  int unsigned io_jobs_open = 0;
 
-  int io_workers_started;
+  int io_workers_started = 0;
 
   task automatic io_worker();
     int port = io_workers_started++ % 2;
@@ -440,6 +440,8 @@
       io_wait(io_submit(port, 1'b0, 4'd5, line_addr(line) ^ (PaW'(1) << LineOffW), 5, none, 64, 1'b0, 1'b1), resp,
               data);
       tb_check(resp == RespSlvErr, $sformatf("io%0d FIXED read of another slice's line answered %0d", port, resp));
+      io_wait(io_submit(port, 1'b0, 4'd4, line_addr(line), 3, none, 24, 1'b1), resp, data);
+      tb_check(resp == RespSlvErr, $sformatf("io%0d WRAP read of three beats answered %0d", port, resp));
       io_wait(io_submit(port, 1'b0, 4'd6, line_addr(line, 48), 5, none, 32), resp, data);
       tb_check(resp == RespDecErr, $sformatf("io%0d read across a line answered %0d", port, resp));
       data.delete();
@@ -705,10 +707,10 @@
   endtask
 
   // Line rate of one port for back-to-back full-line reads, then writes
-  longint rate_first;
-  longint rate_last;
-  bit rate_watch;
-  bit rate_writes;
+  longint rate_first = -1;
+  longint rate_last = -1;
+  bit rate_watch = 0;
+  bit rate_writes = 0;
 
   always @(posedge clk) begin
     if (rate_watch && !rate_writes) begin
