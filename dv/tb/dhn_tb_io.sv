@@ -135,6 +135,64 @@ module dhn_tb_io #(
     end
   end
 
+  // Response collection and ready backpressure
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_o.b_ready <= 1'b0;
+      req_o.r_ready <= 1'b0;
+      req_o.aw_valid <= 1'b0;
+      req_o.w_valid <= 1'b0;
+      req_o.ar_valid <= 1'b0;
+      for (int id = 0; id < NumIds; id++) begin
+        b_issued[id] = 0;
+        b_done[id] = 0;
+        r_issued[id] = 0;
+        r_done[id] = 0;
+        r_beat_count[id] = 0;
+        b_resps[id].delete();
+        r_beats[id].delete();
+        r_resps[id].delete();
+        r_last_ok[id].delete();
+        r_expected_beats[id].delete();
+      end
+      aw_busy = 1'b0;
+      ar_busy = 1'b0;
+    end else begin
+      if (rsp_i.b_valid && req_o.b_ready) begin
+        automatic int unsigned id = rsp_i.b.id;
+        if (b_done[id] >= b_issued[id]) begin
+          unexpected++;
+          tb_error($sformatf("%s B on id %0d with no write open", Name, id));
+        end else begin
+          b_resps[id][b_done[id]] = rsp_i.b.resp;
+          b_done[id]++;
+        end
+      end
+      if (rsp_i.r_valid && req_o.r_ready) begin
+        automatic int unsigned id = rsp_i.r.id;
+        automatic int unsigned ticket = r_done[id];
+        if (ticket >= r_issued[id]) begin
+          unexpected++;
+          tb_error($sformatf("%s R on id %0d with no read open", Name, id));
+        end else begin
+          for (int lane = 0; lane < LaneBytes; lane++) r_beats[id][ticket].push_back(rsp_i.r.data[lane*8+:8]);
+          if (rsp_i.r.resp > r_resps[id][ticket]) r_resps[id][ticket] = rsp_i.r.resp;
+          r_beat_count[id]++;
+          if (rsp_i.r.last) begin
+            r_last_ok[id][ticket] = (r_beat_count[id] == r_expected_beats[id][ticket]);
+            r_beat_count[id] = 0;
+            r_done[id]++;
+          end else if (r_beat_count[id] >= r_expected_beats[id][ticket]) begin
+            tb_error($sformatf("%s R on id %0d runs past %0d beats without RLAST", Name, id,
+                               r_expected_beats[id][ticket]));
+          end
+        end
+      end
+      req_o.b_ready <= !chance(stall_pct);
+      req_o.r_ready <= !chance(stall_pct);
+    end
+  end
+
   // Beat address of an INCR or WRAP burst
   function automatic addr_t beat_addr(addr_t start, int unsigned size, int unsigned beats, bit wrap,
                                       int unsigned beat, bit fixed = 1'b0);
