@@ -21,10 +21,10 @@
   resp_err_e io_job_resp[int];
   bit io_job_done[int];
   int io_queue[2][$];
-  int io_next_handle;
-  int unsigned io_jobs_open;
+  int io_next_handle = 0;
+  int unsigned io_jobs_open = 0;
 
-  int io_workers_started;
+  int io_workers_started = 0;
 
   task automatic io_worker();
     int port = io_workers_started++ % 2;
@@ -315,7 +315,7 @@
       apb_read(12'h070, data);
       tb_check(data[0] && data[1] && data[3:2] == 2'd2, $sformatf("MEM_ERR_LOG %08h after a write SLVERR", data));
       apb_read(12'h074, data);
-      tb_check(data == line_addr(line) & 32'hFFFF_FFFF, $sformatf("MEM_ERR_ADDR_LO %08h for line %0h", data, line));
+      tb_check(data == 32'(line_addr(line)), $sformatf("MEM_ERR_ADDR_LO %08h for line %0h", data, line));
       apb_write_reg(12'h070, 32'h1);
       apb_write_reg(RegIrqStatus, 32'h7);
 
@@ -327,18 +327,25 @@
   // Accept to ARVALID of every atomic opcode on an idle slice
   task automatic test_latency_atomic();
     req_op_e ops[5] = '{ReqAtomicAdd, ReqAtomicSwap, ReqAtomicCompare, ReqAtomicMin, ReqAtomicMax};
+    line_t lines[$];
     dhn_tb_top.stall_pct = 0;
     dhn_tb_top.u_mem.fixed_latency = 100;
     fixed_mesh(1);
     foreach (ops[index]) begin
-      measure_latency($sformatf("region miss, %s", ops[index].name()), fresh(), 6, ops[index], index % NumAgents);
+      lines.push_back(fresh());
+      measure_latency($sformatf("region miss, %s", ops[index].name()), lines[$], 6, ops[index], index % NumAgents);
     end
     apb_write_reg(RegCtrl, 32'h2);
     foreach (ops[index]) begin
-      measure_latency($sformatf("lookup without snoop, %s on I", ops[index].name()), fresh(), 9, ops[index],
+      lines.push_back(fresh());
+      measure_latency($sformatf("lookup without snoop, %s on I", ops[index].name()), lines[$], 9, ops[index],
                       index % NumAgents);
     end
     apb_write_reg(RegCtrl, 32'h0);
+
+    // Read the lines back, so the new values are checked in memory too
+    foreach (lines[index]) push_load(1 % NumAgents, lines[index]);
+    settle();
   endtask
 
   // Back-invalidation sweeps. An atomic to the victim line is followed by a
@@ -346,8 +353,8 @@
   // chain when the BI entry is made (the first case of the design review).
   task automatic victim_atomic(int requester, line_t line);
     push_atomic(requester, line, 8, ReqAtomicAdd, 64'd1);
-    push_idle(0, 2);
-    push_load(0, line);
+    push_idle(2 % NumAgents, 2);
+    push_load(2 % NumAgents, line);
   endtask
 
   task automatic victim_io_read(int requester, line_t line);
@@ -361,7 +368,7 @@
     line_t line = fresh();
     string states[7] = '{"I", "S", "S", "U", "U", "O", "O"};
     string row = (kind == 0) ? {"IoRead ", states[state]} :
-        (kind == 1) ? {"I/O full write ", states[state]} : {"I/O partial write ", states[state]};
+        (kind == 2) ? {"I/O partial write ", states[state]} : {"I/O full write ", states[state]};
     longint count_before = row_count(row);
     string next_row;
     longint next_before;
@@ -378,12 +385,10 @@
         repeat (LineBytes) data.push_back(8'($urandom));
         io_wait(io_submit(port, 1'b1, 4'(port), line_addr(line), 3, data), resp, data);
         tb_check(resp == RespOkay, $sformatf("narrow full-line write answered %0d", resp));
-        row = {"I/O full write ", states[state]};
       end
     endcase
     settle();
-    if (kind != 3) expect_row(row, count_before);
-    else tb_check(row_count(row) > count_before, $sformatf("a full line in narrow beats was not a \"%s\"", row));
+    expect_row(row, count_before);
     if (kind == 0) begin
       next_row = (state == 0) ? "ReadShared I" : (state inside {1, 2}) ? "ReadShared S" :
           (state inside {3, 4}) ? "ReadShared U" : "ReadShared O";
@@ -435,6 +440,8 @@
       io_wait(io_submit(port, 1'b0, 4'd5, line_addr(line) ^ (PaW'(1) << LineOffW), 5, none, 64, 1'b0, 1'b1), resp,
               data);
       tb_check(resp == RespSlvErr, $sformatf("io%0d FIXED read of another slice's line answered %0d", port, resp));
+      io_wait(io_submit(port, 1'b0, 4'd4, line_addr(line), 3, none, 24, 1'b1), resp, data);
+      tb_check(resp == RespSlvErr, $sformatf("io%0d WRAP read of three beats answered %0d", port, resp));
       io_wait(io_submit(port, 1'b0, 4'd6, line_addr(line, 48), 5, none, 32), resp, data);
       tb_check(resp == RespDecErr, $sformatf("io%0d read across a line answered %0d", port, resp));
       data.delete();
@@ -700,10 +707,10 @@
   endtask
 
   // Line rate of one port for back-to-back full-line reads, then writes
-  longint rate_first;
-  longint rate_last;
-  bit rate_watch;
-  bit rate_writes;
+  longint rate_first = -1;
+  longint rate_last = -1;
+  bit rate_watch = 0;
+  bit rate_writes = 0;
 
   always @(posedge clk) begin
     if (rate_watch && !rate_writes) begin
