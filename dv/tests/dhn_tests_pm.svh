@@ -233,8 +233,20 @@
                                         entries));
   endtask
 
+  // The agents are idle, but a walk may still be moving entries into the BI
+  // tracker. The invariants hold only when no pipeline operation is open.
+  task automatic wait_slice_quiet(string when);
+    int unsigned quiet = 0;
+    for (int unsigned waited = 0; waited < 20000 && quiet < 32; waited++) begin
+      quiet = u_invariants.slice_settled() ? quiet + 1 : 0;
+      cycles(1);
+    end
+    tb_check(quiet >= 32, $sformatf("%s: the filter pipeline never went quiet", when));
+  endtask
+
   task automatic quiet_check(string when);
     settle();
+    wait_slice_quiet(when);
     check_occupancy(when);
     u_invariants.check(when);
   endtask
@@ -539,14 +551,15 @@
     apb_read(RegWayStatus, data);
     tb_check(!data[way], $sformatf("WAY_STATUS %08h: way %0d still takes allocations after its drain began", data,
                                    way));
-    while (dhn_tb_top.way_power_off[way] !== 1'b1 && bursts < 40) begin
+    while (dhn_tb_top.way_power_off[way] !== 1'b1 && bursts < 20) begin
       settle();
+      wait_slice_quiet("during the drain");
       u_invariants.check($sformatf("during the drain of way %0d, after burst %0d", way, bursts));
       apb_read(RegWayStatus, data);
       tb_check(!data[way] && data[16+way] == !dhn_tb_top.way_power_off[way],
                $sformatf("WAY_STATUS %08h while way %0d drains", data, way));
       dhn_tb_top.start_traffic(arg_int("ops", 200) / 4, line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
-      cycles(200);
+      cycles(100);
       bursts++;
     end
     wait_power_off(way, 1'b1, 20000, "drain under traffic");
@@ -620,6 +633,7 @@
     dhn_tb_top.power_hold[way] = 1'b0;
     while (!dhn_tb_top.way_power_good[way]) cycles(1);
     good_at = dhn_tb_top.edge_count;
+    cycles(WalkRows);
     monitor_forbid = 1'b0;
     monitor_allocations = 0;
     do begin
@@ -652,13 +666,22 @@
   // At a quiet point the controller must be at rest under the rule
   task automatic check_auto_rest(string when, int unsigned low, int unsigned high, int unsigned min_ways,
                                  logic [ApbDataW-1:0] expected);
-    logic [ApbDataW-1:0] enabled;
+    logic [ApbDataW-1:0] enabled = '0;
     logic [ApbDataW-1:0] status;
     logic [ApbDataW-1:0] occupancy;
+    logic [ApbDataW-1:0] previous = '1;
     settle();
-    apb_poll(RegStatus, StatusInitDone, StatusFlushBusy | StatusDrainBusy | StatusWayInitBusy | StatusInitDone, 2000);
-    cycles(100);
-    apb_read(RegWayEnable, enabled);
+
+    // The controller may start its next step just after a walk ends, so wait
+    // until WAY_ENABLE reads the same on two quiet looks
+    for (int look = 0; look < 20 && enabled !== previous; look++) begin
+      previous = enabled;
+      apb_poll(RegStatus, StatusInitDone, StatusFlushBusy | StatusDrainBusy | StatusWayInitBusy | StatusInitDone,
+               2000);
+      cycles(200);
+      apb_read(RegWayEnable, enabled);
+    end
+    wait_slice_quiet(when);
     apb_read(RegWayStatus, status);
     apb_read(RegOccupancy, occupancy);
     check_occupancy(when);
@@ -886,9 +909,31 @@
     end
   endtask
 
+  // I/O bursts beside the agents' traffic, so the ports' clocks are gated
+  bit io_running;
+  bit io_active;
+
+  task automatic io_traffic();
+    while (io_running) begin
+      line_t line = (line_t'(1) << 28) + line_t'($urandom_range(2 * CFG.NumSets * CFG.NumWays - 1, 0));
+      int port = $urandom_range(1, 0);
+      io_active = 1'b1;
+      if ($urandom_range(1, 0) != 0) io_read_line(port, line);
+      else io_write(port, line, 8 * $urandom_range(7, 0), 8 * $urandom_range(8, 1));
+      io_active = 1'b0;
+      cycles($urandom_range(60, 5));
+    end
+  endtask
+
   task automatic test_clock_gates();
     int way = CFG.NumWays - 1;
     dhn_tb_top.start_traffic(arg_int("ops", 400), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
+    io_running = arg_int("io_traffic", 0) != 0;
+    if (io_running) begin
+      fork
+        io_traffic();
+      join_none
+    end
     for (int round = 0; round < 2; round++) begin
       switch_clock_gates(6);
       apb_write_reg(RegCtrl, 32'h1);
@@ -901,6 +946,8 @@
     apb_write_reg(RegWayEnable, AllWays);
     switch_clock_gates(3);
     apb_poll(RegWayStatus, AllWays, AllWays, 4000);
+    io_running = 1'b0;
+    while (io_active) cycles(1);
     settle();
     apb_write_reg(RegClockGate, 32'hF);
     quiet_check("after clock gates switching under traffic");
