@@ -103,8 +103,9 @@ and fail when their target is missed.
      - A flush of a quiet slice that holds dirty, shared and owned lines.
        Afterwards no narrow valid bit is set, every region count is zero, no
        agent holds a line, memory holds the latest value of every line,
-       OCCUPANCY reads 0 and BI_ENTRIES grew by the number of entries. A
-       second flush after traffic does the same.
+       every region register is free, OCCUPANCY reads 0, BI_ENTRIES grew by
+       the number of entries and FLUSH_DONE raised ``irq_o``. A second flush
+       after traffic does the same.
    * - ``flush_traffic``
      - Both builds. A flush beside traffic that reaches only half the sets,
        while one agent holds anchor lines in the other half that only the
@@ -116,8 +117,9 @@ and fail when their target is missed.
      - Both builds. A way drains under traffic with held snoops and
        CompAcks. The invariants are checked at a quiet point after every
        burst until the way powers off, and the way takes no entry from the
-       start of its drain. Afterwards the way holds no valid entry and traffic
-       goes on without it.
+       start of its drain. Afterwards the way holds no valid entry, WAY_DRAINS
+       and later WAY_ENABLES have each counted one, and traffic goes on
+       without the way.
    * - ``way_enable_late``, ``way_enable_never``
      - A drained way is enabled under traffic with its power-good held low
        for many times the way-init walk, or for good. Meanwhile the way is
@@ -143,8 +145,12 @@ and fail when their target is missed.
        words while it is off, the way is enabled again, and a narrow
        double-bit error makes one set be rebuilt from the wide ways (design
        review DR-7). The invariants must hold afterwards.
-   * - ``clock_gates``
+   * - ``clock_gates``, ``clock_gates_units``
      - CLOCK_GATE switched at random under traffic, two flushes and a drain.
+       While a unit's bit is 0 its GATED counter must not move, and on an
+       idle slice every unit whose bit is 1 has its clock stopped for most
+       cycles. The second test adds far atomics and I/O bursts to the
+       traffic.
    * - ``reset_walks``
      - A reset of the slice during the init walk, a flush, a drain, a way
        waiting for power-good and the first cycles of the way-init walk. After

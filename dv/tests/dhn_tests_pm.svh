@@ -8,12 +8,17 @@
   localparam logic [ApbAddrW-1:0] RegMinWays = 12'h038;
   localparam logic [ApbAddrW-1:0] RegOccupancy = 12'h03C;
   localparam logic [ApbAddrW-1:0] RegClockGate = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegRevisitWait = 12'h044;
   localparam logic [ApbAddrW-1:0] RegMemErrLog = 12'h070;
   localparam logic [ApbAddrW-1:0] RegMemErrAddrLo = 12'h074;
   localparam logic [ApbAddrW-1:0] RegMemErrAddrHi = 12'h078;
 
-  localparam int unsigned NumCounters = 38;
+  localparam int unsigned NumCounters = 45;
   localparam int unsigned CounterBiEntries = 34;
+  localparam int unsigned CounterWayDrains = 38;
+  localparam int unsigned CounterWayEnables = 39;
+  localparam int unsigned CounterGated = 40;
+  localparam int unsigned NumGated = 5;
 
   localparam logic [ApbDataW-1:0] StatusInitDone = 32'h1;
   localparam logic [ApbDataW-1:0] StatusFlushBusy = 32'h2;
@@ -21,6 +26,7 @@
   localparam logic [ApbDataW-1:0] StatusWayInitBusy = 32'h8;
 
   localparam int unsigned WalkRows = CFG.NumSets / CFG.NumBanks;
+  localparam int unsigned DrainGrace = 24;
   localparam logic [ApbDataW-1:0] AllWays = ApbDataW'((64'h1 << CFG.NumWays) - 1);
 
   // Register map as the specification gives it
@@ -62,8 +68,9 @@
     map.push_back('{"MIN_WAYS", RegMinWays, AccessRw, 32'h1, 32'h1F});
     map.push_back('{"OCCUPANCY", RegOccupancy, AccessRo, 32'h0, 32'h0});
     map.push_back('{"CLOCK_GATE", RegClockGate, AccessRw, 32'hF, 32'hF});
+    map.push_back('{"REVISIT_WAIT", RegRevisitWait, AccessRw, 32'h40, 32'hFFFF});
     map.push_back('{"IRQ_STATUS", RegIrqStatus, AccessW1c, 32'h0, 32'h0});
-    map.push_back('{"IRQ_ENABLE", RegIrqEnable, AccessRw, 32'h0, 32'h7});
+    map.push_back('{"IRQ_ENABLE", RegIrqEnable, AccessRw, 32'h0, 32'hF});
     map.push_back('{"ECC_LOG", RegEccLog, AccessW1c, 32'h0, 32'h0});
     map.push_back('{"ECC_CORR_COUNT", RegEccCorrCount, AccessWc, 32'h0, 32'h0});
     map.push_back('{"ECC_UNCORR_COUNT", RegEccUncorrCount, AccessWc, 32'h0, 32'h0});
@@ -166,20 +173,24 @@
     tb_check(data == AllWays, $sformatf("WAY_ENABLE took %08h while AUTO_WAYS was set", data));
     apb_write_reg(RegCtrl, 32'h0);
 
-    // Writes to read-only and clear-type registers. Nothing is logged, so
-    // every one reads its reset value afterwards.
+    // Writes to read-only and clear-type registers. The flush started by the
+    // CTRL write above has set FLUSH_DONE, and nothing else is logged.
+    apb_read(RegIrqStatus, data);
+    tb_check(data == 32'h8, $sformatf("IRQ_STATUS %08h after a flush of an empty slice", data));
+    // The CYCLES and GATED counters run on an idle slice, so a counter
+    // must only not have gone back.
     foreach (map[index]) begin
       logic [ApbDataW-1:0] previous;
-      if (map[index].access == AccessRw || map[index].offset == RegCounters
-          || map[index].offset == RegCounters + 4) begin
-        continue;
-      end
+      logic [ApbDataW-1:0] expected;
+      bit counter = map[index].offset >= RegCounters;
+      if (map[index].access == AccessRw) continue;
       apb_raw(1'b0, map[index].offset, '0, '0, previous, slverr);
       apb_raw(1'b1, map[index].offset, 32'hFFFF_FFFF, 4'hF, data, slverr);
       tb_check(!slverr, $sformatf("write to %s got PSLVERR", map[index].name));
       apb_raw(1'b0, map[index].offset, '0, '0, data, slverr);
-      tb_check(data == previous, $sformatf("%s changed from %08h to %08h on a write", map[index].name, previous,
-                                           data));
+      expected = (map[index].access == AccessRo) ? previous : 32'h0;
+      tb_check(counter ? data >= previous : data == expected,
+               $sformatf("%s reads %08h after a write of all ones, %08h before", map[index].name, data, previous));
     end
     tb_check(dhn_tb_top.irq === 1'b0, "irq_o is high with nothing logged");
 
@@ -251,11 +262,13 @@
     u_invariants.check(when);
   endtask
 
-  // Memory holds the latest value of every line the model has seen
+  // Memory holds the latest value of every line the model has seen that no
+  // agent holds dirty
   function automatic void check_memory(string when);
     int unsigned wrong = 0;
     foreach (ref_model::versions[line]) begin
       line_t pa_line = (line << SliceIdW) | line_t'(slice_id);
+      if (holders.exists(line) && holders[line].dirty != '0) continue;
       if (dhn_tb_top.u_mem.read_line(pa_line) !== ref_model::value_of(line)) begin
         if (wrong++ < 4) tb_error($sformatf("%s: memory holds a stale copy of line %0h", when, line));
       end
@@ -276,6 +289,9 @@
     end
     tb_check(valid_ways == 0, $sformatf("%s: %0d directory entries are still valid", when, valid_ways));
     tb_check(counted == 0, $sformatf("%s: region registers still count %0d entries", when, counted));
+    for (int region = 0; region < CFG.NumRegions; region++) begin
+      tb_check(!u_invariants.region_valid(region), $sformatf("%s: region register %0d is not free", when, region));
+    end
     tb_check(holders.size() == 0, $sformatf("%s: agents still hold %0d lines", when, holders.size()));
     check_memory(when);
   endfunction
@@ -360,6 +376,7 @@
 
   // Flush of a quiet slice: afterwards nothing is cached anywhere
   task automatic test_flush_result();
+    logic [ApbDataW-1:0] data;
     line_t lines[$];
     bit held[line_t];
     longint unsigned bi_before;
@@ -370,7 +387,16 @@
     check_occupancy("before the flush");
     void'(flush_snapshot());
     counter_read(CounterBiEntries, bi_before);
+    apb_write_reg(RegIrqEnable, 32'h8);
     run_flush("flush of a quiet slice");
+    cycles(2);
+    tb_check(dhn_tb_top.irq === 1'b1, "irq_o is low after a flush with FLUSH_DONE enabled");
+    apb_read(RegIrqStatus, data);
+    tb_check(data == 32'h8, $sformatf("IRQ_STATUS %08h after a flush", data));
+    apb_write_reg(RegIrqStatus, 32'h8);
+    cycles(2);
+    tb_check(dhn_tb_top.irq === 1'b0, "irq_o stays high after FLUSH_DONE was cleared");
+    apb_write_reg(RegIrqEnable, 32'h0);
     settle();
     void'(model_entries(held));
     tb_check(flush_left_behind("flush of a quiet slice") == 0, "the flush left entries behind");
@@ -537,7 +563,13 @@
     int unsigned bursts = 0;
     logic [ApbDataW-1:0] data;
     longint unsigned bi_before;
+    longint unsigned drains_before;
+    longint unsigned drains_after;
+    longint unsigned enables_before;
+    longint unsigned enables_after;
     counter_read(CounterBiEntries, bi_before);
+    counter_read(CounterWayDrains, drains_before);
+    counter_read(CounterWayEnables, enables_before);
     dhn_tb_top.holds_running = 1'b1;
     fork
       dhn_tb_top.toggle_holds();
@@ -546,7 +578,10 @@
     cycles(800);
     tb_check(way_entries(way) != 0, $sformatf("way %0d holds nothing before its drain", way));
     apb_write_reg(RegWayEnable, AllWays & ~(32'h1 << way));
-    cycles(4);
+
+    // An allocation that chose the way before the write took effect may
+    // still be on its way through the pipeline and write queue
+    cycles(4 + DrainGrace);
     watch_way(way, 1'b1);
     apb_read(RegWayStatus, data);
     tb_check(!data[way], $sformatf("WAY_STATUS %08h: way %0d still takes allocations after its drain began", data,
@@ -571,6 +606,9 @@
     tb_check(data[way] == 1'b1, $sformatf("WAY_POWER %08h after way %0d powered off", data, way));
     apb_read(RegStatus, data);
     tb_check(data[2] == 1'b0, $sformatf("STATUS %08h still shows a drain", data));
+    counter_read(CounterWayDrains, drains_after);
+    tb_check(drains_after == drains_before + 1, $sformatf("WAY_DRAINS counted %0d drains for one",
+                                                          drains_after - drains_before));
 
     // Traffic goes on with the way off
     dhn_tb_top.start_traffic(arg_int("ops", 200), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
@@ -582,6 +620,9 @@
     monitor_way = -1;
     apb_write_reg(RegWayEnable, AllWays);
     apb_poll(RegWayStatus, AllWays, AllWays, 4000);
+    counter_read(CounterWayEnables, enables_after);
+    tb_check(enables_after == enables_before + 1, $sformatf("WAY_ENABLES counted %0d enables for one",
+                                                            enables_after - enables_before));
     quiet_check("after the drained way came back");
   endtask
 
@@ -599,6 +640,8 @@
     logic [ApbDataW-1:0] data;
     longint enabled_at;
     longint good_at;
+    longint unsigned enables_before;
+    longint unsigned enables_after;
     dhn_tb_top.start_traffic(60, line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
     settle();
     drain_quietly(way);
@@ -607,6 +650,7 @@
     dhn_tb_top.power_hold[way] = 1'b1;
     dhn_tb_top.start_traffic(arg_int("ops", 300), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
     cycles(100);
+    counter_read(CounterWayEnables, enables_before);
     apb_write_reg(RegWayEnable, AllWays);
     wait_power_off(way, 1'b0, 8, "re-enable");
 
@@ -641,6 +685,9 @@
     end while (!data[way] && dhn_tb_top.edge_count - good_at < 4000);
     enabled_at = dhn_tb_top.edge_count;
     tb_check(data[way], $sformatf("way %0d not enabled 4000 cycles after its power-good", way));
+    counter_read(CounterWayEnables, enables_after);
+    tb_check(enables_after == enables_before + 1, $sformatf("WAY_ENABLES counted %0d enables for one",
+                                                            enables_after - enables_before));
     tb_check(enabled_at - good_at >= 1 + WalkRows, $sformatf("way %0d enabled %0d cycles after its power-good rose",
                                                              way, enabled_at - good_at));
     dhn_tb_top.start_traffic(arg_int("ops", 300), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
@@ -874,6 +921,11 @@
     ->u_invariants.scramble_now;
     cycles(2);
     u_invariants.scramble_way = -1;
+    for (int check_set = 0; check_set < CFG.NumSets; check_set++) begin
+      tb_check(WideWordBits'(u_invariants.wide_word(check_set, way))
+               == u_invariants.scramble_words[check_set%CFG.NumBanks][check_set/CFG.NumBanks],
+               $sformatf("the arbitrary word did not reach set %0d of way %0d", check_set, way));
+    end
     apb_write_reg(RegWayEnable, AllWays);
     apb_poll(RegWayStatus, AllWays, AllWays, 4000);
     tb_check(way_entries(way) == 0, $sformatf("way %0d came back with %0d valid entries", way, way_entries(way)));
@@ -897,15 +949,63 @@
   endtask
 
   // Clock gates forced on and released under traffic and walks
+  // GATED counters of the atomics ALU, the I/O ports, the walk engine and
+  // the BI tracker. The last two share the WALK bit of CLOCK_GATE.
+  task automatic gated_read(output longint unsigned counts[NumGated]);
+    for (int unit = 0; unit < NumGated; unit++) counter_read(CounterGated + unit, counts[unit]);
+  endtask
+
+  function automatic bit gate_allowed(logic [ApbDataW-1:0] value, int unit);
+    return value[(unit < 3) ? unit : 3];
+  endfunction
+
+  // Each setting is held for a while. A unit whose bit is 0 must not have
+  // its clock stopped in that time.
   task automatic switch_clock_gates(int unsigned times);
     for (int unsigned index = 0; index < times; index++) begin
       logic [ApbDataW-1:0] value = ApbDataW'($urandom_range(15, 0));
       logic [ApbDataW-1:0] data;
+      longint unsigned counts_before[NumGated];
+      longint unsigned counts_after[NumGated];
       apb_write_reg(RegClockGate, value);
       cycles(4);
       apb_read(RegClockGate, data);
       tb_check(data == value, $sformatf("CLOCK_GATE reads %08h after writing %08h", data, value));
+      gated_read(counts_before);
       cycles($urandom_range(150, 20));
+      gated_read(counts_after);
+      for (int unit = 0; unit < NumGated; unit++) begin
+        if (!gate_allowed(value, unit)) begin
+          tb_check(counts_after[unit] == counts_before[unit],
+                   $sformatf("GATED counter %0d rose by %0d with CLOCK_GATE %0h", unit,
+                             counts_after[unit] - counts_before[unit], value));
+        end
+      end
+      gated_clock_checks++;
+    end
+  endtask
+
+  int unsigned gated_clock_checks;
+
+  // An idle slice stops every clock it may, and none it may not
+  task automatic check_idle_gates(logic [ApbDataW-1:0] value);
+    longint unsigned counts_before[NumGated];
+    longint unsigned counts_after[NumGated];
+    int unsigned idle = 400;
+    apb_write_reg(RegClockGate, value);
+    cycles(8);
+    gated_read(counts_before);
+    cycles(idle);
+    gated_read(counts_after);
+    for (int unit = 0; unit < NumGated; unit++) begin
+      longint unsigned stopped = counts_after[unit] - counts_before[unit];
+      if (gate_allowed(value, unit)) begin
+        tb_check(stopped > idle / 2, $sformatf("idle unit %0d had its clock stopped for %0d of %0d cycles", unit,
+                                            stopped, idle));
+      end else begin
+        tb_check(stopped == 0, $sformatf("unit %0d had its clock stopped for %0d cycles with CLOCK_GATE %0h", unit,
+                                         stopped, value));
+      end
     end
   endtask
 
@@ -949,7 +1049,10 @@
     io_running = 1'b0;
     while (io_active) cycles(1);
     settle();
-    apb_write_reg(RegClockGate, 32'hF);
+    wait_slice_quiet("after clock gates switching");
+    check_idle_gates(32'h0);
+    check_idle_gates(32'h5);
+    check_idle_gates(32'hF);
     quiet_check("after clock gates switching under traffic");
   endtask
 
