@@ -121,7 +121,8 @@ four banks.
      - Read the wide ways whose partial tag matched, or every enabled way for
        a victim search, a narrow uncorrectable error or a walk.
    * - F4
-     - Wide SECDED, full tag compare, covering region search.
+     - Wide SECDED, full tag compare, covering region search, BI line
+       compare.
    * - F5
      - Decision: next directory state, victim, region commit, snoop, memory
        and grant plans to the POC. A victim holds F5 for a second cycle.
@@ -134,7 +135,10 @@ F1 to F6 and in the bank write queues, ``6 + NumBanks x WriteQueueDepth``
 lock slots) and the POC never issues into a locked set or into the set it
 issued last cycle. Writes wait in a small queue per bank and take any cycle in
 which their SRAM is not being read. A queued write keeps its set locked until
-it is done.
+it is done. The head of each queue sits in a register, and its wide codeword
+is copied into one register per way, loaded only when the head writes that
+way. Each copy then drives the data pins of its own way's macros (four at full
+size) rather than all 64 wide macros of the bank.
 
 The raw tags are compared in F4 while the syndrome is computed. An operation
 whose syndrome is non-zero and correctable makes no decision. Its F6 writes
@@ -150,7 +154,14 @@ Entry formats
 -------------
 
 The narrow word of a set holds, for each way, a valid bit and the partial
-tag tag[5:0], under one SECDED code (16 x 7 + 8 = 120 bits). The wide entry
+tag, under one SECDED code (16 x 7 + 8 = 120 bits). The partial tag is the
+whole tag folded into six bits by XOR (``dhn_sf_pkg::partial_tag``). Taking
+only tag[5:0] would make lines that sit a power of two apart share it. For
+example, per-agent buffers placed 512 MiB apart differ only from tag[8]
+upwards, so every agent's lines of a set would match each other's slots, and
+a lookup would read a wide way for nearly every request. The fold is formed
+from a flop in F2 and F5, and from the raw wide word in F4 when the narrow word
+is rebuilt. The wide entry
 is the authoritative copy. Every change of an entry, freeing included, is
 written to its wide way, and the narrow word always equals what the wide
 entries imply.
@@ -303,9 +314,16 @@ entry of its line chain, at whose head it was placed when it was created.
 
 An entry accepted before the victim was chosen may still meet it later,
 because POC entries learn their set and way only from their own lookup. Every
-operation therefore checks the BI addresses in F5 and, on a match, goes back
-to sleep in its place in the chain. The flush and drain walks use the same
-candidate rules and come back to a way that an active POC entry had recorded.
+operation therefore checks the BI addresses, and F5 sends one that matches
+back to sleep in its place in the chain. The lines are compared in F4 and the
+match is registered into F5, where it is masked with the entries' valid bits
+in every cycle that F5 holds, so an entry that completes in between no longer
+counts. An entry allocated in between cannot match. Every BI entry comes from
+the operation in F5 (its victim or walked entry, of its own set), and the
+interlock keeps that set apart from the set in F4.
+
+The flush and drain walks use the same candidate rules and come back to a way
+that an active POC entry had recorded.
 
 Buffer and entry reservations
 =============================
