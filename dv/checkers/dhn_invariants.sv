@@ -189,12 +189,7 @@ module dhn_invariants #(
   longint free_and_widen;
   longint zero_and_widen_same;
 
-  longint last_widening;
-  longint last_zero;
-
   always @(posedge clk_i) begin
-    if (rst_ni && region_widening()) last_widening <= cycle;
-    if (rst_ni && region_reaching_zero() >= 0) last_zero <= cycle;
     if (rst_ni && region_widening() && region_reaching_zero() >= 0) begin
       if (region_reaching_zero() == region_widened()) zero_and_widen_same <= zero_and_widen_same + 1;
       else free_and_widen <= free_and_widen + 1;

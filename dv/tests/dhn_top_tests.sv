@@ -485,8 +485,6 @@ module dhn_top_tests #(
         push_load(2 % NumAgents, w);
         settle();
         u_invariants.check($sformatf("after a BI beside a widening %0d cycles later", offset));
-        $display("region_widen pass %0d offset %0d: last widening in cycle %0d, last count to zero in cycle %0d",
-                 variant, offset, u_invariants.last_widening, u_invariants.last_zero);
         if (widen_hits(variant) != hits_before) begin
           $display("cover: a count reached zero beside a widening of %s register, W sent %0d cycles after V",
                    (variant == 0) ? "the same" : "another", offset);
