@@ -185,9 +185,13 @@ and fail when their target is missed.
        STATUS.FLUSH_BUSY clears.
    * - ``drain_traffic``
      - Both builds. A way drains under traffic with held snoops and
-       CompAcks. The invariants are checked at a quiet point after every
-       burst until the way powers off, and the way takes no entry from the
-       start of its drain. Afterwards the way holds no valid entry, WAY_DRAINS
+       CompAcks. Every agent holds back its CompAcks as the drain starts and
+       REVISIT_WAIT is long, so the walk passes over entries and the drain
+       stays open across quiet points. The invariants are checked at a quiet
+       point after every burst until the way powers off, at least one of
+       them inside the drain, and the way takes no entry from 24 cycles after
+       the WAY_ENABLE write (an allocation already past its way choice may
+       still land). Afterwards the way holds no valid entry, WAY_DRAINS
        and later WAY_ENABLES have each counted one, and traffic goes on
        without the way.
    * - ``way_enable_late``, ``way_enable_never``

@@ -557,10 +557,14 @@
   endtask
 
   // Drain under traffic, with the invariants checked at a quiet point after
-  // every burst of traffic until the way is off
+  // every burst of traffic until the way is off. Every agent holds back its
+  // CompAcks around the start of the drain, so the walk passes over entries
+  // with requests in progress, and a long REVISIT_WAIT keeps the drain open
+  // across the quiet points.
   task automatic test_drain_traffic();
     int way = CFG.NumWays - 1;
     int unsigned bursts = 0;
+    int unsigned checks_in_drain = 0;
     logic [ApbDataW-1:0] data;
     longint unsigned bi_before;
     longint unsigned drains_before;
@@ -570,13 +574,12 @@
     counter_read(CounterBiEntries, bi_before);
     counter_read(CounterWayDrains, drains_before);
     counter_read(CounterWayEnables, enables_before);
-    dhn_tb_top.holds_running = 1'b1;
-    fork
-      dhn_tb_top.toggle_holds();
-    join_none
+    apb_write_reg(RegRevisitWait, 32'd4000);
     dhn_tb_top.start_traffic(arg_int("ops", 200), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
     cycles(800);
     tb_check(way_entries(way) != 0, $sformatf("way %0d holds nothing before its drain", way));
+    for (int agent = 0; agent < NumAgents; agent++) hold_acks[agent] = 1'b1;
+    cycles(60);
     apb_write_reg(RegWayEnable, AllWays & ~(32'h1 << way));
 
     // An allocation that chose the way before the write took effect may
@@ -586,9 +589,16 @@
     apb_read(RegWayStatus, data);
     tb_check(!data[way], $sformatf("WAY_STATUS %08h: way %0d still takes allocations after its drain began", data,
                                    way));
+    cycles(100);
+    for (int agent = 0; agent < NumAgents; agent++) hold_acks[agent] = 1'b0;
+    dhn_tb_top.holds_running = 1'b1;
+    fork
+      dhn_tb_top.toggle_holds();
+    join_none
     while (dhn_tb_top.way_power_off[way] !== 1'b1 && bursts < 20) begin
       settle();
       wait_slice_quiet("during the drain");
+      checks_in_drain += (dhn_tb_top.way_power_off[way] !== 1'b1);
       u_invariants.check($sformatf("during the drain of way %0d, after burst %0d", way, bursts));
       apb_read(RegWayStatus, data);
       tb_check(!data[way] && data[16+way] == !dhn_tb_top.way_power_off[way],
@@ -597,7 +607,10 @@
       cycles(100);
       bursts++;
     end
+    $display("drain under traffic: %0d quiet checks while way %0d was still draining", checks_in_drain, way);
+    tb_check(checks_in_drain != 0, "no quiet point fell inside the drain");
     wait_power_off(way, 1'b1, 20000, "drain under traffic");
+    apb_write_reg(RegRevisitWait, 32'h40);
     tb_check(way_entries(way) == 0, $sformatf("way %0d powered off with %0d valid entries", way, way_entries(way)));
     apb_read(RegWayStatus, data);
     tb_check(data[way] == 1'b0 && data[16+way] == 1'b0, $sformatf("WAY_STATUS %08h after way %0d powered off", data,
