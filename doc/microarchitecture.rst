@@ -31,7 +31,7 @@ Units
      - 64 registers of base, mask and 16-bit count. Two lookup ports, the
        choice of register for a new entry, and the one commit port.
    * - Filter pipeline
-     - ``dhn_sf_pipe``
+     - ``dhn_sf_pipe``, ``dhn_sf_lookup``, ``dhn_sf_resolve``
      - Four banks of narrow and wide arrays, SECDED, tag compare and the
        decision tables (F0 to F6).
    * - Victim selection and BI
@@ -68,8 +68,9 @@ Units
 
 The top, ``dhn_slice``, holds the link endpoints (``dhn_link_rx`` for REQ,
 RSP and DAT in, ``dhn_link_tx`` for SNP, RSP and DAT out), the RSP output
-arbiter between ingress and the POC, the RSP input split (SnpResp to the snoop
-engine, CompAck to the POC) and the reset synchronizer. RAMs sit behind
+arbiter between ingress and the POC, the DAT output arbiter between the egress
+and the atomics ALU, the RSP input split (SnpResp to the snoop engine, CompAck
+to the POC), the ALU's clock gate and the reset synchronizer. RAMs sit behind
 ``dhn_sram_1p`` and ``dhn_sram_1r1w``, clock gates behind ``dhn_clock_gate``
 and synchronizers behind ``dhn_reset_sync``.
 
@@ -103,7 +104,9 @@ Filter pipeline
 ===============
 
 An awake entry is issued into the pipeline, one operation a cycle across the
-four banks.
+four banks. ``dhn_sf_pipe`` issues operations and walks, keeps the set
+interlock and holds the banks, ``dhn_sf_lookup`` covers F2 to F4, and
+``dhn_sf_resolve`` covers F5 and F6.
 
 .. list-table::
    :header-rows: 1
@@ -240,6 +243,10 @@ read or written on its own.
    * - Data buffer
      - 64 x 256 with byte enables, 2 instances
      - four ``fakeregfile_64x64`` each
+     - same
+   * - Atomic operands
+     - 64 x 136, 1 instance
+     - three ``fakeregfile_64x64``
      - same
    * - Region registers, POC, BI
      - flops
@@ -383,12 +390,170 @@ beats are written into the buffer as they come, in any order. The DAT egress
 reads a line out of the buffer and sends it as two flits, or one for
 AtomicData, and frees the line when the job says so.
 
-The atomics ALU runs in its own POC entry once every holder is invalidated
-and the data is in the buffer. It is pipelined over read, compute and write
-of the buffered line, and one 64-bit add fills its compute stage. The I/O
-port merges a partial write over the owner's dirty data in the buffer with
+The I/O port merges a partial write over the owner's dirty data in the buffer with
 the burst's byte strobes, and writes memory under the strobes when there is
 no dirty data.
+
+Far atomics
+===========
+
+An atomic is an ordinary POC entry that happens to end in the ALU instead of
+in a grant. It is accepted like a read, reserves a buffer line at allocation,
+and on a region miss sends its memory read from the allocation cycle, so it
+meets the same latency budgets as ReadShared. The test
+``top_full_latency_atomic`` of ``make test`` measures 4 cycles to ARVALID on a
+region miss and 9 on a lookup without snoops. Its
+pass through the pipeline plans ``GrantAtomic``: SnpUnique to every holder,
+the requester included, and the entry is freed from the directory and its
+region count decremented in F5. Once the snoop responses are in, the line's
+current data is in the entry's buffer line, either from a SnpRespData with
+``pass_dirty`` set or from a memory read that the entry issues then, as a
+ReadUnique would.
+
+The operands (operand, compare value, size, signedness and PA[5:0]) are
+written into a RAM indexed by the POC entry when the entry is allocated
+(``dhn_poc_atomic``). 64 entries of 136 bits would be 8,704 flops, so the RAM
+sits behind ``dhn_sram_1r1w`` and maps onto three ``fakeregfile_64x64`` on
+ASAP7. An entry whose data is in asks for the ALU, a round-robin scheduler
+picks one entry a cycle, and its operands are read into the job register that
+the ALU sees a cycle later.
+
+The ALU (``dhn_atomic_alu``) is four stages deep and takes one job a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - Read
+     - Read the flit of the buffer line that holds the operand (PA[5]).
+   * - Select
+     - Pick the 64-bit word at PA[4:3] or the 32-bit word at PA[4:2].
+   * - Compute
+     - The 64-bit add, the equality compare and the 65-bit signed or
+       unsigned compare, side by side.
+   * - Write
+     - Choose the new value and queue the buffer write and the AtomicData.
+
+We sized the compute stage for one 64-bit add, which fills a stage at the
+slow corner. Synthesis of the ALU alone (``make synth-dhn_atomic_alu``, slow
+corner, before placement) leaves 1,032 ps of slack on the path from the
+operands to the sum, and 734 ps on its worst path, from ``job_valid_i``
+through the buffer read grant to ``job_ready_o``.
+
+The buffer write repeats the new value across the flit and enables only the
+operand's 4 or 8 bytes, so nothing shifts the data. Read data comes back from
+the buffer without a handshake, so a read is issued only while both output
+queues (five slots each) have room for every job already in flight. Jobs to
+different lines overlap freely. Two jobs never touch the same line, because
+each belongs to its own entry, and an entry holds the line's hazard.
+
+The old value leaves as a one-flit AtomicData straight from the ALU, zero
+extended for 32 bits, and shares the DAT link with the egress through a
+round-robin arbiter. The entry then writes the whole line to memory. When the
+memory read returned SLVERR or DECERR the job carries that error in
+AtomicData, skips the buffer write, and the entry writes nothing. The entry
+completes, and wakes the next request for the line, only when AtomicData has
+been sent and the write, if any, has its B response, so the next request sees
+the new value.
+
+The ALU runs on its own clock from ``dhn_clock_gate``, enabled by bit 0 of
+``dhn_pm``'s gate enables. Its work bit is high while any entry asks for the
+ALU, the scheduler or job register holds a job, or the ALU has anything in
+flight. ``dhn_pm`` registers the enable, so the gate opens the cycle after
+work appears. The job register fills no earlier than the cycle after the
+entry asks, so the gated ALU is already clocked when its first job arrives,
+and assertions in ``dhn_slice`` check that it is clocked whenever it holds or
+is offered work.
+
+I/O ports
+=========
+
+Each port (``dhn_io_port``) is an AXI4 slave on its own gated clock, made of
+a line-request queue (``dhn_io_queue``) and the W and R data paths
+(``dhn_io_data``). The interconnect has already split bursts at line
+boundaries, so every burst becomes exactly one line request.
+
+The queue has ``IoBufMax`` (8) slots, which reads and writes take in the
+order the port accepts them, AR and AW taking turns when both are offered.
+A refused burst also takes a slot, so that it keeps its place in the
+response order, but it gets no buffer line and no line request. Pointers
+walk the slots in order, one slot a cycle each, and step over slots that are
+not their kind. A slot is reused only when every pointer has passed it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Pointer
+     - Job
+   * - reserve
+     - Takes a buffer line for each burst from the buffer's line staged for
+       this port, so lines are reserved in request order.
+   * - W data
+     - Hands the oldest write that has its line to the W path, which writes
+       each beat into that line under its strobes.
+   * - issue
+     - Sends the line request to the POC from a register: ``ReqIoRead``,
+       ``ReqIoWriteFull`` when the burst's strobes cover all 64 bytes, else
+       ``ReqIoWritePart``. A write waits until its last beat is in the buffer.
+   * - read
+     - Hands a read whose data is in the buffer to the R path, in AR order.
+   * - release
+     - Releases a write whose memory write has its B response to the POC, in
+       AW order, and frees its buffer line.
+   * - B
+     - Answers a released write on B, in AW order.
+
+In the POC an I/O line request is an entry like any other, with the port in
+its ``src`` field and the slot in ``txn``. ``dhn_poc_io`` picks the request
+for the single allocation stage round-robin among the ingress and the two
+ports. The allocation stage feeds the CAM and the region lookup, whose path
+has no room for an arbiter, so the choice is made a cycle ahead into a
+register. Only a request that is already waiting can be chosen, which means
+a port gets the stage at most every other cycle, and the ingress keeps it
+whenever no port is chosen. A port's first entry in use is its reserved one. Further entries
+come from the agents' pool through the ingress, and only while at least two
+entries stay free beyond the PCrdGrants owed, so a port never starves a
+retried agent and an agent never starves a port.
+
+The entry already holds the port's buffer line, so a read that is awake and
+misses the region registers sends its memory read from the allocation cycle,
+as an agent read does. Otherwise F5 plans ``GrantIo``: a SnpOnce to the
+owner, and a memory read unless the owner returned its data. The read
+completes when the data is in the buffer, and its retirement tells the port
+the slot and the memory error. The line stays with the port, which frees it
+after the last R beat has been read out.
+
+A write snoops first (SnpMakeInvalid for a full line, SnpUnique for a
+partial one) and then writes memory. Snoop data for a partial write is
+written into the buffer under the complement of the burst's strobes
+(``dhn_dat_in`` gets that mask through the POC), so the merge happens in
+place and the whole line is written. Without dirty data the memory job
+carries the burst's own strobes. The B response goes straight to the port,
+and the entry keeps its line hazard until the port releases it. Take two
+writes of port 0, A to line X and then B to line Y, where Y's memory write
+finishes first. B's entry waits until A's has been released, so no request
+can see the new Y before the new X.
+
+An R beat reads the whole 32-byte half of the line that holds it, one buffer
+read a beat, into a four-beat FIFO whose room is counted before the read. A
+W beat is written from a one-beat stage under its strobes, limited to the
+beat's own byte lanes, and the slot's 64-bit strobe mask collects them. Both
+paths keep one beat a cycle, so a port moves at most half a line a cycle.
+The real limit is the eight lines a port may hold. A read holds its line
+from reservation to its last R beat and a write until its B response, about
+130 cycles with the 100-cycle memory, so one port sustains 0.061 lines a
+cycle of back-to-back full-line reads and 0.060 of full-line writes (``make
+measure``, test ``measure_io_bandwidth``).
+
+The port reports work (a valid on AW, W or AR, or anything in flight) one
+cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready
+signals are low while the gate is closed, so an idle gated port takes a new
+burst one cycle after its valid rises. In the cycle before the ports open
+after the init walk both gates are held open, so the first ready comes with
+the first REQ credit.
 
 Power and maintenance
 =====================

@@ -545,6 +545,28 @@ package dhn_pkg;
     logic                free_after;
   } dat_job_t;
 
+  // Far-atomic operands, stored per POC entry at allocation
+  typedef struct packed {
+    logic [63:0]         operand;
+    logic [63:0]         compare;
+    logic                wide;
+    logic                signed_compare;
+    logic [LineOffW-1:0] offset;
+  } atomic_operand_t;
+
+  // ALU job: the entry's buffered line, its requester and its operands. write
+  // is clear when the memory read failed, so the line is left as read.
+  typedef struct packed {
+    logic [HomeTxnW-1:0] home_txn;
+    logic [AgentIdW-1:0] tgt;
+    logic [TxnW-1:0]     txn;
+    req_op_e             op;
+    resp_err_e           err;
+    logic                write;
+    logic [BufIdxW-1:0]  buf_line;
+    atomic_operand_t     operand;
+  } alu_job_t;
+
   // Operation issued into the snoop-filter pipeline at F0
   typedef enum logic [1:0] {
     PassLookup  = 2'd0,
@@ -617,6 +639,24 @@ package dhn_pkg;
     logic [15:0]        row;
     logic [MaxWays-1:0] ways;
   } walk_req_t;
+
+  // I/O port line requests. Each port tracks at most MaxIoSlots bursts, and a
+  // line request names its slot so that completions find their way back.
+  localparam int unsigned NumIoPorts = 2;
+  localparam int unsigned MaxIoSlots = 8;
+  localparam int unsigned IoSlotW = 3;
+
+  typedef struct packed {
+    req_op_e            op;
+    logic [LineW-1:0]   line;
+    logic [IoSlotW-1:0] slot;
+    logic [BufIdxW-1:0] buf_line;
+  } io_line_req_t;
+
+  typedef struct packed {
+    logic [IoSlotW-1:0] slot;
+    resp_err_e          err;
+  } io_line_done_t;
 
   // ECC event from either array
   typedef struct packed {
