@@ -544,9 +544,9 @@ beat's own byte lanes, and the slot's 64-bit strobe mask collects them. Both
 paths keep one beat a cycle, so a port moves at most half a line a cycle.
 The real limit is the eight lines a port may hold. A read holds its line
 from reservation to its last R beat and a write until its B response, about
-130 cycles with the 100-cycle memory, so one port sustains 0.061 lines a
-cycle of back-to-back full-line reads and 0.060 of full-line writes (``make
-measure``, test ``measure_io_bandwidth``).
+130 cycles with the 100-cycle memory, so one port cannot pass about 0.06
+lines a cycle of back-to-back full-line reads or writes. Test
+``measure_io_rate`` of ``make measure`` measures the rate.
 
 The port reports work (a valid on AW, W or AR, or anything in flight) one
 cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready
