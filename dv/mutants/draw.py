@@ -287,6 +287,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("unit", help="folder under rtl/, e.g. region")
     parser.add_argument("count", type=int, help="rows to add")
+    parser.add_argument("--test", help="catching test for a unit without a testbench of its own")
     args = parser.parse_args()
 
     rows = read_table()
@@ -323,7 +324,7 @@ def main():
         labels = [f"{i}" for i in range(len(candidate["options"]))]
         pick = int(shuffled(labels, 1, f"{candidate['file']}:{candidate['line']}")[0])
         operator, new = candidate["options"][pick]
-        test = catching_test(candidate["module"], args.unit)
+        test = args.test or catching_test(candidate["module"], args.unit)
         if test is None:
             sys.exit(f"draw: no testbench reaches {candidate['module']}")
         new_rows.append({
