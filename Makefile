@@ -59,7 +59,22 @@ TESTS :=
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
   -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM --x-assign unique --x-initial unique \
   -j $(VERILATOR_JOBS)
-SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+PLUSARGS ?=
+SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2 $(PLUSARGS)
+
+# Generated C++: the optimization level (empty keeps Verilator's -Os) and a
+# compiler cache, which saves recompiling Verilator's run-time library, the
+# longest part of a build, in every build after the first
+SIM_OPT ?=
+OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+SIM_MAKEFLAGS := $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)) \
+  $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
+SIM_FLAGS += $(if $(strip $(SIM_MAKEFLAGS)),--MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))")
+
+# Options and sources added to every build, such as the coverage build's
+EXTRA_SIM_FLAGS ?=
+SIM_FLAGS += $(EXTRA_SIM_FLAGS)
 
 .PHONY: help lint lint-common lint-asap7 elab elab-common elab-asap7 test model clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
@@ -71,6 +86,8 @@ help:
 	@echo "make elab   Yosys elaboration with latch, loop and driver checks"
 	@echo "make model  protocol models (rumur), outside CI"
 	@echo "make mutants  planted one-line RTL faults against their unit tests"
+	@echo "make formal  SymbiYosys proofs of the common library"
+	@echo "make coverage  line, branch and cover-point coverage of the tests"
 	@echo "make measure  target measurements at the shipped sizes"
 	@echo "make synth  ASAP7 synthesis and slow-corner timing, unit by unit"
 	@echo "make pnr    ASAP7 layout of each unit at 512 sets, outside CI"
@@ -209,4 +226,6 @@ clean:
 	rm -rf $(BUILD_DIR) obj_dir
 
 -include dv/mutants/Makefile.inc
+-include dv/formal/Makefile.inc
+-include dv/coverage/Makefile.inc
 -include syn/syn.mk

@@ -154,6 +154,7 @@ module victim_bi_checker #(
     end else begin
       failed++;
       if (failed <= 20) $display("FAIL ways=%0d t=%0t %s", NumWays, $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -30,6 +30,7 @@ module tb_dhn_clock_reset;
     end else begin
       failed++;
       if (failed <= 10) $display("FAIL t=%0t %s", $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -39,6 +39,24 @@ module fifo_checker #(
       .count_o     (count)
   );
 
+  // The formal proof's properties, on the same FIFO
+  dhn_fifo_check #(
+      .T    (item_t),
+      .Depth(Depth)
+  ) u_formal_check (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .flush_i     (flush),
+      .push_valid_i(push_valid),
+      .push_ready_o(push_ready),
+      .push_data_i (push_data),
+      .pop_valid_o (pop_valid),
+      .pop_ready_i (pop_ready),
+      .pop_data_o  (pop_data),
+      .count_o     (count),
+      .track_i     (push_data.payload[0])
+  );
+
   item_t model[$];
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -52,6 +70,7 @@ module fifo_checker #(
     end else begin
       failed++;
       if (failed <= 10) $display("FAIL Depth=%0d t=%0t %s", Depth, $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

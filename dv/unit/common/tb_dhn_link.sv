@@ -60,6 +60,27 @@ module link_checker #(
   // Credits pass through a bank that withholds some, or straight through
   assign tx_credit = direct_credit ? rx_credit : banked_credit;
 
+  // The formal proof's properties, on the same pair and credit bank
+  dhn_link_check #(
+      .T         (flit_t),
+      .Depth     (Depth),
+      .MaxCredits(MaxCredits)
+  ) u_formal_check (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .send_valid_i(send_valid),
+      .send_data_i (send_data),
+      .send_ready_o(send_ready),
+      .link_valid_o(tx_valid),
+      .link_crd_i  (tx_credit),
+      .enable_i    (enable),
+      .link_crd_o  (rx_credit),
+      .pop_valid_o (pop_valid),
+      .pop_ready_i (pop_ready),
+      .pop_data_o  (pop_data),
+      .track_i     (send_data.payload[0])
+  );
+
   flit_t sent[$];
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -83,6 +104,7 @@ module link_checker #(
     end else begin
       failed++;
       if (failed <= 10) $display("FAIL Depth=%0d t=%0t %s", Depth, $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -27,6 +27,19 @@ module arb_checker #(
       .valid_o  (valid)
   );
 
+  // The formal proof's properties, on the same arbiter
+  dhn_rr_arb_check #(
+      .N(N)
+  ) u_formal_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .req_i    (req),
+      .advance_i(advance),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx),
+      .valid_o  (valid)
+  );
+
   int unsigned pointer = 0;
   int unsigned waited[N];
   int unsigned worst_wait = 0;
@@ -41,6 +54,7 @@ module arb_checker #(
     end else begin
       failed++;
       if (failed <= 10) $display("FAIL N=%0d t=%0t %s", N, $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -87,6 +87,7 @@ module secded_checker #(
     end else begin
       failed++;
       if (failed <= 10) $display("FAIL DataW=%0d %s", DataW, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

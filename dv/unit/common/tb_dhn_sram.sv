@@ -41,6 +41,7 @@ module sram_1p_checker #(
     end else begin
       failed++;
       if (failed <= 10) $display("FAIL 1p %0dx%0d t=%0t %s", Depth, Width, $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 
@@ -171,6 +172,7 @@ module sram_1r1w_checker #(
     end else begin
       failed++;
       if (failed <= 10) $display("FAIL 1r1w %0dx%0d t=%0t %s", Depth, Width, $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -78,6 +78,7 @@ module tb_dhn_pm #(
     end else begin
       failed++;
       $display("FAIL %0t: %s", $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

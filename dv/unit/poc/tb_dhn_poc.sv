@@ -284,6 +284,7 @@ module tb_dhn_poc #(
     end else begin
       failed++;
       if (failed <= 40) $display("FAIL cycle %0d: %s", cycle, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

@@ -111,6 +111,7 @@ module region_checker #(
     end else begin
       failed++;
       if (failed <= 20) $display("FAIL N=%0d t=%0t %s", N, $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

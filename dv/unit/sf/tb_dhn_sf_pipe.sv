@@ -45,6 +45,7 @@ module tb_dhn_sf_pipe #(
     end else begin
       failed++;
       if (failed <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 

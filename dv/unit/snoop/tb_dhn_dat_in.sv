@@ -71,6 +71,7 @@ module tb_dhn_dat_in;
     end else begin
       failed++;
       if (failed <= 20) $display("FAIL t=%0t %s", $time, what);
+      if ($test$plusargs("stop_on_fail")) $fatal(1, "stopped at the first failed check");
     end
   endfunction
 
