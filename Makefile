@@ -62,15 +62,16 @@ SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 PLUSARGS ?=
 SIM_ARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2 $(PLUSARGS)
 
-# Generated C++: the optimization level (empty keeps Verilator's -Os) and a
-# compiler cache, which saves recompiling Verilator's run-time library, the
-# longest part of a build, in every build after the first
+# Generated C++: the optimization level of the model's fast path (empty
+# keeps Verilator's -Os) and a compiler cache, which saves compiling
+# Verilator's run-time library again in every build. Verilator leaves out its
+# own -j once it is given --MAKEFLAGS, so we pass it again.
 SIM_OPT ?=
 OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
-SIM_MAKEFLAGS := $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)) \
+SIM_MAKEFLAGS := -j $(VERILATOR_JOBS) $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT)) \
   $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
-SIM_FLAGS += $(if $(strip $(SIM_MAKEFLAGS)),--MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))")
+SIM_FLAGS += --MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))"
 
 # Options and sources added to every build, such as the coverage build's
 EXTRA_SIM_FLAGS ?=

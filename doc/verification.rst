@@ -123,3 +123,160 @@ new test, or is shown equivalent and waived in ``dv/mutants/waivers.tsv``
 with its reason (at most two). Note that the testbenches of the common
 library, the region filter and victim selection have no cycle watchdog, so a
 mutant that hangs them ends as a time-out.
+
+Most of the time of a mutant goes into compiling its simulator, so the
+mutant builds differ from the test builds in three ways. The model's
+fast-path C++ is compiled at ``-O1`` (``MUTANT_OPT``) instead of Verilator's
+``-Os``. Each
+simulation gets ``+stop_on_fail``, which makes the testbench's ``check``
+function end the run with ``$fatal`` at the first failed check, so a killed
+mutant does not run its test to the end. Mutants run ``nproc / 2`` at a time
+(``MUTANT_JOBS``), each build compiling on two cores. Every build, test or
+mutant, goes through ccache when it is installed, which saves compiling
+Verilator's run-time library again in every build.
+
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on the common library, the region filter
+and the data buffer's free list, at sizes small enough for a complete proof.
+The common blocks carry the credit, ordering and fairness rules that every
+unit relies on, the region counts decide whether a request may skip the
+directory, and every read and writeback needs a buffer line. These are where
+a lost credit, a reordered entry, a miscounted register or a line handed out
+twice is easiest for random simulation to miss. Each proof is a task of
+``dv/formal/proofs.sby``. A wrapper (``*_formal.sv``) drives the block's
+inputs freely, with reset in the first cycle only, and a checker
+(``*_check.sv``) watches the block's ports, and the registers of the region
+filter and the free vector of the buffer, keeping the little state that its
+properties need. The same checker is instantiated in the block's unit
+testbench (bound into every region filter of ``region_filter`` and every
+data buffer of ``buffer_data``), so every
+property also runs as concurrent SVA in Verilator under ``make test``.
+
+Yosys reads the RTL through ``read_slang``, which takes immediate assertions
+and clocked ``assert property`` statements of one expression. The checkers
+are written in that form (``assert property (@(posedge clk_i) !rst_ni ||
+...)``), and the RTL's own end-of-module assertions, which use implication
+and sampled-value functions, are left out of the proofs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - Proof
+     - Block and size
+     - Properties
+   * - ``fifo``, ``fifo_one``
+     - ``dhn_fifo``, depth 3 and 1, 4-bit data, with flush
+     - ``count_o`` equals pushes less pops. The FIFO is ready exactly when
+       not full and valid exactly when not empty, so it never overflows or
+       underflows. An entry chosen by a free input leaves after exactly the
+       entries that were ahead of it, with its own data, so nothing is
+       lost, duplicated or reordered.
+   * - ``link``, ``link_one``
+     - ``dhn_link_tx`` into ``dhn_link_rx``, depth 3 with 4 sender credits
+       and depth 1 with 1, credits returned through a channel that may hold
+       them back
+     - The sender is ready exactly while it holds a credit. A flit arrives
+       only when the receiver has a free slot. The credits at the sender and
+       in the channel, the flit on the link and the flits in the receiver
+       never add up to more than the depth. After depth + 2 idle cycles with
+       the receiver enabled and popping and the channel passing credits on,
+       every credit is back at the sender. Flits leave in order with their
+       data.
+   * - ``rr_arb``, ``rr_arb_four``
+     - ``dhn_rr_arb`` with 5 and 4 requesters
+     - The grant is one-hot, goes to a requester, is given exactly when
+       anyone requests, and matches ``gnt_idx_o``. A requester that keeps
+       its request is passed over by fewer than N advances.
+   * - ``region``
+     - ``dhn_region_filter`` with 2 registers, its own F1 to F4 choice and
+       a free F5 stage in front of the commit port, lines kept to 4 bits
+     - Each count equals the increments less the decrements that reached its
+       register, one increment and two decrements a cycle, and a register is
+       valid exactly while its count is non-zero. A line counted under a
+       register stays covered by it until that register's count next comes
+       back to zero. With decrements only for registers that hold entries,
+       this is the counting invariant: every entry points to a valid register
+       that matches its address.
+   * - ``buffer``
+     - ``dhn_data_buffer`` reservations with 4 lines and an agent floor of
+       one, frees of held lines only
+     - Every line is in exactly one place: the free vector, an I/O port's
+       staged line, or held by a requester. A grant never hands out a held
+       line, no line is granted twice in one cycle, the two staged lines
+       differ, and ``unreserved_o`` equals the lines not held.
+
+All eight are unbounded proofs by ``abc pdr``, so none states a depth. The
+target fails on any status other than PASS, on a model with no assertion in
+it, and on a proof that runs past ``FORMAL_TIMEOUT`` (900 s). The proofs do
+fail when they should. The FIFO occupancy mutant (m02), the link credit
+mutant (m03), the region target mutant (m07), the buffer index mutant (m25) and a commit that drops the
+decrements of an incrementing register each give a counterexample, and so
+does a credit-return bound of depth + 1 at depth 3.
+
+The region proof checks the filter against the choice pipeline as we model
+it in the wrapper, not against ``dhn_sf_pipe`` itself. The POC and the other
+units are not proved formally. They are checked by simulation only, by the
+unit tests and the top-level invariant checkers.
+
+Coverage
+========
+
+``make coverage`` builds a set of tests with Verilator line coverage and
+cover points (``--coverage-line --coverage-user``) in
+``build/coverage/``, merges their data with ``verilator_coverage`` and
+writes ``build/coverage/report.txt``, with an annotated copy of the sources
+in ``build/coverage/annotated/``. The figures count the line and branch
+points that Verilator places in the files of ``rtl/dhn_full.f`` and
+``rtl/dhn_ptr.f``. A point that appears in several instances counts once,
+and is hit when any instance hits it. The target is 90% of each.
+
+The tests are every top-level test of the two small builds
+(``top_full_small`` and ``top_ptr_small``) that is not a listed known issue,
+and the unit tests ``region_filter``, ``poc_small``, ``sf_pipe_full``,
+``sf_pipe_ptr``, ``pm_full`` and ``common_fifo``, which reach error,
+saturation and flush paths that the slice tests do not.
+``COVERAGE_BUILDS`` and ``COVERAGE_UNIT_TESTS`` change the choice. Note that
+Verilator places one line point per block of statements and one branch
+point per arm of an ``if``, ``case`` or ``?:``, so the figures count blocks
+and arms rather than source lines.
+
+The cover points of the test plan are ``cover property`` statements in
+``dv/coverage/``, bound into the slice, the POC and the region filter for
+the coverage builds only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Cover point
+     - Counted when
+   * - ``cover_evict_crossing_snoop``
+     - An Evict arrives from an agent that still owes the response to a
+       snoop of the same line.
+   * - ``cover_bi_victim_inflight``
+     - A new back-invalidation entry is created for a line that has an
+       entry in the POC.
+   * - ``cover_zero_with_widen``
+     - A region register is widened by an allocation in the same cycle in
+       which a decrement brings a count to zero.
+   * - ``cover_atomic_to_modified``
+     - Dirty snoop data arrives from one agent for a line with a far
+       atomic of another agent waiting.
+   * - ``cover_double_error_broadcast``
+     - The pipeline sends a broadcast decision after an uncorrectable error
+       in a wide way was reported to the error log.
+
+A figure under 90% or a cover point with no hit is printed as a ``MISS``
+line, and the target fails. A missing cover point, a test that fails in the
+coverage build or a report that cannot be made fails it as well. CI accepts
+a miss only when its name (``coverage_line``, ``coverage_branch`` or the
+cover point's name) is listed in ``dv/known_issues.txt`` and under Known
+issues in the README. Every point left out of the figures is listed in
+``dv/coverage/exclusions.tsv`` with its reason.
+
+Coverage does not include toggle, expression or state coverage, the
+testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
+measure`` uses.

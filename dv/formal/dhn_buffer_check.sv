@@ -1,0 +1,81 @@
+// Free list of dhn_data_buffer: every line is free, staged for an I/O port
+// or held by exactly one requester, and a grant never hands out a held line
+module dhn_buffer_check #(
+    parameter int unsigned Lines = 4,
+    parameter int unsigned NumFreePorts = 3,
+    localparam int unsigned IdxW = dhn_pkg::BufIdxW,
+    localparam int unsigned CountW = $clog2(Lines + 1)
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              agent_rsv_gnt_o,
+    input logic [        IdxW-1:0]           agent_rsv_idx_o,
+    input logic                              bi_rsv_gnt_o,
+    input logic [        IdxW-1:0]           bi_rsv_idx_o,
+    input logic [             1:0]           io_rsv_gnt_o,
+    input logic [             1:0][IdxW-1:0] io_rsv_idx_o,
+    input logic [      CountW-1:0]           unreserved_o,
+    input logic [NumFreePorts-1:0]           free_valid_i,
+    input logic [NumFreePorts-1:0][IdxW-1:0] free_idx_i,
+    input logic [       Lines-1:0]           free_q,
+    input logic [             1:0]           stage_valid_q,
+    input logic [             1:0][IdxW-1:0] stage_idx_q
+);
+
+  logic [ Lines-1:0] held_q;
+  logic [ Lines-1:0] granted;
+  logic [ Lines-1:0] released;
+  logic [ Lines-1:0] staged;
+  logic [ Lines-1:0] both_granted;
+  logic [CountW-1:0] held_count;
+
+  // Lines handed out and given back this cycle, and lines held
+  always_comb begin
+    granted = '0;
+    both_granted = '0;
+    if (agent_rsv_gnt_o) granted[agent_rsv_idx_o] = 1'b1;
+    if (bi_rsv_gnt_o) begin
+      both_granted[bi_rsv_idx_o] = granted[bi_rsv_idx_o];
+      granted[bi_rsv_idx_o] = 1'b1;
+    end
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (io_rsv_gnt_o[port]) begin
+        both_granted[io_rsv_idx_o[port]] |= granted[io_rsv_idx_o[port]];
+        granted[io_rsv_idx_o[port]] = 1'b1;
+      end
+    end
+
+    released = '0;
+    for (int unsigned port = 0; port < NumFreePorts; port++) begin
+      if (free_valid_i[port]) released[free_idx_i[port]] = 1'b1;
+    end
+
+    staged = '0;
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (stage_valid_q[port]) staged[stage_idx_q[port]] = 1'b1;
+    end
+
+    held_count = '0;
+    for (int unsigned line = 0; line < Lines; line++) held_count += CountW'(held_q[line]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= (held_q & ~released) | granted;
+    end
+  end
+
+  // verilog_format: off
+  a_grant_not_held: assert property (@(posedge clk_i) !rst_ni || (granted & held_q) == '0);
+  a_grant_once: assert property (@(posedge clk_i) !rst_ni || both_granted == '0);
+  a_one_place: assert property (@(posedge clk_i)
+    !rst_ni || ((free_q & staged) == '0 && (free_q & held_q) == '0 && (staged & held_q) == '0
+                && (free_q | staged | held_q) == '1));
+  a_two_stages: assert property (@(posedge clk_i)
+    !rst_ni || !(&stage_valid_q) || stage_idx_q[0] != stage_idx_q[1]);
+  a_unreserved: assert property (@(posedge clk_i) !rst_ni || unreserved_o == CountW'(Lines) - held_count);
+  // verilog_format: on
+
+endmodule

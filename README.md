@@ -42,6 +42,7 @@ Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the f
 | Tag-array bits avoided, producer-consumer and read-mostly table | reported | 82.0% each, and the same figure for all three workloads at 16, 32 and 64 registers, because every allocation reads the narrow word | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 17,833 snoops | `make measure`, test `measure_accuracy_full` |
 | Snoops to non-holders, Pointer | reported | 27,274 of 148,295 snoops | `make measure`, test `measure_accuracy_ptr` |
+| Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.1% of line points and 99.0% of branch points; 3 of the 5 cover points hit (see Known issues) | `make coverage` |
 
 The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out.
 
@@ -64,6 +65,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | Thin cross-unit timing paths | none | Synthesis estimates leave about 88 ps before wires on the allocation-cycle region lookup (POC to region filter and back) and 128 ps on the F5 BI compare. Layout has not been run. |
+| Two test-plan cover points are not reached | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The tests that reach them, `top_full_atomic_modified` and `top_full_ecc_double`, are known issues themselves, so the coverage run leaves them out. |
 | Clock gates of the ALU and I/O ports | none | Their enables are computed in `dhn_pm` but drive nothing, because the units are not built. |
 
 ## Repository
@@ -79,14 +81,14 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, GNU make and a C++ compiler, and for `make model` the Debian package rumur. The ASAP7 checks read the platform's Liberty files from the OpenROAD flow in `$FLOW_HOME`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, GNU make, Python 3, a C++ compiler and ccache, and for `make model` the Debian package rumur. The ASAP7 checks read the platform's Liberty files from the OpenROAD flow in `$FLOW_HOME`.
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal coverage
 ```
 
-This is what CI runs (`.ci/run`). It took 37 minutes on a shared 8-core machine, against an aim of ten, mostly in the mutant runs, which rebuild each unit test for every planted fault. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+This is what CI runs (`.ci/run`), and it prints the time of each step. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
-`make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make model` runs the protocol models and is not part of CI.
+`make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter and the region filter's counting invariant with SymbiYosys at small sizes, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
 A test is added by listing it in a `Makefile.inc` beside its testbench (in `dv/unit/<unit>/` or `dv/tests/`). The variables are described at the top of the Makefile. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. Tests run from random initial state on a fixed seed (`SEED=1` by default).
