@@ -6,5 +6,7 @@
 -f rtl/mem/mem.f
 -f rtl/snoop/snoop.f
 -f rtl/pm/pm.f
+-f rtl/atomic/atomic.f
 -f rtl/poc/poc.f
+-f rtl/io/io.f
 rtl/top/dhn_slice.sv
