@@ -250,9 +250,16 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +734
      - +1,032
      - ``job_valid_i`` to ``job_ready_o`` (8)
+   * - ``dhn_io_port``
+     - 14,384
+     - 2,633
+     - 0
+     - 1,988
+     - +651
+     - +922
+     - ``axi_req_i`` to ``u_queue.burst_q`` (15)
 
-The pipeline alone has also been run in the Pointer build, measured by
-``make synth-dhn_sf_pipe`` on ``DhnPtrCfg``:
+Measured by ``make synth`` on ``DhnPtrCfg``:
 
 .. list-table::
    :header-rows: 1
@@ -266,6 +273,54 @@ The pipeline alone has also been run in the Pointer build, measured by
      - Worst slack
      - reg2reg slack
      - Worst path (levels)
+   * - ``dhn_region_filter``
+     - 82,010
+     - 7,110
+     - 0
+     - 11,114
+     - +399
+     - +755
+     - ``lookup_line_i`` to ``lookup_hit_o`` (12)
+   * - ``dhn_victim_bi``
+     - 15,320
+     - 1,232
+     - 0
+     - 2,003
+     - -68
+     - +758
+     - ``vsel_entries_i`` to ``rotate_q`` (30)
+   * - ``dhn_pm``
+     - 27,760
+     - 4,593
+     - 0
+     - 3,990
+     - +209
+     - +437
+     - ``apb_req_i`` to ``u_regs.rdata_q`` (23)
+   * - ``dhn_data_buffer``
+     - 3,904
+     - 108
+     - 8
+     - 2,214
+     - +755
+     - +1,090
+     - ``wr_beat_i`` to ``wr_ready_o`` (7)
+   * - ``dhn_dat_egress``
+     - 4,611
+     - 979
+     - 0
+     - 674
+     - +1,068
+     - +1,373
+     - ``u_flits.read_ptr_q`` to ``dat_flit_o`` (7)
+   * - ``dhn_mem_master``
+     - 19,164
+     - 3,664
+     - 0
+     - 2,680
+     - +764
+     - +1,021
+     - ``poc_job_i`` to ``bi_job_ready_o`` (7)
    * - ``dhn_sf_pipe``
      - 126,873
      - 12,694
@@ -274,8 +329,48 @@ The pipeline alone has also been run in the Pointer build, measured by
      - +230
      - +592
      - ``bi_valid_i`` to ``bi_alloc_o`` (18)
+   * - ``dhn_ingress``
+     - 5,521
+     - 876
+     - 0
+     - 790
+     - +574
+     - +800
+     - ``rsp_ready_i`` to ``req_ready_o`` (11)
+   * - ``dhn_snoop``
+     - 46,394
+     - 8,015
+     - 0
+     - 6,560
+     - +415
+     - +758
+     - ``buf_query_txn_i`` to ``buf_query_idx_o`` (16)
+   * - ``dhn_atomic_alu``
+     - 8,595
+     - 1,508
+     - 0
+     - 1,182
+     - +734
+     - +1,032
+     - ``job_valid_i`` to ``job_ready_o`` (8)
+   * - ``dhn_io_port``
+     - 14,384
+     - 2,633
+     - 0
+     - 1,988
+     - +651
+     - +922
+     - ``axi_req_i`` to ``u_queue.burst_q`` (15)
 
-Every unit meets timing at synthesis. The wide arrays' write data used to
+Every unit meets timing at synthesis in Full-map. In Pointer,
+``dhn_victim_bi`` misses by 68 ps on the same path as in Full-map, from
+``vsel_entries_i`` to ``rotate_q``, which takes 30 logic levels in Pointer
+against 21 in Full-map because the holder count of an entry comes from its
+pointers or its coarse groups. Its reg2reg paths keep +758 ps. ``dhn_atomic_alu``
+and ``dhn_io_port`` do not depend on the directory format and give the same
+netlist in both builds.
+
+The wide arrays' write data used to
 fail by 2,641 ps, because one register drove the 64 wide macros of a bank
 (16 ways of four fakeram_256x64 rows). Each wide way now keeps its own copy
 of the bank write queue's head codeword, so a write data net drives the four
@@ -341,16 +436,18 @@ synthesis figures for this unit held up through layout.
 What has been run and what has not
 ==================================
 
-``make synth`` has been run on ``DhnFullCfg`` for the ten units in the table.
-The ``dhn_sf_pipe`` rows come from a later ``make synth-dhn_sf_pipe`` in both
+``make synth`` has been run on ``DhnFullCfg`` for the units of the first
+table, the I/O port by ``make synth-dhn_io_port``. The
+``dhn_sf_pipe`` rows come from a later ``make synth-dhn_sf_pipe`` in both
 builds, after the write data copies, the folded partial tag, the F4 BI
 compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
 tracker's port slacks in the BI loop above come from
 ``make synth-dhn_victim_bi`` on ``DhnFullCfg`` run at the same time. The other
-units' rows predate those changes. ``dhn_atomic_alu``, ``dhn_io_port`` and the
-slice top level do not exist yet, and the whole slice has not been
-synthesized. No unit other than ``dhn_sf_pipe`` has been synthesized in the
-Pointer build (``DhnPtrCfg``). ``make pnr`` has been run on
+Full-map rows predate those changes, and the ``dhn_pm`` row predates the
+flush and drain walks. The Pointer rows were run with ``make
+synth-<unit> SYN_CFGS=DhnPtrCfg`` on the current RTL (``dhn_pm`` with the
+walks). ``dhn_poc`` has not been synthesized in the Pointer build, and the
+slice top level has not been synthesized. ``make pnr`` has been run on
 ``dhn_victim_bi`` only. ``dhn_poc`` and ``dhn_region_filter`` do not shrink
 at 512 sets and stay past 40,000 cells, so they need a reduced layout
 configuration (fewer POC entries and region registers), which does not exist

@@ -315,13 +315,30 @@ mutant that hangs them ends as a time-out.
 Most of the time of a mutant goes into compiling its simulator, so the
 mutant builds differ from the test builds in three ways. The model's
 fast-path C++ is compiled at ``-O1`` (``MUTANT_OPT``) instead of Verilator's
-``-Os``. Each
-simulation gets ``+stop_on_fail``, which makes the testbench's ``check``
-function end the run with ``$fatal`` at the first failed check, so a killed
-mutant does not run its test to the end. Mutants run ``nproc / 2`` at a time
-(``MUTANT_JOBS``), each build compiling on two cores. Every build, test or
-mutant, goes through ccache when it is installed, which saves compiling
-Verilator's run-time library again in every build.
+``-Os``. Each simulation gets ``+stop_on_fail``, which makes the testbench's
+``check`` function end the run with ``$fatal`` at the first failed check, so
+a killed mutant does not run its test to the end. Mutants run ``nproc / 2``
+at a time (``MUTANT_JOBS``), each build compiling on two cores. Every build,
+test or mutant, goes through ccache when it is installed, which saves
+compiling Verilator's run-time library again in every build (a
+``common_fifo`` build takes 5 CPU seconds with it and 15 without).
+
+The level was chosen on the region filter test, the longest unit test. Its
+fast path compiles in 131 CPU seconds at ``-Os``, 113 at ``-O1`` and 31 at
+``-O0``, and its simulation takes 37 CPU seconds at ``-Os`` and 88 at
+``-O0``. ``-O0`` would be cheaper still for this test, but the POC test ran
+about 18 times slower at ``-O0`` (111 s against 6 s, side by side on the
+same machine), which puts the longer baselines near the 600 s limit of a
+test, so we use ``-O1``. The test builds stay at ``-Os``. We have not
+measured whether ``-O1`` would shorten ``make test`` as a whole.
+
+We measured the change on the region filter's share of the table (its
+baseline and four mutants, one at a time, on a machine shared with other
+heavy jobs, so the wall-clock figures are loose). The four mutant builds
+took 361 s each on average against 497 s before, and a killed mutant now
+stops at its first failed check instead of running the 98 s test to the
+end. The baseline and the first three mutants took 1,783 s against 2,402 s
+before, and the whole share 2,213 s.
 
 Formal proofs
 =============

@@ -8,7 +8,7 @@ SYN_CFGS ?= DhnFullCfg DhnPtrCfg
 PNR_CFG ?= DhnFullPnrCfg
 
 SYN_UNITS ?= dhn_region_filter dhn_victim_bi dhn_pm dhn_data_buffer dhn_dat_egress \
-  dhn_mem_master dhn_sf_pipe dhn_poc dhn_ingress dhn_snoop dhn_atomic_alu
+  dhn_mem_master dhn_sf_pipe dhn_poc dhn_ingress dhn_snoop dhn_atomic_alu dhn_io_port
 PNR_UNITS ?= $(SYN_UNITS)
 
 # Yosys's abc hangs when TERM is unset or dumb, or TMPDIR is long

@@ -66,6 +66,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | Thin cross-unit timing paths | none | Synthesis estimates leave about 88 ps before wires on the allocation-cycle region lookup (POC to region filter and back) and 128 ps on the F5 BI compare. Layout has not been run. |
 | Two test-plan cover points are not reached | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The tests that reach them, `top_full_atomic_modified` and `top_full_ecc_double`, are known issues themselves, so the coverage run leaves them out. |
+| Victim selection misses timing in the Pointer build | none (`make synth-dhn_victim_bi SYN_CFGS=DhnPtrCfg`) | The path from `vsel_entries_i` to `rotate_q` has -68 ps at synthesis with 30 logic levels, against +295 ps and 21 levels in Full-map. |
 | Clock gates of the ALU and I/O ports | none | Their enables are computed in `dhn_pm` but drive nothing, because the units are not built. |
 
 ## Repository
@@ -87,7 +88,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, GNU m
 make lint test elab mutants formal coverage
 ```
 
-This is what CI runs (`.ci/run`), and it prints the time of each step. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+This is what CI runs (`.ci/run`), and it prints the time of each step. The last full run before formal and coverage were added took 37 minutes on 8 cores, mostly in the mutant runs. Mutant builds now compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). A whole `.ci/run` has not been timed since these changes. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter and the region filter's counting invariant with SymbiYosys at small sizes, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
