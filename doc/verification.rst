@@ -337,8 +337,9 @@ baseline and four mutants, one at a time, on a machine shared with other
 heavy jobs, so the wall-clock figures are loose). The four mutant builds
 took 361 s each on average against 497 s before, and a killed mutant now
 stops at its first failed check instead of running the 98 s test to the
-end. The baseline and the first three mutants took 1,783 s against 2,402 s
-before, and the whole share 2,213 s.
+end. The whole share took 651 CPU seconds and 2,215 s against 812 CPU
+seconds and 4,211 s before, and m07, which ran past the 1,800 s limit
+before and counted as a time-out, is now killed at its first failed check.
 
 Formal proofs
 =============
