@@ -1030,9 +1030,10 @@
     while (io_running) begin
       line_t line = (line_t'(1) << 28) + line_t'($urandom_range(2 * CFG.NumSets * CFG.NumWays - 1, 0));
       int port = $urandom_range(1, 0);
+      int unsigned words = $urandom_range(7, 0);
       io_active = 1'b1;
       if ($urandom_range(1, 0) != 0) io_read_line(port, line);
-      else io_write(port, line, 8 * $urandom_range(7, 0), 8 * $urandom_range(8, 1));
+      else io_write(port, line, 8 * words, 8 * $urandom_range(8 - words, 1));
       io_active = 1'b0;
       cycles($urandom_range(60, 5));
     end
