@@ -118,8 +118,9 @@ First review
      - The region match moves to the allocation cycle beside the CAM. F0
        only picks and checks the set interlock.
      - ``make synth`` per unit at full size. The region lookup round trip in
-       the allocation cycle leaves about 88 ps before wires. Layout not yet
-       run.
+       the allocation cycle left about 88 ps before wires, so its result is
+       now registered and applied a cycle later. Not synthesized again since,
+       and layout not yet run.
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
@@ -127,7 +128,7 @@ First review
      - Read-type requests reserve their buffer line at allocation, and F5
        writes the AR queue through a bypass, so ARVALID comes in c8.
      - Top-level test ``latency``: 9 cycles for every lookup without a snoop
-       and 4 on a region miss (passes).
+       and 5 on a region miss (passes).
    * - DR-11
      - F5 held the covering search, a 64-way find-first and the write
        enables, about 2.1 ns, with the victim move and decrement on top.

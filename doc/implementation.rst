@@ -141,8 +141,9 @@ least the sum of the two slacks that ``ports.rpt`` lists for its ends, less
 a third unit's in-to-out logic loses another 1,043 ps. For example, the
 region match in the allocation cycle runs from the POC's ``region_line_o``
 (+799 ps) through the region filter's lookup (+399 ps) to the POC's
-``region_hit_i`` (+976 ps), so it has at least 799 + 399 + 976 - 2,086 =
-+88 ps before wires.
+``region_hit_i`` (+976 ps), so it had at least 799 + 399 + 976 - 2,086 =
++88 ps before wires. That result now goes into a register in the POC and is
+used a cycle later, and the figures below predate the change.
 
 Results
 =======
@@ -256,8 +257,8 @@ choice (``choice_o``, +485 ps) meets the pipeline's ``choice_i`` with at
 least +772 ps, and the commit path from the pipeline through the filter and
 back has at least +907 ps. The F0 pick leaves the POC about 990 ps after the
 clock (``op_o``, 18 levels) and meets the pipeline's ``op_i`` with at least
-+603 ps. The thinnest path between units is the allocation-cycle region match
-above, at +88 ps before wires.
++603 ps. The thinnest path between units was the allocation-cycle region match
+above, at +88 ps before wires, which has since been given a register.
 
 Layout
 ======

@@ -80,12 +80,15 @@ Take a ReadShared from agent 3 for a line nobody holds. In cycle c0 the flit
 leaves the REQ link FIFO and the ingress gives it an entry. In c1 the POC
 writes the entry and, in the same cycle, compares the line with every active
 POC entry (the CAM), with every BI entry, and with the region registers, and
-asks the buffer for a line. Nothing matches and no region register covers the
-line, so the entry is awake, has a buffer line, and knows the line is
-unheld. It sends its memory read job straight away (AR request in c2,
-ARVALID in c3). It still goes through the pipeline once, to allocate its
-directory entry, and CompData leaves only after that entry is written and the
-data is in.
+asks the buffer for a line. The region and BI result is registered at the
+end of c1 and reaches the entry in c2, so that the region match never shares
+a cycle with the entry and memory-job logic. Nothing matches and no region
+register covers the line, so the entry is awake, has a buffer line, and
+learns in c2 that the line is unheld. It sends its memory read job at once
+(AR request in c3, ARVALID in c4). It still goes through the pipeline once,
+to allocate its directory entry, and CompData leaves only after that entry
+is written and the data is in. An entry picked by F0 in c2 takes the
+registered result directly.
 
 Had the line matched an active entry, the new entry would have gone to sleep
 at the tail of that line's chain. A chain is a linked list through the POC
@@ -98,6 +101,15 @@ its line can then be in flight.
 Every region lookup is made together with a compare against the BI addresses,
 and a match counts as a region hit. A line under back-invalidation is still
 held by someone until its BI completes, so it must never look unheld.
+
+The cycle between the allocation lookup and its use cannot make the result
+wrong. A count that reaches zero in that cycle only leaves a hit that is no
+longer needed, which costs a filter read and nothing else. A miss means that
+no directory entry holds the line, so no victim choice can pick it before the
+result lands, and a BI entry created in c1 holds the allocation off for that
+cycle. A register that widens over the line in that cycle does so for another
+line, which does not make ours held. An entry that sleeps at allocation
+ignores the result and looks the registers up again when it wakes.
 
 Filter pipeline
 ===============
@@ -435,8 +447,8 @@ Budgets
      - Budget
    * - Accept to ARVALID, region miss
      - 6 cycles: accept (c0), allocation with CAM, region and BI compare and
-       buffer reservation (c1), AR request (c2), ARVALID (c3), two cycles of
-       margin for arbitration.
+       buffer reservation (c1), registered region result (c2), AR request
+       (c3), ARVALID (c4), one cycle of margin for arbitration.
    * - Accept to ARVALID, lookup with no snoop
      - 9 cycles: accept (c0), allocation (c1), F0 pick (c2), F1 to F5 (c3 to
        c7) with the buffer already reserved, ARVALID from F5 through the

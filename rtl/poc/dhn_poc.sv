@@ -262,6 +262,36 @@ module dhn_poc #(
   assign alloc_read = alloc_flit_i.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read;
 
+  // The region result of an awake newcomer is registered and applied a cycle
+  // later, to keep the region match off the entry and memory-job logic. It
+  // cannot go stale in that cycle: a count that reaches zero only leaves a
+  // harmless hit, and a line that misses is in no directory entry, so it
+  // cannot become a victim before the result lands.
+  logic region_late_valid_q;
+  logic [IdxW-1:0] region_late_idx_q;
+  logic region_late_hit_q;
+  logic region_late_fast_q;
+  logic [N-1:0] region_late_onehot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_late_valid_q <= 1'b0;
+      region_late_fast_q  <= 1'b0;
+    end else begin
+      region_late_valid_q <= alloc_fire && alloc_awake;
+      region_late_fast_q  <= alloc_buf_req && buf_rsv_gnt_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      region_late_idx_q <= spare_idx_q;
+      region_late_hit_q <= alloc_region_hit;
+    end
+  end
+
+  assign region_late_onehot = decode(region_late_valid_q, region_late_idx_q);
+
   // BI insertion at the head of its chain
   logic [N-1:0] bi_head_onehot;
   logic bi_head_found;
@@ -521,9 +551,9 @@ module dhn_poc #(
   assign result_idx = IdxW'(result_i.poc_idx);
   assign mem_bypass = !memsel_valid && result_proceed && result_i.grant == GrantCompData
       && !result_i.snoop_valid && bypass_ok[result_idx];
-  assign mem_fast = alloc_buf_req && buf_rsv_gnt_i && !alloc_region_hit;
+  assign mem_fast = region_late_fast_q && !region_late_hit_q;
   assign mem_load = (mem_bypass && !mem_job_ready_i) || (mem_fast && memsel_free);
-  assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : spare_idx_q;
+  assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : region_late_idx_q;
 
   dhn_poc_sched #(
       .N(N)
@@ -666,7 +696,8 @@ module dhn_poc #(
       entry_pipe_op[entry].pass = pass[entry];
       entry_pipe_op[entry].line = entry_line_q[entry];
       entry_pipe_op[entry].requester = entry_src_q[entry];
-      entry_pipe_op[entry].region_hit = region_hit[entry];
+      entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_hit_q
+          : region_hit[entry];
       entry_pipe_op[entry].holders = MaxAgents'(holders[entry]);
       entry_pipe_op[entry].owner_valid = owner_valid[entry];
       entry_pipe_op[entry].owner = owner[entry];
@@ -722,10 +753,10 @@ module dhn_poc #(
         .op_i              (entry_op_q[entry]),
         .alloc_i           (alloc_onehot[entry]),
         .alloc_awake_i     (alloc_awake),
-        .alloc_region_hit_i(alloc_region_hit),
+        .alloc_region_i    (region_late_onehot[entry]),
+        .alloc_region_hit_i(region_late_hit_q),
         .alloc_buf_i       (alloc_buf_req && buf_rsv_gnt_i),
         .alloc_buf_idx_i   (buf_rsv_idx_i),
-        .alloc_op_i        (alloc_flit_i.op),
         .wake_i            (chain_wake[entry]),
         .wait_event_i      (wait_event[entry]),
         .has_prev_i        (prev_valid_q[entry] || bi_head_onehot[entry]),
@@ -794,6 +825,10 @@ module dhn_poc #(
 
   // Chains
   a_alloc_spare_free: assert property (alloc_fire |-> !entry_valid_q[spare_idx_q]);
+  a_region_late_awake: assert property (region_late_valid_q |-> awake[region_late_idx_q]
+    && !retire_onehot[region_late_idx_q]);
+  a_region_late_no_bi: assert property (region_late_valid_q && !region_late_hit_q
+    |-> !(bi_new_valid_i && bi_new_line_i == entry_line_q[region_late_idx_q]));
   a_one_tail: assert property ($onehot0(tail_match));
   a_one_bi_match: assert property ($onehot0(bi_match));
   a_tail_or_bi_tail: assert property (alloc_fire |-> !(tail_match != '0 && bi_tail_match != '0));

@@ -18,12 +18,12 @@ module dhn_poc_entry #(
     input dhn_pkg::req_op_e op_i,
 
     // Allocation
-    input logic                                    alloc_i,
-    input logic                                    alloc_awake_i,
-    input logic                                    alloc_region_hit_i,
-    input logic                                    alloc_buf_i,
-    input logic             [dhn_pkg::BufIdxW-1:0] alloc_buf_idx_i,
-    input dhn_pkg::req_op_e                        alloc_op_i,
+    input logic                        alloc_i,
+    input logic                        alloc_awake_i,
+    input logic                        alloc_region_i,
+    input logic                        alloc_region_hit_i,
+    input logic                        alloc_buf_i,
+    input logic [dhn_pkg::BufIdxW-1:0] alloc_buf_idx_i,
 
     // Sleep and wake
     input  logic wake_i,
@@ -268,7 +268,7 @@ module dhn_poc_entry #(
       awake_q      <= alloc_awake_i;
       waiting_q    <= 1'b0;
       lookup_q     <= !alloc_awake_i;
-      region_hit_q <= alloc_region_hit_i;
+      region_hit_q <= 1'b1;
       pass_q       <= 1'b1;
       rewrite_q    <= 1'b0;
       in_pipe_q    <= 1'b0;
@@ -279,7 +279,7 @@ module dhn_poc_entry #(
       snoop_q      <= 1'b0;
       snoop_wait_q <= 1'b0;
       broadcast_q  <= 1'b0;
-      mem_read_q   <= alloc_awake_i && !alloc_region_hit_i && is_read(alloc_op_i);
+      mem_read_q   <= 1'b0;
       mem_wait_q   <= 1'b0;
       mem_write_q  <= 1'b0;
       write_wait_q <= 1'b0;
@@ -297,6 +297,12 @@ module dhn_poc_entry #(
         awake_q   <= 1'b1;
         waiting_q <= 1'b0;
         lookup_q  <= !rewrite_q;
+      end
+
+      // Region result of the allocation, a cycle late
+      if (alloc_region_i) begin
+        region_hit_q <= alloc_region_hit_i;
+        mem_read_q   <= !alloc_region_hit_i && read_type;
       end
 
       // Region lookup

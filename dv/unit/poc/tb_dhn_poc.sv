@@ -1677,8 +1677,8 @@ module tb_dhn_poc #(
     new_request(0, ReqReadShared, miss_line);
     wait_idle(500, "latency, region miss");
     check(
-        mem_cycle[t] - accept_cycle[t] == 2, $sformatf(
-        "region miss: memory job %0d cycles after accept, budget 2", mem_cycle[t] - accept_cycle[t]
+        mem_cycle[t] - accept_cycle[t] == 3, $sformatf(
+        "region miss: memory job %0d cycles after accept, budget 3", mem_cycle[t] - accept_cycle[t]
         ));
 
     set_line(hit_line, DirS, onehot_agent(1), -1);

@@ -35,7 +35,7 @@ Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the f
 
 | Target | Requirement | Measured | How |
 |---|---|---|---|
-| Accept to ARVALID, region miss | at most 6 cycles | 4 cycles (ReadShared, ReadUnique) | `make test`, test `top_full_latency` (small Full-map build, idle slice) |
+| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) | `make test`, test `top_full_latency` (small Full-map build, idle slice) |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) | `make test`, test `top_full_latency` |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.333 lines a cycle (missed); 0.428 at best with 4 requests per agent and a 1-cycle mesh | `make measure`, test `measure_bandwidth` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's 4 MiB buffer placed after the previous one; 38.4% (missed) with the buffers 512 MiB apart, where every agent's lines share partial tags | `make measure`, test `measure_filter_r64` |
@@ -63,7 +63,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Tag-read filtering depends on the address layout | none in `make test` | Private streaming avoids 85.2% of tag-array bits with contiguous per-agent buffers but only 38.4% with buffers 512 MiB apart, because the 6-bit partial tag is tag[5:0] and such buffers share it. A folded partial tag has not been tried. |
 | Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
-| Thin cross-unit timing paths | none | Synthesis estimates leave about 88 ps before wires on the allocation-cycle region lookup (POC to region filter and back) and 128 ps on the F5 BI compare. Layout has not been run. |
+| Thin cross-unit timing paths | none | Synthesis estimates leave about 128 ps before wires on the F5 BI compare. The allocation-cycle region lookup, at about 88 ps, now ends in a POC register and has not been synthesized again. Layout has not been run. |
 | Clock gates of the ALU and I/O ports | none | Their enables are computed in `dhn_pm` but drive nothing, because the units are not built. |
 
 ## Repository
