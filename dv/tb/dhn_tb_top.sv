@@ -830,7 +830,10 @@ module dhn_tb_top;
     real rate;
     u_mem.fixed_latency = 100;
     wait_ready();
-    for (int agent = 0; agent < NumAgents; agent++) plan_agent(agent, ops, (line_t'(agent) << 20) + 3, ops, 1'b1);
+    int unsigned stagger = arg_int("stagger", 0);
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      plan_agent(agent, ops, (line_t'(agent) << 20) + 3 + line_t'(stagger * agent), ops, 1'b1);
+    end
     drain(max_cycles, arg_int("stall_limit", 50000));
     foreach (comp_data_pair_cycles[index]) begin
       if (comp_data_pair_cycles[index] >= first_r_beat && comp_data_pair_cycles[index] < first_r_beat + window) pairs++;

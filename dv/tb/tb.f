@@ -6,3 +6,4 @@ dv/tb/dhn_tb_axi_mem.sv
 dv/tb/dhn_tb_apb.sv
 dv/tb/dhn_tb_io.sv
 dv/tb/dhn_tb_top.sv
+dv/tb/dhn_tb_perf.sv

@@ -37,6 +37,7 @@ module dhn_ingress #(
   localparam int unsigned AgentEntries = CFG.PocEntries - CFG.IoReservedEntries;
   localparam int unsigned EntryCountW = $clog2(CFG.PocEntries + 1);
   localparam int unsigned RetryCountW = dhn_pkg::TxnW + 1;
+  localparam int unsigned RetryQueueDepth = 4;
 
   typedef enum logic [1:0] {
     HeadAdmit,
@@ -87,6 +88,15 @@ module dhn_ingress #(
 
   assign grant_fire = grant_valid && avail_q != '0 && rsp_slot_free;
 
+  // RetryAcks wait in their own queue, so a credited resend behind a retried
+  // head is not held up by the RSP link.
+  logic retry_push_ready;
+  logic retry_valid;
+  rsp_flit_t retry_head;
+  rsp_flit_t retry_flit;
+  logic retry_pop;
+  logic [$clog2(RetryQueueDepth+1)-1:0] retry_count;
+
   // Head of the REQ queue
   logic [AgentW-1:0] head_agent;
   logic head_supported;
@@ -110,15 +120,45 @@ module dhn_ingress #(
     end
   end
 
-  // Grants own the RSP slot ahead of the head, so retries cannot starve them.
+  // Grants own the RSP slot ahead of refusals and RetryAcks, so retries cannot
+  // starve them.
   always_comb begin
     case (head_action)
       HeadAdmit: req_ready_o = alloc_slot_free;
+      HeadRetry: req_ready_o = retry_push_ready;
       default:   req_ready_o = rsp_slot_free && !grant_fire;
     endcase
   end
 
   assign head_fire = req_valid_i && req_ready_o;
+
+  // Retry queue
+  always_comb begin
+    retry_flit = '0;
+    retry_flit.node = req_flit_i.src;
+    retry_flit.txn = req_flit_i.txn;
+    retry_flit.op = dhn_pkg::RspRetryAck;
+    retry_flit.err = dhn_pkg::RespOkay;
+  end
+
+  dhn_fifo #(
+      .T    (rsp_flit_t),
+      .Depth(RetryQueueDepth)
+  ) u_retry (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(head_fire && head_action == HeadRetry),
+      .push_ready_o(retry_push_ready),
+      .push_data_i (retry_flit),
+      .pop_valid_o (retry_valid),
+      .pop_ready_i (retry_pop),
+      .pop_data_o  (retry_head),
+      .count_o     (retry_count)
+  );
+
+  assign retry_pop = retry_valid && rsp_slot_free && !grant_fire
+      && !(head_fire && head_action == HeadRefuse);
 
   // A grant and an admission can meet in one cycle while more entries are free
   // than retries pending, and each takes its own entry.
@@ -148,7 +188,7 @@ module dhn_ingress #(
     logic resent;
 
     assign head_is_agent = head_fire && head_agent == AgentW'(agent);
-    assign retried = head_is_agent && head_action == HeadRetry;
+    assign retried = retry_pop && AgentW'(retry_head.node) == AgentW'(agent);
     assign resent = head_is_agent && head_action == HeadAdmit && head_credited;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,16 +212,18 @@ module dhn_ingress #(
     if (grant_fire) begin
       rsp_next.node = dhn_pkg::AgentIdW'(grant_agent);
       rsp_next.op   = dhn_pkg::RspPCrdGrant;
+    end else if (retry_pop) begin
+      rsp_next = retry_head;
     end else begin
       rsp_next.node = req_flit_i.src;
       rsp_next.txn  = req_flit_i.txn;
-      rsp_next.op   = (head_action == HeadRetry) ? dhn_pkg::RspRetryAck : dhn_pkg::RspComp;
-      rsp_next.err  = (head_action == HeadRetry) ? dhn_pkg::RespOkay : dhn_pkg::RespSlvErr;
+      rsp_next.op   = dhn_pkg::RspComp;
+      rsp_next.err  = dhn_pkg::RespSlvErr;
     end
   end
 
   logic rsp_load;
-  assign rsp_load = grant_fire || (head_fire && head_action != HeadAdmit);
+  assign rsp_load = grant_fire || retry_pop || (head_fire && head_action == HeadRefuse);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,7 +280,16 @@ module dhn_ingress #(
   a_resend_has_credit: assert property (req_valid_i && head_credited && head_supported
     |-> credits_q[head_agent] != '0);
   a_avail_bound: assert property (32'(avail_q) + 32'(credits_total) <= AgentEntries);
-  a_pending_total: assert property (pending_any == '0 |-> pending_total_q == '0);
+  logic [RetryCountW+AgentW-1:0] pending_sum;
+  always_comb begin
+    pending_sum = $bits(pending_sum)'(retry_count);
+    for (int unsigned agent = 0; agent < Agents; agent++) begin
+      pending_sum = pending_sum + $bits(pending_sum)'(pending_q[agent]);
+    end
+  end
+
+  a_pending_total: assert property (pending_total_q == pending_sum);
+  a_retry_order: assert property (retry_pop |-> !grant_fire);
   a_pending_no_wrap: assert property (pending_q[head_agent] != '1);
   a_grant_needs_entry: assert property (grant_fire |-> avail_q != '0);
   a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_flit_o));

@@ -59,7 +59,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The I/O-coherent ports are not built | `top_full_flows_io`, `top_full_victim_ioread`, `top_full_wb_cross_io`, `top_full_reset_io` | Both AXI4 slave ports refuse every transfer. |
 | The drain walk and automatic way shutdown are not built | `top_full_drain` | A way that software disables while it holds valid entries is powered off after a fixed wait and its entries are lost, which breaks inclusion. Until the drain walk lands a way may be disabled only when it holds no valid entry. The flush walk is not built either. |
 | Snoop accuracy is counted during error broadcasts | `top_full_ecc_double`, `top_full_cx_damaged_wbf` | The specification exempts uncorrectable-error broadcasts from the accuracy count, but the tests count them. The tests must be fixed, not the design. Every other check in both tests passes. |
-| Read bandwidth is missed | none in `make test` | 0.333 lines a cycle against 0.45. About half of all REQ flits get RetryAck under this load. No fix has been tried yet. |
+| Read bandwidth is missed | `top_full_bandwidth_short` | 0.334 lines a cycle against 0.45 with 16 requests per agent (`make measure`, test `measure_bandwidth_figures_16`). The 62 agent POC entries are full, and each line holds one for about 180 cycles, of which about 37 go to waiting for its directory pass behind other agents' requests to the same set. `doc/microarchitecture.rst` gives the figures under Budgets. |
 | Tag-read filtering depends on the address layout | none in `make test` | Private streaming avoids 85.2% of tag-array bits with contiguous per-agent buffers but only 38.4% with buffers 512 MiB apart, because the 6-bit partial tag is tag[5:0] and such buffers share it. A folded partial tag has not been tried. |
 | Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
