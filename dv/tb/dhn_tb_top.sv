@@ -826,11 +826,11 @@ module dhn_tb_top;
   task automatic test_bandwidth();
     int unsigned ops = arg_int("ops", 1200);
     int unsigned window = arg_int("window", 20000);
+    int unsigned stagger = arg_int("stagger", 0);
     longint pairs = 0;
     real rate;
     u_mem.fixed_latency = 100;
     wait_ready();
-    int unsigned stagger = arg_int("stagger", 0);
     for (int agent = 0; agent < NumAgents; agent++) begin
       plan_agent(agent, ops, (line_t'(agent) << 20) + 3 + line_t'(stagger * agent), ops, 1'b1);
     end
