@@ -961,7 +961,10 @@ Retry and credit grants
 
 The slice has ``PocEntries`` (64) transaction entries. ``IoReservedEntries``
 (2) of them belong to the I/O ports, one each, so agent requests hold at most
-62 entries at once. The ingress takes one REQ flit a cycle.
+62 entries at once. The ingress takes one REQ flit a cycle. An entry whose
+request waits only for its CompAck already counts as free in the rules
+below, and a request that is given it waits inside the slice until that
+CompAck arrives.
 
 A request with ``allow_retry`` = 1 gets an entry only if, after taking it, at
 least as many entries stay free and unreserved as there are RetryAcks still

@@ -358,6 +358,15 @@ Of the 64 POC entries, one is kept for each I/O port and agents use at most
 round-robin as entries free up. Each grant reserves its entry until the
 agent resends with ``allow_retry`` = 0.
 
+An entry is handed back to the ingress as soon as it waits only for its
+CompAck, not when it retires. The PCrdGrant and the resend then travel while
+the CompAck does, instead of after it, and an agent that reuses its request
+slot on CompData finds an entry free instead of getting RetryAck. The POC
+still allocates at most 62 agent entries, so a request that arrives before
+the CompAck waits in the ingress's admission register for it. RetryAcks
+queue in the ingress (four deep) apart from the REQ head, so a credited
+resend behind a retried request is not held up by the RSP link.
+
 Snoop engine, memory and data
 =============================
 
@@ -426,6 +435,8 @@ resource a request waits for is itself waiting on a request.
   always deliver its data.
 * The snoop engine has its own queue and SNP credits and never waits on REQ.
   Agents return SNP credits without waiting on their own requests.
+* A request admitted into an entry that still waits for its CompAck waits
+  for that CompAck, which comes on RSP-in and never waits on REQ.
 
 A POC entry waits only on memory, snoop responses, egress credits, a BI
 entry, a buffer line or the entry ahead of it in its chain. Memory, agents
@@ -455,12 +466,151 @@ Budgets
        bypassed AR queue (c8).
    * - Read bandwidth
      - 48 reads outstanding for about 101 cycles each give 0.475 lines a
-       cycle against a target of 0.45. DAT carries 0.5 lines a cycle, because
-       a withheld credit is returned later. 54 agent buffer lines held about
-       105 cycles, 62 agent entries living about 125 cycles and one pipeline
-       operation a cycle all stay above 0.45.
+       cycle against a target of 0.45. DAT-out carries at most 0.45 lines a
+       cycle under the measurement, because the testbench returns at most one
+       credit a cycle and withholds it on 10% of cycles. A withheld credit
+       comes back later but its cycle is lost. 62 agent entries are the
+       tighter limit: a line holds its entry for about 107 cycles of memory
+       read, about 9 of directory pass ahead of it (almost every line of a
+       stream hits a widened region register), and about 20 waiting for
+       CompAck, about 140 cycles in all, which gives 0.44. 54 agent buffer
+       lines held about 120 cycles give 0.45. The measured figures follow.
    * - Stage logic
      - About 20 gate levels at the slow corner. A 64-way 39-bit CAM compare,
        the region match and one 64-bit add each fit a stage. A pick over 64
        entries fills a stage alone. Widening cost and victim choice take two
        stages each.
+
+Read bandwidth as measured
+--------------------------
+
+The figures below are means over the 20,000-cycle window of the bandwidth
+test, from the testbench's occupancy monitor (``make measure``, tests
+``measure_bandwidth_figures_16``, ``_8``, ``_4`` and ``_stagger``). Every
+agent streams through lines that nobody holds, and in the first three
+columns every agent's stream starts at the same set. The last column has 16
+requests per agent with each agent's stream starting 67 sets after the
+previous agent's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 12 12 12
+
+   * - Figure
+     - 16
+     - 8
+     - 4
+     - 16, staggered
+   * - Lines a cycle
+     - 0.359
+     - 0.362
+     - 0.438
+     - 0.434
+   * - POC entries active
+     - 60.81
+     - 61.39
+     - 61.56
+     - 60.10
+   * - POC entries reserved for a granted resend
+     - 7.18
+     - 6.65
+     - 0.00
+     - 9.60
+   * - Agent entries free or waiting only for CompAck, unreserved
+     - 0.36
+     - 0.36
+     - 8.31
+     - 0.43
+   * - Entries awaiting their directory pass
+     - 14.50
+     - 14.73
+     - 3.97
+     - 2.79
+   * - Entries held off by a locked set
+     - 8.90
+     - 9.05
+     - 0.80
+     - 0.00
+   * - Entries with a memory read pending
+     - 37.89
+     - 38.23
+     - 46.98
+     - 46.72
+   * - Entries waiting only for CompAck
+     - 7.07
+     - 7.14
+     - 8.88
+     - 8.76
+   * - Region hits among awake allocations
+     - 0.995
+     - 0.992
+     - 0.995
+     - 0.992
+   * - Buffer lines held by POC entries
+     - 51.92
+     - 52.41
+     - 51.42
+     - 50.30
+   * - Buffer lines held through the DAT egress
+     - 1.13
+     - 1.15
+     - 1.56
+     - 1.55
+   * - Buffer lines unreserved (floor 10)
+     - 10.95
+     - 10.45
+     - 11.02
+     - 12.15
+   * - Memory reads outstanding
+     - 36.74
+     - 37.07
+     - 45.40
+     - 45.11
+   * - REQ flits a cycle
+     - 0.725
+     - 0.725
+     - 0.438
+     - 0.876
+   * - RSP-out flits a cycle
+     - 0.725
+     - 0.725
+     - 0.000
+     - 0.876
+   * - DAT-out flits a cycle
+     - 0.718
+     - 0.724
+     - 0.877
+     - 0.869
+   * - Fraction of REQ flits retried
+     - 0.505
+     - 0.501
+     - 0.000
+     - 0.504
+   * - Cycles the REQ head waits
+     - 0.217
+     - 0.218
+     - 0.553
+     - 0.113
+
+A grant can name an entry that still waits for its CompAck, so the active and
+reserved entries can add up to more than 62.
+
+With every stream starting at the same set, the POC is full and a line holds
+its entry for about 170 cycles, of which about 40 go to waiting for its
+directory pass. Grants go round-robin over the agents, so consecutive
+admissions are the same position in every agent's stream and fall into one
+set, and the set interlock lets one operation of a set at a time through F1
+to F6 and its queued write. Staggering the streams removes that wait, and the
+figure at 16 requests per agent rises to 0.434. There the entries are full,
+RSP-out carries a RetryAck and a PCrdGrant for every line (0.88 flits a
+cycle) and DAT-out 0.87 flits a cycle, all close to their limits. At 4
+requests per agent nothing is retried, because the entry that an agent's
+next request needs is already handed back while the CompAck is in flight.
+The buffer floor is reached in every column, but only once the entries are
+full, so lowering it would not raise the figure, and it stays at ten.
+
+Before the RetryAck queue and the early hand-back, the same test gave 0.333
+lines a cycle at 16 requests per agent, with the REQ head waiting in 18% of
+cycles (a retried head waiting for the RSP register) and about 6 entries
+reserved for resends. The RetryAck queue alone brought those waits under 1%
+but the figure only to 0.334, because the entries were the limit.

@@ -169,6 +169,7 @@ module dhn_poc #(
   logic [N-1:0] wants_dat;
   logic [N-1:0] wants_rsp;
   logic [N-1:0] done;
+  logic [N-1:0] ack_wait;
   logic [N-1:0] mem_write;
   logic [N-1:0] bypass_ok;
   logic [N-1:0] buf_valid;
@@ -185,7 +186,12 @@ module dhn_poc #(
 
   // Free list
 
+  localparam int unsigned AgentEntries = N - CFG.IoReservedEntries;
+  localparam int unsigned CountW = $clog2(N + 1);
+
   logic [N-1:0] free_q;
+  logic [CountW-1:0] used_q;
+  logic room_q;
   logic spare_valid_q;
   logic [IdxW-1:0] spare_idx_q;
   logic alloc_fire;
@@ -235,7 +241,7 @@ module dhn_poc #(
   assign alloc_line = alloc_flit_i.addr[PaW-1:PaW-LineW];
   assign alloc_set = alloc_line[SetW-1:0];
   assign cam_line = bi_new_valid_i ? bi_new_line_i : alloc_line;
-  assign alloc_ready_o = spare_valid_q && !bi_new_valid_i;
+  assign alloc_ready_o = spare_valid_q && !bi_new_valid_i && room_q;
   assign alloc_fire = alloc_valid_i && alloc_ready_o;
   assign alloc_onehot = decode(alloc_fire, spare_idx_q);
   assign io_req_ready_o = '0;
@@ -324,7 +330,51 @@ module dhn_poc #(
 
   assign retire_fire   = retire_valid;
   assign retire_onehot = retire_sched_onehot;
-  assign agent_freed_o = retire_fire;
+
+  // Early release. An entry that waits only for its CompAck is handed back to
+  // the ingress, so the PCrdGrant and the resend overlap the CompAck. Agent
+  // allocations stop at the agent share of the entries, so an admission that
+  // reaches us first waits here for that CompAck, and the I/O entries stay
+  // free. The CompAck never waits on REQ, so the wait is bounded.
+  logic [N-1:0] released_q;
+  logic release_valid;
+  logic [IdxW-1:0] release_idx;
+  logic [N-1:0] release_sched_onehot;
+  logic release_ok;
+  logic release_fire;
+  logic retire_unreleased;
+
+  dhn_poc_sched #(
+      .N(N)
+  ) u_release (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (ack_wait & ~released_q),
+      .take_i      (release_valid && (release_fire || !release_ok)),
+      .load_valid_i(1'b0),
+      .load_idx_i  ('0),
+      .valid_o     (release_valid),
+      .idx_o       (release_idx),
+      .onehot_o    (release_sched_onehot)
+  );
+
+  assign retire_unreleased = retire_fire && !released_q[retire_idx];
+  assign release_ok = ack_wait[release_idx] && !released_q[release_idx];
+  assign release_fire = release_valid && release_ok && !retire_unreleased;
+  assign agent_freed_o = retire_unreleased || release_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+      used_q <= '0;
+      room_q <= 1'b1;
+    end else begin
+      released_q <= (released_q & ~retire_onehot & ~alloc_onehot)
+          | (release_fire ? release_sched_onehot : '0);
+      used_q <= used_q + CountW'(alloc_fire) - CountW'(retire_fire);
+      room_q <= 32'(used_q + CountW'(alloc_fire) - CountW'(retire_fire)) < AgentEntries;
+    end
+  end
 
   always_comb begin
     chain_wake = '0;
@@ -801,6 +851,7 @@ module dhn_poc #(
         .err_o             (err[entry]),
         .compack_i         (compack_onehot[entry]),
         .wb_data_i         (wb_data_onehot[entry]),
+        .ack_wait_o        (ack_wait[entry]),
         .done_o            (done[entry]),
         .retire_i          (retire_onehot[entry])
     );
@@ -843,6 +894,9 @@ module dhn_poc #(
   // Retirement
   a_retire_valid: assert property (retire_fire |-> entry_valid_q[retire_idx]);
   a_free_consistent: assert property ((free_q & entry_valid_q) == '0);
+  a_used_count: assert property (32'(used_q) == $countones(entry_valid_q));
+  a_released_valid: assert property ((released_q & ~entry_valid_q) == '0);
+  a_released_ack_only: assert property ((released_q & ~ack_wait & ~done) == '0);
 
   // Handshakes
   a_mem_stable: assert property (mem_job_valid_o && !mem_job_ready_i

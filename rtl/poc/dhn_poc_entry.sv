@@ -84,6 +84,7 @@ module dhn_poc_entry #(
     input  logic                 wb_data_i,
 
     // Retirement
+    output logic ack_wait_o,
     output logic done_o,
     input  logic retire_i
 );
@@ -463,9 +464,12 @@ module dhn_poc_entry #(
   assign grant_state_o = state_q;
   assign err_o = err_q;
 
-  assign done_o = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
-      && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !ack_q && !wb_wait_q
+  logic work_done;
+  assign work_done = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
+      && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !wb_wait_q
       && !buf_valid_q;
+  assign ack_wait_o = work_done && ack_q;
+  assign done_o = work_done && !ack_q;
 
   // Result and response fields that other units act on
   logic unused_fields;

@@ -37,7 +37,7 @@ Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the f
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) | `make test`, test `top_full_latency` (small Full-map build, idle slice) |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) | `make test`, test `top_full_latency` |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.333 lines a cycle (missed); 0.428 at best with 4 requests per agent and a 1-cycle mesh | `make measure`, test `measure_bandwidth` |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.359 lines a cycle with 16 requests per agent, 0.362 with 8, 0.438 with 4 (missed); 0.434 with 16 when the agents' streams start on different sets | `make measure`, tests `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's 4 MiB buffer placed after the previous one; 38.4% (missed) with the buffers 512 MiB apart, where every agent's lines share partial tags | `make measure`, test `measure_filter_r64` |
 | Tag-array bits avoided, producer-consumer and read-mostly table | reported | 82.0% each, and the same figure for all three workloads at 16, 32 and 64 registers, because every allocation reads the narrow word | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 17,833 snoops | `make measure`, test `measure_accuracy_full` |
@@ -59,7 +59,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The I/O-coherent ports are not built | `top_full_flows_io`, `top_full_victim_ioread`, `top_full_wb_cross_io`, `top_full_reset_io` | Both AXI4 slave ports refuse every transfer. |
 | The drain walk and automatic way shutdown are not built | `top_full_drain` | A way that software disables while it holds valid entries is powered off after a fixed wait and its entries are lost, which breaks inclusion. Until the drain walk lands a way may be disabled only when it holds no valid entry. The flush walk is not built either. |
 | Snoop accuracy is counted during error broadcasts | `top_full_ecc_double`, `top_full_cx_damaged_wbf` | The specification exempts uncorrectable-error broadcasts from the accuracy count, but the tests count them. The tests must be fixed, not the design. Every other check in both tests passes. |
-| Read bandwidth is missed | `top_full_bandwidth_short` | 0.334 lines a cycle against 0.45 with 16 requests per agent (`make measure`, test `measure_bandwidth_figures_16`). The 62 agent POC entries are full, and each line holds one for about 180 cycles, of which about 37 go to waiting for its directory pass behind other agents' requests to the same set. `doc/microarchitecture.rst` gives the figures under Budgets. |
+| Read bandwidth is missed | `top_full_bandwidth_short` | 0.359 lines a cycle against 0.45 with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434, and RSP-out (a RetryAck and a PCrdGrant per line) and DAT-out are then within 3% of the 0.9 flits a cycle that the measurement's credit withholding allows, which is also why DAT-out alone caps the figure at 0.45. The figures are under Budgets in `doc/microarchitecture.rst`. |
 | Tag-read filtering depends on the address layout | none in `make test` | Private streaming avoids 85.2% of tag-array bits with contiguous per-agent buffers but only 38.4% with buffers 512 MiB apart, because the 6-bit partial tag is tag[5:0] and such buffers share it. A folded partial tag has not been tried. |
 | Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
