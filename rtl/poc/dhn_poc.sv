@@ -191,6 +191,7 @@ module dhn_poc #(
 
   logic [N-1:0] free_q;
   logic [CountW-1:0] used_q;
+  logic [CountW-1:0] used_d;
   logic room_q;
   logic spare_valid_q;
   logic [IdxW-1:0] spare_idx_q;
@@ -359,6 +360,7 @@ module dhn_poc #(
   );
 
   assign retire_unreleased = retire_fire && !released_q[retire_idx];
+  assign used_d = used_q + CountW'(alloc_fire) - CountW'(retire_fire);
   assign release_ok = ack_wait[release_idx] && !released_q[release_idx];
   assign release_fire = release_valid && release_ok && !retire_unreleased;
   assign agent_freed_o = retire_unreleased || release_fire;
@@ -371,8 +373,8 @@ module dhn_poc #(
     end else begin
       released_q <= (released_q & ~retire_onehot & ~alloc_onehot)
           | (release_fire ? release_sched_onehot : '0);
-      used_q <= used_q + CountW'(alloc_fire) - CountW'(retire_fire);
-      room_q <= 32'(used_q + CountW'(alloc_fire) - CountW'(retire_fire)) < AgentEntries;
+      used_q <= used_d;
+      room_q <= 32'(used_d) < AgentEntries;
     end
   end
 
