@@ -147,9 +147,12 @@ First review
      - A withheld credit is returned on a later cycle, so DAT carries 0.5
        lines a cycle and 48 outstanding reads (0.475) are the limit. The I/O
        ports keep one POC entry each, leaving 62 for agents.
-     - Bandwidth measurement at full size: 0.333 lines a
-       cycle, so the target
-       is still missed.
+     - Bandwidth measurement at full size (``make measure``, tests
+       ``measure_bandwidth_figures_*``): 0.359 lines a cycle with 16
+       requests per agent, so the target is still missed. The fix does not
+       hold as measured. A receiver returns at most one credit a cycle, so a
+       withheld credit takes a later cycle that another return would have
+       used, and DAT-out carries at most 0.9 flits (0.45 lines) a cycle.
 
 Second review
 =============
