@@ -37,7 +37,7 @@ Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the f
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) | `make test`, test `top_full_latency` (small Full-map build, idle slice) |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) | `make test`, test `top_full_latency` |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.359 lines a cycle with 16 requests per agent, 0.362 with 8, 0.438 with 4 (missed); 0.434 with 16 when the agents' streams start on different sets | `make measure`, tests `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger` |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.359 lines a cycle with 16 requests per agent, 0.362 with 8, 0.438 with 4 (missed); 0.434 with 16 when the agents' streams start on different sets | `make measure`, tests `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger` (`measure_bandwidth` gives the same 0.359) |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's 4 MiB buffer placed after the previous one; 38.4% (missed) with the buffers 512 MiB apart, where every agent's lines share partial tags | `make measure`, test `measure_filter_r64` |
 | Tag-array bits avoided, producer-consumer and read-mostly table | reported | 82.0% each, and the same figure for all three workloads at 16, 32 and 64 registers, because every allocation reads the narrow word | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 17,833 snoops | `make measure`, test `measure_accuracy_full` |
