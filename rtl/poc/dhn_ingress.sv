@@ -42,6 +42,7 @@ module dhn_ingress #(
   localparam int unsigned AgentEntries = CFG.PocEntries - CFG.IoReservedEntries;
   localparam int unsigned EntryCountW = $clog2(CFG.PocEntries + 1);
   localparam int unsigned RetryCountW = dhn_pkg::TxnW + 1;
+  localparam int unsigned RetryQueueDepth = 4;
 
   typedef enum logic [1:0] {
     HeadAdmit,
@@ -91,6 +92,15 @@ module dhn_ingress #(
 
   assign grant_fire = grant_valid && avail_q != '0 && rsp_slot_free;
 
+  // RetryAcks wait in their own queue, so a credited resend behind a retried
+  // head is not held up by the RSP link.
+  logic retry_push_ready;
+  logic retry_valid;
+  rsp_flit_t retry_head;
+  rsp_flit_t retry_flit;
+  logic retry_pop;
+  logic [$clog2(RetryQueueDepth+1)-1:0] retry_count;
+
   // Head of the REQ queue
   logic [AgentW-1:0] head_agent;
   logic head_credited;
@@ -108,15 +118,37 @@ module dhn_ingress #(
     end
   end
 
-  // Grants own the RSP slot ahead of the head, so retries cannot starve them.
-  always_comb begin
-    case (head_action)
-      HeadAdmit: req_ready_o = alloc_slot_free;
-      default:   req_ready_o = rsp_slot_free && !grant_fire;
-    endcase
-  end
+  // Grants own the RSP slot ahead of RetryAcks, so retries cannot starve them.
+  assign req_ready_o = (head_action == HeadAdmit) ? alloc_slot_free : retry_push_ready;
 
   assign head_fire = req_valid_i && req_ready_o;
+
+  // Retry queue
+  always_comb begin
+    retry_flit = '0;
+    retry_flit.node = req_flit_i.src;
+    retry_flit.txn = req_flit_i.txn;
+    retry_flit.op = dhn_pkg::RspRetryAck;
+    retry_flit.err = dhn_pkg::RespOkay;
+  end
+
+  dhn_fifo #(
+      .T    (rsp_flit_t),
+      .Depth(RetryQueueDepth)
+  ) u_retry (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(head_fire && head_action == HeadRetry),
+      .push_ready_o(retry_push_ready),
+      .push_data_i (retry_flit),
+      .pop_valid_o (retry_valid),
+      .pop_ready_i (retry_pop),
+      .pop_data_o  (retry_head),
+      .count_o     (retry_count)
+  );
+
+  assign retry_pop = retry_valid && rsp_slot_free && !grant_fire;
 
   // A grant and an admission can meet in one cycle while more entries are free
   // than retries pending, and each takes its own entry.
@@ -151,7 +183,7 @@ module dhn_ingress #(
     logic resent;
 
     assign head_is_agent = head_fire && head_agent == AgentW'(agent);
-    assign retried = head_is_agent && head_action == HeadRetry;
+    assign retried = retry_pop && AgentW'(retry_head.node) == AgentW'(agent);
     assign resent = head_is_agent && head_action == HeadAdmit && head_credited;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,14 +208,12 @@ module dhn_ingress #(
       rsp_next.node = dhn_pkg::AgentIdW'(grant_agent);
       rsp_next.op   = dhn_pkg::RspPCrdGrant;
     end else begin
-      rsp_next.node = req_flit_i.src;
-      rsp_next.txn  = req_flit_i.txn;
-      rsp_next.op   = dhn_pkg::RspRetryAck;
+      rsp_next = retry_head;
     end
   end
 
   logic rsp_load;
-  assign rsp_load = grant_fire || (head_fire && head_action != HeadAdmit);
+  assign rsp_load = grant_fire || retry_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,7 +270,16 @@ module dhn_ingress #(
   a_resend_has_credit: assert property (req_valid_i && head_credited
     |-> credits_q[head_agent] != '0);
   a_avail_bound: assert property (32'(avail_q) + 32'(credits_total) <= AgentEntries);
-  a_pending_total: assert property (pending_any == '0 |-> pending_total_q == '0);
+  logic [RetryCountW+AgentW-1:0] pending_sum;
+  always_comb begin
+    pending_sum = $bits(pending_sum)'(retry_count);
+    for (int unsigned agent = 0; agent < Agents; agent++) begin
+      pending_sum = pending_sum + $bits(pending_sum)'(pending_q[agent]);
+    end
+  end
+
+  a_pending_total: assert property (pending_total_q == pending_sum);
+  a_retry_order: assert property (retry_pop |-> !grant_fire);
   a_pending_no_wrap: assert property (pending_q[head_agent] != '1);
   a_grant_needs_entry: assert property (grant_fire |-> avail_q != '0);
   a_io_take_room: assert property (io_take_i |-> io_room_o);

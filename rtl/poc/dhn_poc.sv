@@ -195,6 +195,7 @@ module dhn_poc #(
   logic [N-1:0] wants_dat;
   logic [N-1:0] wants_rsp;
   logic [N-1:0] done;
+  logic [N-1:0] ack_wait;
   logic [N-1:0] mem_write;
   logic [N-1:0] bypass_ok;
   logic [N-1:0] buf_valid;
@@ -210,13 +211,14 @@ module dhn_poc #(
   resp_err_e [N-1:0] err;
 
   // Free list
-
   logic [N-1:0] free_q;
   logic spare_valid_q;
   logic [IdxW-1:0] spare_idx_q;
   logic alloc_fire;
   logic retire_fire;
   logic [IdxW-1:0] retire_idx;
+  logic retire_released;
+  logic release_fire;
   logic [N-1:0] spare_pick;
 
   assign spare_pick = first_set(free_q);
@@ -290,8 +292,7 @@ module dhn_poc #(
   assign alloc_read = is_atomic(alloc_op)
       || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read;
-  assign alloc_io_fast = alloc_fire && alloc_io && alloc_awake && !alloc_region_hit
-      && alloc_op == ReqIoRead;
+  assign alloc_io_fast = alloc_fire && alloc_io && alloc_awake && alloc_op == ReqIoRead;
 
   // I/O ports and the choice of request for the allocation stage
   logic [N-1:0] strobed;
@@ -335,6 +336,8 @@ module dhn_poc #(
       .entry_hold_i      (io_hold),
       .retire_fire_i     (retire_fire),
       .retire_idx_i      (retire_idx),
+      .retire_released_i (retire_released),
+      .release_fire_i    (release_fire),
       .mem_done_valid_i  (mem_done_valid_i),
       .mem_done_i        (mem_done_i),
       .read_done_valid_o (io_read_done_valid_o),
@@ -353,6 +356,36 @@ module dhn_poc #(
 
   assign io_accept_o[0] = alloc_fire && alloc_io && alloc_op == ReqIoRead;
   assign io_accept_o[1] = alloc_fire && alloc_io && alloc_op != ReqIoRead;
+
+  // The region result of an awake newcomer is registered and applied a cycle
+  // later, to keep the region match off the entry and memory-job logic. It
+  // cannot go stale in that cycle: a count that reaches zero only leaves a
+  // harmless hit, and a line that misses is in no directory entry, so it
+  // cannot become a victim before the result lands.
+  logic region_late_valid_q;
+  logic [IdxW-1:0] region_late_idx_q;
+  logic region_late_hit_q;
+  logic region_late_fast_q;
+  logic [N-1:0] region_late_onehot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_late_valid_q <= 1'b0;
+      region_late_fast_q  <= 1'b0;
+    end else begin
+      region_late_valid_q <= alloc_fire && alloc_awake;
+      region_late_fast_q  <= (alloc_buf_req && buf_rsv_gnt_i) || alloc_io_fast;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      region_late_idx_q <= spare_idx_q;
+      region_late_hit_q <= alloc_region_hit;
+    end
+  end
+
+  assign region_late_onehot = decode(region_late_valid_q, region_late_idx_q);
 
   // BI insertion at the head of its chain
   logic [N-1:0] bi_head_onehot;
@@ -386,6 +419,45 @@ module dhn_poc #(
 
   assign retire_fire   = retire_valid;
   assign retire_onehot = retire_sched_onehot;
+
+  // Early release. An entry that waits only for its CompAck is handed back to
+  // the ingress, so the PCrdGrant and the resend overlap the CompAck. The agent
+  // pool stops at its share of the entries in dhn_poc_io, so an admission that
+  // arrives first waits for that CompAck and the reserved I/O entries stay
+  // free. The CompAck never waits on REQ, so the wait is bounded.
+  logic [N-1:0] released_q;
+  logic release_valid;
+  logic [IdxW-1:0] release_idx;
+  logic [N-1:0] release_sched_onehot;
+  logic release_ok;
+
+  dhn_poc_sched #(
+      .N(N)
+  ) u_release (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (ack_wait & ~released_q),
+      .take_i      (release_valid && (release_fire || !release_ok)),
+      .load_valid_i(1'b0),
+      .load_idx_i  ('0),
+      .valid_o     (release_valid),
+      .idx_o       (release_idx),
+      .onehot_o    (release_sched_onehot)
+  );
+
+  // One agent_freed_o pulse a cycle, so a release waits out a plain retirement
+  assign retire_released = released_q[retire_idx];
+  assign release_ok = ack_wait[release_idx] && !released_q[release_idx];
+  assign release_fire = release_valid && release_ok && !(retire_fire && !retire_released);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q <= '0;
+    end else begin
+      released_q <= (released_q & ~retire_onehot & ~alloc_onehot)
+          | (release_fire ? release_sched_onehot : '0);
+    end
+  end
 
   always_comb begin
     chain_wake = '0;
@@ -612,9 +684,9 @@ module dhn_poc #(
   assign mem_bypass = !memsel_valid && result_proceed && !result_i.snoop_valid
       && bypass_ok[result_idx] && (result_i.grant == GrantAtomic
       || (result_i.grant inside {GrantCompData, GrantIo} && !result_i.mem_write));
-  assign mem_fast = (alloc_buf_req && buf_rsv_gnt_i && !alloc_region_hit) || alloc_io_fast;
+  assign mem_fast = region_late_fast_q && !region_late_hit_q;
   assign mem_load = (mem_bypass && !mem_job_ready_i) || (mem_fast && memsel_free);
-  assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : spare_idx_q;
+  assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : region_late_idx_q;
 
   dhn_poc_sched #(
       .N(N)
@@ -713,7 +785,8 @@ module dhn_poc #(
       entry_pipe_op[entry].pass = pass[entry];
       entry_pipe_op[entry].line = entry_line_q[entry];
       entry_pipe_op[entry].requester = entry_src_q[entry];
-      entry_pipe_op[entry].region_hit = region_hit[entry];
+      entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_hit_q
+          : region_hit[entry];
       entry_pipe_op[entry].holders = MaxAgents'(holders[entry]);
       entry_pipe_op[entry].owner_valid = owner_valid[entry];
       entry_pipe_op[entry].owner = owner[entry];
@@ -801,10 +874,11 @@ module dhn_poc #(
         .op_i              (entry_op_q[entry]),
         .alloc_i           (alloc_onehot[entry]),
         .alloc_awake_i     (alloc_awake),
-        .alloc_region_hit_i(alloc_region_hit),
+        .alloc_op_i        (alloc_op),
+        .alloc_region_i    (region_late_onehot[entry]),
+        .alloc_region_hit_i(region_late_hit_q),
         .alloc_buf_i       ((alloc_buf_req && buf_rsv_gnt_i) || alloc_io),
         .alloc_buf_idx_i   (alloc_io ? alloc_io_buf : buf_rsv_idx_i),
-        .alloc_op_i        (alloc_op),
         .wake_i            (chain_wake[entry]),
         .wait_event_i      (wait_event[entry]),
         .has_prev_i        (prev_valid_q[entry] || bi_head_onehot[entry]),
@@ -856,6 +930,7 @@ module dhn_poc #(
         .strobed_o         (strobed[entry]),
         .io_hold_o         (io_hold[entry]),
         .io_release_i      (io_release[entry]),
+        .ack_wait_o        (ack_wait[entry]),
         .done_o            (done[entry]),
         .retire_i          (retire_onehot[entry])
     );
@@ -880,6 +955,10 @@ module dhn_poc #(
 
   // Chains
   a_alloc_spare_free: assert property (alloc_fire |-> !entry_valid_q[spare_idx_q]);
+  a_region_late_awake: assert property (region_late_valid_q |-> awake[region_late_idx_q]
+    && !retire_onehot[region_late_idx_q]);
+  a_region_late_no_bi: assert property (region_late_valid_q && !region_late_hit_q
+    |-> !(bi_new_valid_i && bi_new_line_i == entry_line_q[region_late_idx_q]));
   a_one_tail: assert property ($onehot0(tail_match));
   a_one_bi_match: assert property ($onehot0(bi_match));
   a_tail_or_bi_tail: assert property (alloc_fire |-> !(tail_match != '0 && bi_tail_match != '0));
@@ -894,6 +973,9 @@ module dhn_poc #(
   // Retirement
   a_retire_valid: assert property (retire_fire |-> entry_valid_q[retire_idx]);
   a_free_consistent: assert property ((free_q & entry_valid_q) == '0);
+  a_release_agent: assert property (release_fire |-> allocates(entry_op_q[release_idx]));
+  a_released_valid: assert property ((released_q & ~entry_valid_q) == '0);
+  a_released_ack_only: assert property ((released_q & ~ack_wait & ~done) == '0);
 
   // Handshakes
   a_mem_stable: assert property (mem_job_valid_o && !mem_job_ready_i

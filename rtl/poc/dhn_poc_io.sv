@@ -59,6 +59,8 @@ module dhn_poc_io #(
     // Retirement and memory completions
     input  logic                  retire_fire_i,
     input  logic      [ IdxW-1:0] retire_idx_i,
+    input  logic                  retire_released_i,
+    input  logic                  release_fire_i,
     input  logic                  mem_done_valid_i,
     input  mem_done_t             mem_done_i,
     output logic      [Ports-1:0] read_done_valid_o,
@@ -83,6 +85,7 @@ module dhn_poc_io #(
 
   localparam int unsigned Sources = 1 + Ports;
   localparam int unsigned CountW = $clog2(CFG.PocEntries + 1);
+  localparam int unsigned AgentEntries = CFG.PocEntries - CFG.IoReservedEntries;
 
   function automatic logic is_io(req_op_e op);
     return op inside {ReqIoRead, ReqIoWriteFull, ReqIoWritePart};
@@ -95,6 +98,12 @@ module dhn_poc_io #(
   // Reserved entry in use, and entries taken from the shared pool, per port
   logic [Ports-1:0] reserved_busy_q;
   logic [Ports-1:0][CountW-1:0] shared_q;
+
+  // Entries of the shared pool in use, by agents or borrowed by a port. An
+  // entry released early still counts, so the pool can fall behind the ingress.
+  logic [CountW-1:0] pool_used_q;
+  logic [CountW-1:0] pool_used_d;
+  logic pool_room_q;
 
   // Source choice. The allocation stage feeds the CAM and the region lookup,
   // which leave no room for an arbiter in front, so the source of each cycle
@@ -111,7 +120,7 @@ module dhn_poc_io #(
   assign waiting[0] = agent_valid_i && !agent_ready_o;
   for (genvar port = 0; port < Ports; port++) begin : g_waiting
     assign waiting[1+port] = io_req_valid_i[port] && !io_req_ready_o[port]
-        && (!reserved_busy_q[port] || io_room_i);
+        && (!reserved_busy_q[port] || (io_room_i && pool_room_q));
   end
 
   dhn_rr_arb #(
@@ -135,10 +144,10 @@ module dhn_poc_io #(
   end
 
   // A chosen port without an entry for it lets the cycle pass
-  assign port_room = (chosen_q & reserved_busy_q) == '0 || io_room_i;
+  assign port_room = (chosen_q & reserved_busy_q) == '0 || (io_room_i && pool_room_q);
   assign io_pick = (alloc_open_i && port_room) ? chosen_q : '0;
   assign io_req_ready_o = io_pick;
-  assign agent_ready_o = alloc_open_i && chosen_q == '0;
+  assign agent_ready_o = alloc_open_i && chosen_q == '0 && pool_room_q;
   assign alloc_fire_o = (agent_ready_o && agent_valid_i) || io_pick != '0;
   assign alloc_io_o = chosen_q != '0;
 
@@ -168,8 +177,11 @@ module dhn_poc_io #(
   logic [Ports-1:0] retire_port;
   logic [Ports-1:0] returns;
 
+  logic retire_agent;
+
   assign retire_io = retire_fire_i && is_io(entry_op_i[retire_idx_i]);
-  assign agent_freed_o = retire_fire_i && !retire_io;
+  assign retire_agent = retire_fire_i && !retire_io;
+  assign agent_freed_o = (retire_agent && !retire_released_i) || release_fire_i;
 
   for (genvar port = 0; port < Ports; port++) begin : g_count
     assign retire_port[port] = retire_io && entry_src_i[retire_idx_i] == AgentIdW'(port);
@@ -190,6 +202,20 @@ module dhn_poc_io #(
 
   assign io_take_o   = |(io_pick & reserved_busy_q);
   assign io_return_o = |returns;
+
+  // Shared pool
+  assign pool_used_d = pool_used_q + CountW'(agent_ready_o && agent_valid_i) + CountW'(io_take_o)
+      - CountW'(retire_agent) - CountW'(io_return_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_used_q <= '0;
+      pool_room_q <= 1'b1;
+    end else begin
+      pool_used_q <= pool_used_d;
+      pool_room_q <= 32'(pool_used_d) < AgentEntries;
+    end
+  end
 
   // Completions to the ports
   logic mem_io_write;
@@ -241,7 +267,9 @@ module dhn_poc_io #(
   a_chosen_valid: assert property ((chosen_q & ~io_req_valid_i) == '0);
   a_io_fields: assert property (alloc_fire_o && alloc_io_o |-> is_io(alloc_op_o));
   a_agent_fields: assert property (agent_ready_o && agent_valid_i |-> !is_io(alloc_op_o));
-  a_take_has_room: assert property (io_take_o |-> io_room_i);
+  a_take_has_room: assert property (io_take_o |-> io_room_i && pool_room_q);
+  a_pool_bound: assert property (32'(pool_used_q) <= AgentEntries);
+  a_one_freed: assert property (release_fire_i |-> !(retire_agent && !retire_released_i));
   for (genvar port = 0; port < Ports; port++) begin : g_checks
     a_retire_counted: assert property (retire_port[port] |-> reserved_busy_q[port]
       || shared_q[port] != '0);
