@@ -63,6 +63,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Tag-read filtering depends on the address layout | none in `make test` | Private streaming avoids 85.2% of tag-array bits with contiguous per-agent buffers but only 38.4% with buffers 512 MiB apart, because the 6-bit partial tag is tag[5:0] and such buffers share it. A folded partial tag has not been tried. |
 | Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
+| The merged POC changes are not yet checked at the top level | none | The registered region result, the RetryAck queue and the early hand-back were merged beside far atomics and the I/O ports, and only lint, elaboration and the POC and region filter unit tests have been run on the result. The top-level tests were run with an older I/O testbench whose refused-read check fails from reset, so they show only that no RTL assertion fired and that a region miss reaches ARVALID in 5 cycles and a lookup without snoop in 9, for reads and atomics alike. |
 | Thin cross-unit timing paths | none | Synthesis estimates leave about 128 ps before wires on the F5 BI compare. The allocation-cycle region lookup, at about 58 ps, now ends in a POC register and has not been synthesized again. Layout has not been run. |
 | Clock gates of the ALU and I/O ports | none | Their enables are computed in `dhn_pm` but drive nothing, because the units are not built. |
 
