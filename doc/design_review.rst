@@ -118,8 +118,9 @@ First review
      - The region match moves to the allocation cycle beside the CAM. F0
        only picks and checks the set interlock.
      - ``make synth`` per unit at full size. The region lookup round trip in
-       the allocation cycle leaves about 58 ps before wires. Layout not yet
-       run.
+       the allocation cycle left about 58 ps before wires, so its result is
+       now registered and applied a cycle later. Not synthesized again since,
+       and layout not yet run.
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
@@ -127,7 +128,7 @@ First review
      - Read-type requests reserve their buffer line at allocation, and F5
        writes the AR queue through a bypass, so ARVALID comes in c8.
      - Top-level test ``latency``: 9 cycles for every lookup without a snoop
-       and 4 on a region miss (passes).
+       and 5 on a region miss (passes).
    * - DR-11
      - F5 held the covering search, a 64-way find-first and the write
        enables, about 2.1 ns, with the victim move and decrement on top.
@@ -146,9 +147,12 @@ First review
      - A withheld credit is returned on a later cycle, so DAT carries 0.5
        lines a cycle and 48 outstanding reads (0.475) are the limit. The I/O
        ports keep one POC entry each, leaving 62 for agents.
-     - Bandwidth measurement at full size: 0.333 lines a
-       cycle, so the target
-       is still missed.
+     - Bandwidth measurement at full size (``make measure``, tests
+       ``measure_bandwidth_figures_*``): 0.359 lines a cycle with 16
+       requests per agent, so the target is still missed. The fix does not
+       hold as measured. A receiver returns at most one credit a cycle, so a
+       withheld credit takes a later cycle that another return would have
+       used, and DAT-out carries at most 0.9 flits (0.45 lines) a cycle.
 
 Second review
 =============

@@ -964,7 +964,10 @@ The slice has ``PocEntries`` (64) transaction entries. ``IoReservedEntries``
 62 entries at once. The ingress takes one REQ flit a cycle. An I/O port uses
 its own entry for its first line request in flight and takes each further
 one from the agents' 62, only while at least two of those stay free and
-unreserved beyond the RetryAcks still owed a PCrdGrant.
+unreserved beyond the RetryAcks still owed a PCrdGrant. An entry whose
+request waits only for its CompAck already counts as free in these rules,
+and a request or line request that is given it waits inside the slice until
+that CompAck arrives.
 
 A request with ``allow_retry`` = 1 gets an entry only if, after taking it, at
 least as many entries stay free and unreserved as there are RetryAcks still

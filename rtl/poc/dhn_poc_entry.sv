@@ -20,6 +20,7 @@ module dhn_poc_entry #(
     // Allocation
     input logic                                    alloc_i,
     input logic                                    alloc_awake_i,
+    input logic                                    alloc_region_i,
     input logic                                    alloc_region_hit_i,
     input logic                                    alloc_buf_i,
     input logic             [dhn_pkg::BufIdxW-1:0] alloc_buf_idx_i,
@@ -94,6 +95,7 @@ module dhn_poc_entry #(
     input  logic io_release_i,
 
     // Retirement
+    output logic ack_wait_o,
     output logic done_o,
     input  logic retire_i
 );
@@ -118,10 +120,10 @@ module dhn_poc_entry #(
   assign io_entry = is_io(op_i);
   assign io_write = op_i inside {ReqIoWriteFull, ReqIoWritePart};
 
-  // Reads that go to memory from allocation on a region miss
-  logic alloc_reads_memory;
+  // Reads that go to memory on a region miss at allocation
+  logic reads_memory;
   logic alloc_io_write;
-  assign alloc_reads_memory = is_read(alloc_op_i) || alloc_op_i == ReqIoRead;
+  assign reads_memory = read_type || op_i == ReqIoRead;
   assign alloc_io_write = alloc_op_i inside {ReqIoWriteFull, ReqIoWritePart};
 
   function automatic logic snoop_returns_data(snp_op_e op);
@@ -314,7 +316,7 @@ module dhn_poc_entry #(
       awake_q      <= alloc_awake_i;
       waiting_q    <= 1'b0;
       lookup_q     <= !alloc_awake_i;
-      region_hit_q <= alloc_region_hit_i;
+      region_hit_q <= 1'b1;
       pass_q       <= 1'b1;
       rewrite_q    <= 1'b0;
       in_pipe_q    <= 1'b0;
@@ -325,7 +327,7 @@ module dhn_poc_entry #(
       snoop_q      <= 1'b0;
       snoop_wait_q <= 1'b0;
       broadcast_q  <= 1'b0;
-      mem_read_q   <= alloc_awake_i && !alloc_region_hit_i && alloc_reads_memory;
+      mem_read_q   <= 1'b0;
       mem_wait_q   <= 1'b0;
       mem_write_q  <= 1'b0;
       write_wait_q <= 1'b0;
@@ -347,6 +349,12 @@ module dhn_poc_entry #(
         awake_q   <= 1'b1;
         waiting_q <= 1'b0;
         lookup_q  <= !rewrite_q;
+      end
+
+      // Region result of the allocation, a cycle late
+      if (alloc_region_i) begin
+        region_hit_q <= alloc_region_hit_i;
+        mem_read_q   <= !alloc_region_hit_i && reads_memory;
       end
 
       // Region lookup
@@ -531,9 +539,12 @@ module dhn_poc_entry #(
   assign grant_state_o = state_q;
   assign err_o = err_q;
 
-  assign done_o = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
-      && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !ack_q && !wb_wait_q
+  logic work_done;
+  assign work_done = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
+      && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !wb_wait_q
       && (!buf_valid_q || io_entry) && !io_hold_q && !alu_q && !alu_wait_q && !reply_q;
+  assign ack_wait_o = work_done && ack_q;
+  assign done_o = work_done && !ack_q;
 
   assign strobed_o = op_i == ReqIoWritePart && !dirty_q;
   assign io_hold_o = io_hold_q;

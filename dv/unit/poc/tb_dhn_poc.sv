@@ -1801,8 +1801,8 @@ module tb_dhn_poc #(
     new_request(0, ReqReadShared, miss_line);
     wait_idle(500, "latency, region miss");
     check(
-        mem_cycle[t] - accept_cycle[t] == 2, $sformatf(
-        "region miss: memory job %0d cycles after accept, budget 2", mem_cycle[t] - accept_cycle[t]
+        mem_cycle[t] - accept_cycle[t] == 3, $sformatf(
+        "region miss: memory job %0d cycles after accept, budget 3", mem_cycle[t] - accept_cycle[t]
         ));
 
     set_line(hit_line, DirS, onehot_agent(1), -1);
@@ -1819,8 +1819,8 @@ module tb_dhn_poc #(
     t = next_txn;
     new_request(0, ReqAtomicAdd, pool_line(7));
     wait_idle(500, "latency, atomic region miss");
-    check(mem_cycle[t] - accept_cycle[t] == 2, $sformatf(
-          "atomic region miss: memory job %0d cycles after accept, budget 2",
+    check(mem_cycle[t] - accept_cycle[t] == 3, $sformatf(
+          "atomic region miss: memory job %0d cycles after accept, budget 3",
           mem_cycle[t] - accept_cycle[t]));
 
     cover_pct = 100;
