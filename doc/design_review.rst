@@ -43,9 +43,9 @@ First review
      - Every region lookup also compares the BI addresses and a match counts
        as a hit. A victim's count is decremented only when its BI entry
        completes.
-     - ``victim_rs`` covers ReadShared and ``victim_atomic`` covers atomics
-       (both pass). ``victim_ioread`` is written and fails because the I/O
-       ports are not built yet.
+     - Top-level tests ``victim_rs``, ``victim_atomic`` and
+       ``victim_ioread`` (all pass). An I/O write beside a BI of its line
+       fails in the mixes with I/O traffic and is listed in the README.
    * - DR-3
      - A holds X in M and sends WriteBackFull. An I/O read of X goes first
        with SnpOnce, and A returns the data and drops it as stale. The
@@ -64,7 +64,9 @@ First review
      - Deadlock
      - Each I/O port reserves buffer lines in its own request order, at most
        eight at a time, with one line per port kept for it alone.
-     - Not yet covered, because the I/O ports are not built.
+     - Top-level test ``io_buffer`` (twenty reads per port, the first
+       behind a held snoop). It fails on a separate fault, a port taking
+       more bursts than ``IoBufMax``, listed in the README.
    * - DR-5
      - A wide way has one flipped bit. The operation sees a non-zero
        syndrome, replays without writing, reads the same word again and
@@ -82,8 +84,9 @@ First review
      - Data corruption
      - The walks skip ways recorded by an active POC entry, as victim choice
        does, and come back to them after that entry completes.
-     - Not yet covered, because the flush and drain walks are not built.
-       ``drain`` is written and fails for that reason.
+     - Top-level tests ``walk_grant`` (a flush and a drain meeting held
+       CompAcks), ``flush_traffic``, ``drain`` and ``drain_traffic``
+       (pass, ``drain_traffic`` listed while its timing settles).
    * - DR-7
      - Way 15 is drained, powered off and re-enabled without being
        initialized. A narrow double-bit error makes the set be rebuilt from
@@ -93,9 +96,10 @@ First review
      - A re-enabled way is written with invalid entries before it takes
        allocations. The wide array is authoritative and every change of an
        entry, freeing included, is written to its wide way.
-     - Partly: the way-init walk after re-enable is checked in the
-       ``pm_full`` unit test (passes). The drain, power-off and narrow
-       double-error sequence is not yet written.
+     - Top-level test ``way_garbage`` (drain, power-off, random words in
+       the way, re-enable and a narrow double-bit error in that set, then
+       the invariants) passes, and the ``pm_full`` unit test checks the
+       way-init walk after re-enable.
    * - DR-8
      - On private streaming every read of an unheld line region-hits but
        matches no partial tag, and every Evict reads one wide way. Counting
@@ -108,9 +112,11 @@ First review
        read no array and no wide way, at 16, 32 and 64 registers for all
        three workloads.
      - The ``tag_reads`` measurements (``make measure``) report all three
-       figures for all three workloads at 16, 32 and 64 registers. Private
-       streaming avoids 85.2% with contiguous per-agent buffers and 38.4%
-       with buffers 512 MiB apart.
+       figures for all three workloads at 16, 32 and 64 registers. With the
+       partial tag folded from every tag bit, the short forms in ``make
+       test`` (``tags_contiguous``, ``tags_apart``, ``tags_pages``) avoid
+       86.3%, 86.3% and 85.7% on private streaming (pass). The full runs
+       have not been repeated with the folded tag.
    * - DR-9
      - F0 held a pick over 64 entries, a 64:1 mux of the line and a
        64-register region match in series, about 2.6 ns against 1.64 ns.
@@ -136,9 +142,10 @@ First review
      - The covering search runs in F4 and F5 corrects it only against the
        previous cycle's commit. An operation with a victim holds F5 two
        cycles.
-     - ``make synth`` of the pipeline at full size (worst slack +128 ps at
-       the slow corner), and the region filter unit test of a commit meeting
-       the previous cycle's commit (passes).
+     - ``make synth-dhn_sf_pipe`` at full size after the BI compare moved to
+       F4 (worst slack +275 ps in Full-map and +230 ps in Pointer at the slow
+       corner), and the region filter unit test of a commit meeting the
+       previous cycle's commit (passes).
    * - DR-12
      - DAT carries one flit a cycle. If 10% backpressure removes credit
        returns for good, it carries at best 0.45 lines a cycle, and start-up
@@ -193,8 +200,8 @@ Second review
        at 64 bytes and routes on PA[8:6], and a port answers DECERR without
        any access when PA[8:6] differs from ``slice_id_i`` or a burst leaves
        its line. Agent requests use PA[47:9] only.
-     - Not yet covered, because the I/O ports are not built. The rule is in
-       the interface specification.
+     - Top-level test ``flows_io``: another slice's line and a burst
+       leaving its line get DECERR with no access or snoop (passes).
    * - 4
      - WriteBackFull meets a damaged entry and no clean hit. The home cannot
        tell whether R is still the owner. WbGrant to an agent that lost its
@@ -202,9 +209,9 @@ Second review
      - Data loss or hang
      - The home sends SnpOnce to R and sends WbGrant only if R still reports
        the line dirty, otherwise Comp.
-     - Top-level test ``cx_damaged_wbf``. Its data checks pass, and it fails
-       only on the snoop-accuracy count during the broadcast, a test fault
-       listed in the README. Finding M-3 of the message model.
+     - Top-level test ``cx_damaged_wbf`` (passes, with damaged-entry
+       broadcasts left out of snoop accuracy as specified). Finding M-3 of
+       the message model.
    * - 5
      - A way is re-enabled and its invalidation walk starts while its supply
        is still ramping, so the writes are lost and garbage entries remain.
@@ -213,9 +220,8 @@ Second review
        its power-off bit clears, the way's invalidation walk starts only when
        power-good is seen, and the way takes no reads, writes or allocations
        until that walk ends.
-     - Partly: the ``pm_full`` unit test delays power-good and checks that
-       the way-init walk waits for it (passes). The same with traffic and the
-       invariant check is not yet written.
+     - Top-level tests ``way_enable_late`` and ``way_enable_never`` (power-good
+       late or never, under traffic, pass) and the ``pm_full`` unit test.
 
 Protocol model findings
 =======================
@@ -240,8 +246,8 @@ faults in the plan, recorded here in the same form.
      - An agent that answers UC or UD becomes the owner of a U entry in the
        rewrite.
      - Run ``case_rebuild`` of ``make -C model counterexamples`` (the fault
-       returns without the fix). No top-level test yet, because the I/O
-       ports are not built.
+       returns without the fix). No top-level test yet of an I/O read on a
+       damaged entry.
    * - P-1
      - Two back-to-back allocations in different sets both choose a register
        one below its maximum count, and the second increment overflows it.

@@ -18,58 +18,55 @@ Duncannon-HN is a directory home-node slice for a 64-core server processor. It o
 
 ## Features
 
-What works today, in both builds, and is exercised by `make test`:
+Everything below is in both builds and is exercised by `make test`, except where Known issues says otherwise.
 
 - The coherent main path end to end: ReadShared, ReadUnique, CleanUnique, MakeUnique, WriteBackFull and Evict in every directory state, with direct forwarding from a lone owner, snoop multicast and response collection, and dirty writeback.
-- Request ingress with RetryAck, per-agent retry counts and round-robin credit grants.
-- 64 counting region registers in front of the filter, with the covering, free and widening choice, one increment and two decrements a cycle, and region-miss reads that go to memory from the allocation cycle.
-- The F0 to F6 snoop-filter pipeline over four banks, with the narrow way-valid array, reads of only the partially matching wide ways, the set interlock, per-bank write queues, SECDED on both arrays with write-back of corrected words, the narrow rebuild after an uncorrectable error, and the all-present broadcast with an exact rewrite after a wide uncorrectable error.
-- Victim choice by fewest sharers and the 8-entry back-invalidation tracker, with BI entries at the head of their line's chain.
+- Far atomics (AtomicAdd, Swap, CompareSwap, signed and unsigned Min and Max, on 32 and 64 bits), run at home in the request's own POC entry after every holder is invalidated, in a four-stage ALU that takes one job a cycle behind its own clock gate. The old value returns in one AtomicData flit and the whole line is written back. A failed memory read returns the value read with its error and writes nothing.
+- Two I/O-coherent AXI4 slave ports with INCR and WRAP bursts within a line at every size, unaligned starts and byte strobes, SLVERR and DECERR refusals with no access, exclusive accesses answered OKAY, R in AR order and B in AW order with writes visible in AW order, partial writes merged over the owner's dirty data in the buffer, up to eight bursts in flight per port, one reserved POC entry and one kept buffer line per port, and a clock gate per port.
+- Request ingress with RetryAck, a RetryAck queue apart from the REQ head, per-agent retry counts and round-robin credit grants. An entry that waits only for its CompAck is handed back to the ingress early.
+- 64 counting region registers in front of the filter, with the covering, free and widening choice, one increment and two decrements a cycle, and region-miss reads that go to memory from the cycle after allocation (the region result is registered).
+- The F0 to F6 snoop-filter pipeline over four banks (`dhn_sf_pipe`, `dhn_sf_lookup`, `dhn_sf_resolve`), with the narrow way-valid array and its 6-bit partial tag folded from all 27 tag bits, reads of only the partially matching wide ways, per-way copies of the write data, the set interlock, per-bank write queues, SECDED on both arrays with write-back of corrected words, the narrow rebuild after an uncorrectable error, and the all-present broadcast with an exact rewrite after a wide uncorrectable error.
+- Victim choice by fewest sharers and the 8-entry back-invalidation tracker on its own gated clock, with BI entries at the head of their line's chain and the BI line compare in F4.
 - The 64-entry POC with the hazard CAM, per-line sleep chains, buffer reservation by awake entries only, and completion on CompAck and on the memory B response.
 - The 64-line data buffer, the DAT egress, the DAT-in router and the 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
-- APB registers with the whole register map decoded, the init walk, the way-init walk gated by the way's power-good input, event counters, the ECC error log with interrupt, and error injection.
-
-Not built yet (see Known issues): far atomics, the two I/O-coherent ports, the flush and drain walks, automatic way shutdown and the clock gates of the ALU and I/O ports.
+- Power and maintenance over APB: the whole register map, the init, flush, drain and way-init walks run one at a time in the order asked for, with entries of active requests revisited every REVISIT_WAIT cycles, a drained way powered off only once empty, way re-enable after power-good, automatic way shutdown between LOW_WM and HIGH_WM with hysteresis, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker with gated-cycle counters, the ECC error log with interrupt, error injection, and 45 event counters. `sw/dhn_regs.h` is the register header.
 
 ## Measured results
 
 | Target | Requirement | Measured | How |
 |---|---|---|---|
-| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) | `make test`, test `top_full_latency` (small Full-map build, idle slice) |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) | `make test`, test `top_full_latency` |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | Not measured on the merged design. Before far atomics and the I/O ports were merged: 0.359 lines a cycle with 16 requests per agent, 0.362 with 8, 0.438 with 4 (missed); 0.434 with 16 when the agents' streams start on different sets | `make measure`, tests `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger` (`measure_bandwidth` gives the same 0.359) |
-| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's 4 MiB buffer placed after the previous one; 38.4% (missed) with the buffers 512 MiB apart, where every agent's lines share partial tags | `make measure`, test `measure_filter_r64` |
-| Tag-array bits avoided, producer-consumer and read-mostly table | reported | 82.0% each, and the same figure for all three workloads at 16, 32 and 64 registers, because every allocation reads the narrow word | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
-| Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 17,833 snoops | `make measure`, test `measure_accuracy_full` |
-| Snoops to non-holders, Pointer | reported | 27,274 of 148,295 snoops | `make measure`, test `measure_accuracy_ptr` |
-| Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.1% of line points and 99.0% of branch points; 3 of the 5 cover points hit (see Known issues) | `make coverage` |
+| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique and every atomic) | `make test`, tests `top_full_latency`, `top_full_latency_atomic` (small Full-map build, idle slice) |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I, every atomic on I) | `make test`, tests `top_full_latency`, `top_full_latency_atomic` |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | Missed. 0.359 lines a cycle with 16 requests per agent, 0.362 with 8, 0.438 with 4, and 0.434 with 16 when the agents' streams start on different sets. These were measured before far atomics and the I/O ports were merged and have not been measured again | `make measure`, tests `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger`; the short form `top_full_bandwidth_short` in `make test` is a listed known issue |
+| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 86.3% with each agent's 4 MiB buffer after the previous one, 86.3% with the buffers 512 MiB apart, 85.7% as 4 KiB pages scattered at random (3,072 lines per agent at the shipped set count) | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
+| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Not measured with the folded partial tag. The last run, with the partial tag tag[5:0], gave 85.2% for private streaming and 82.0% for producer-consumer and the read-mostly table at every register count | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Snoops to non-holders, Full-map | zero outside error broadcasts | 0 in the short form and in every passing Full-map top-level test. The last full run, before this landing's changes, gave 0 of 17,833 | `make test`, test `top_full_accuracy`; `make measure`, test `measure_accuracy_full` |
+| Snoops to non-holders, Pointer | reported | 27,274 of 148,295 snoops, from the last full run before this landing's changes | `make measure`, test `measure_accuracy_ptr` |
+| Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | About 0.06 lines a cycle for reads and for writes, bounded by eight lines in flight held about 130 cycles each. Measured before the ports were merged with the other changes | `make measure`, test `measure_io_rate` |
+| Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.1% of line points and 99.0% of branch points before far atomics and the I/O ports were merged. The CI run of `make coverage` prints the current figures | `make coverage` |
 
-The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out.
+The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. They were not run again in this landing.
 
-The `make measure` figures come from a run on the top-level tests as they stood just before this landing; the last edits to the reference model and tests since then are not yet on main.
-
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`. Layout (`make pnr`) has been run for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners; the other units have not been laid out.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. Layout (`make pnr`) has been run for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners. The other units have not been laid out.
 
 ## Known issues
 
-Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it.
+Tests named here are in `dv/known_issues.txt`. They run in `make test` (the cover points in `make coverage`) and are reported, but do not fail it. The first two rows are faults in the design that a release must not have.
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| Far atomics are not built | `top_full_flows_atomic`, `top_full_atomic_modified`, `top_full_victim_atomic`, `top_full_latency_atomic`, `top_full_mix`, `top_full_reset_traffic`, `top_ptr_mix` | The ingress answers every atomic with Comp and SLVERR and gives it no entry. This is a stopgap, not the specified behaviour. The mixes include atomics, so they fail on that alone; the same mixes without atomics (`*_mix_coherent`, `top_full_reset_coherent`) pass. |
-| The I/O-coherent ports are not built | `top_full_flows_io`, `top_full_victim_ioread`, `top_full_wb_cross_io`, `top_full_reset_io` | Both AXI4 slave ports refuse every transfer. |
-| The drain walk and automatic way shutdown are not built | `top_full_drain` | A way that software disables while it holds valid entries is powered off after a fixed wait and its entries are lost, which breaks inclusion. Until the drain walk lands a way may be disabled only when it holds no valid entry. The flush walk is not built either. |
-| Snoop accuracy is counted during error broadcasts | `top_full_ecc_double`, `top_full_cx_damaged_wbf` | The specification exempts uncorrectable-error broadcasts from the accuracy count, but the tests count them. The tests must be fixed, not the design. Every other check in both tests passes. |
-| Read bandwidth is missed | `top_full_bandwidth_short` | These figures predate the merge with far atomics and the I/O ports and have not been measured again. 0.359 lines a cycle against 0.45 with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434, and RSP-out (a RetryAck and a PCrdGrant per line) and DAT-out are then within 3% of the 0.9 flits a cycle that the measurement's credit withholding allows, which is also why DAT-out alone caps the figure at 0.45. The figures are under Budgets in `doc/microarchitecture.rst`. |
-| Tag-read filtering depends on the address layout | none in `make test` | Private streaming avoids 85.2% of tag-array bits with contiguous per-agent buffers but only 38.4% with buffers 512 MiB apart, because the 6-bit partial tag is tag[5:0] and such buffers share it. A folded partial tag has not been tried. |
-| Mutant m29 is waived without a test | none | The pipeline testbench never reads the holder set back after a Pointer rewrite pass. The waiver is in `dv/mutants/waivers.tsv`. |
-| The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
-| The merged POC changes are not yet checked at the top level | none | The registered region result, the RetryAck queue and the early hand-back were merged beside far atomics and the I/O ports, and only lint, elaboration and the POC and region filter unit tests have been run on the result. The top-level tests were run with an older I/O testbench whose refused-read check fails from reset, so they show only that no RTL assertion fired and that a region miss reaches ARVALID in 5 cycles and a lookup without snoop in 9, for reads and atomics alike. |
-| Thin cross-unit timing paths | none | Synthesis estimates leave about 128 ps before wires on the F5 BI compare. The allocation-cycle region lookup, at about 58 ps, now ends in a POC register and has not been synthesized again. Layout has not been run. |
-| Thin cross-unit timing paths | none | Synthesis estimates leave about 88 ps before wires on the allocation-cycle region lookup (POC to region filter and back) and 128 ps on the F5 BI compare. Layout has not been run. |
-| Two test-plan cover points are not reached | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The tests that reach them, `top_full_atomic_modified` and `top_full_ecc_double`, are known issues themselves, so the coverage run leaves them out. |
+| An I/O write can run beside a back-invalidation of its line | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix` | In the mixes with I/O traffic, an I/O write to a line whose entry has just become a BI victim (directory U, one dirty owner) is looked up as state I and writes memory while the BI is still snooping the owner, so its B comes back before the model's memory write and the BI's writeback can land after it. The specification says a BI entry goes ahead of every request of its line that has not been looked up. Cause not found yet. Data corruption. |
+| A port takes more than `IoBufMax` unanswered bursts | `top_full_io_order`, `top_full_io_buffer` | The specification counts a burst as held until it is answered, and the model sees the port take a fifth burst while four are unanswered in the small build (`IoBufMax` 4), under response backpressure. Cause not found yet. |
+| ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says a write with ARM clear changes nothing while ARM reads 1, and the test expects every write to write the whole register. The two must be settled. Every other register check passes. |
+| The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
+| Drain test timing | `top_full_drain_traffic` | It failed once on this landing's tree before the final merge (no quiet point fell inside the drain, a condition of the test) and passed on the final one. It stays listed until it has passed on consecutive trees. |
+| Tests not yet run on the final tree | `top_full_clock_gates_units`, `top_ptr_flush_traffic`, `top_ptr_drain_traffic`, `top_ptr64_mix` | The first had a test fault (I/O writes that left their line), now fixed. The Pointer walk tests never received their test name because of a Makefile fault, now fixed. The 64-agent mix had not finished when this list was made. |
+| Read bandwidth is missed | `top_full_bandwidth_short` | About 0.36 lines a cycle against 0.45 with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
+| Two test-plan cover points not yet shown on the merged design | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The last coverage run left out the tests that reach them, because they were known issues then. Both tests pass now, so the CI run should show them hit. |
 | Victim selection misses timing in the Pointer build | none (`make synth-dhn_victim_bi SYN_CFGS=DhnPtrCfg`) | The path from `vsel_entries_i` to `rotate_q` has -68 ps at synthesis with 30 logic levels, against +295 ps and 21 levels in Full-map. |
-| Clock gates of the ALU and I/O ports | none | Their enables are computed in `dhn_pm` but drive nothing, because the units are not built. |
+| Timing of the merged allocation path | none | The allocation-cycle region lookup left about 58 ps before wires and now ends in a POC register, and the I/O admission added a registered 2:1 choice in front of it. `dhn_poc` has not been synthesized since. Layout has not been run. |
+| The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
+| No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
 
 ## Repository
 
@@ -90,7 +87,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, GNU m
 make lint test elab mutants formal coverage
 ```
 
-This is what CI runs (`.ci/run`), and it prints the time of each step. The last full run before formal and coverage were added took 37 minutes on 8 cores, mostly in the mutant runs. Mutant builds now compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). A whole `.ci/run` has not been timed since these changes. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+This is what CI runs (`.ci/run`), and it prints the time of each step. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). CI_TIME_PLACEHOLDER `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter and the region filter's counting invariant with SymbiYosys at small sizes, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
