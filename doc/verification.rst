@@ -296,8 +296,13 @@ Mutation testing
 
 We plant one-line bugs in the RTL to check that the unit tests notice them.
 These are deliberate test bugs. The table ``dv/mutants/mutants.tsv`` holds
-30 mutants across the units, each with its file and line, old and new text,
-kind and the test that must catch it. A mutant is applied only to a copy of
+32 mutants across the units, each with its file and line, old and new text,
+kind and the test that must catch it. The first draw had 30 rows. Four of
+them left the table when their lines were rewritten (the ingress's refusal
+of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
+and a later draw added two rows each in the atomics ALU, the I/O port and
+the POC. The I/O port has no testbench of its own, so its rows name a
+top-level test (``draw.py --test``). A mutant is applied only to a copy of
 ``rtl/`` and ``dv/`` under ``build/mutants/``, never to the product.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
