@@ -37,7 +37,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique and every atomic) | `make test`, tests `top_full_latency`, `top_full_latency_atomic` (small Full-map build, idle slice) |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I, every atomic on I) | `make test`, tests `top_full_latency`, `top_full_latency_atomic` |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | Missed. 0.359 lines a cycle with 16 requests per agent, 0.362 with 8, 0.438 with 4, and 0.434 with 16 when the agents' streams start on different sets. These were measured before far atomics and the I/O ports were merged and have not been measured again | `make measure`, tests `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger`; the short form `top_full_bandwidth_short` in `make test` is a listed known issue |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | Missed. 0.359 lines a cycle with 16 requests per agent, 0.362 with 8, 0.438 with 4, and 0.434 with 16 when the agents' streams start on different sets. These were measured before far atomics and the I/O ports were merged. The short form on the merged design gives 0.346 over 5,000 cycles with 16 requests per agent | `make measure`, tests `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger`; `make test`, test `top_full_bandwidth_short` (a listed known issue) |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 86.3% with each agent's 4 MiB buffer after the previous one, 86.3% with the buffers 512 MiB apart, 85.7% as 4 KiB pages scattered at random (3,072 lines per agent at the shipped set count) | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Not measured with the folded partial tag. The last run, with the partial tag tag[5:0], gave 85.2% for private streaming and 82.0% for producer-consumer and the read-mostly table at every register count | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 in the short form and in every passing Full-map top-level test. The last full run, before this landing's changes, gave 0 of 17,833 | `make test`, test `top_full_accuracy`; `make measure`, test `measure_accuracy_full` |
@@ -55,18 +55,19 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` (the cove
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| An I/O write can run beside a back-invalidation of its line | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix` | In the mixes with I/O traffic, an I/O write to a line whose entry has just become a BI victim (directory U, one dirty owner) is looked up as state I and writes memory while the BI is still snooping the owner, so its B comes back before the model's memory write and the BI's writeback can land after it. The specification says a BI entry goes ahead of every request of its line that has not been looked up. Cause not found yet. Data corruption. |
+| An I/O write can run beside a back-invalidation of its line | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units` | In the mixes with I/O traffic, an I/O write to a line whose entry has just become a BI victim (directory U, one dirty owner) is looked up as state I and writes memory while the BI is still snooping the owner, so its B comes back before the model's memory write and the BI's writeback can land after it. The specification says a BI entry goes ahead of every request of its line that has not been looked up. Cause not found yet. Data corruption. |
 | A port takes more than `IoBufMax` unanswered bursts | `top_full_io_order`, `top_full_io_buffer` | The specification counts a burst as held until it is answered, and the model sees the port take a fifth burst while four are unanswered in the small build (`IoBufMax` 4), under response backpressure. Cause not found yet. |
 | ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says a write with ARM clear changes nothing while ARM reads 1, and the test expects every write to write the whole register. The two must be settled. Every other register check passes. |
 | The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
 | Drain test timing | `top_full_drain_traffic` | It failed once on this landing's tree before the final merge (no quiet point fell inside the drain, a condition of the test) and passed on the final one. It stays listed until it has passed on consecutive trees. |
-| Tests not yet run on the final tree | `top_full_clock_gates_units`, `top_ptr_flush_traffic`, `top_ptr_drain_traffic`, `top_ptr64_mix` | The first had a test fault (I/O writes that left their line), now fixed. The Pointer walk tests never received their test name because of a Makefile fault, now fixed. The 64-agent mix had not finished when this list was made. |
-| Read bandwidth is missed | `top_full_bandwidth_short` | About 0.36 lines a cycle against 0.45 with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
+| Tests not yet run on the final tree | `top_ptr_flush_traffic`, `top_ptr_drain_traffic`, `top_ptr64_mix` | The Pointer walk tests never received their test name because of a Makefile fault, now fixed. The 64-agent mix had not finished when this list was made. |
+| Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.359 in the full run before the final merge, with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
 | Two test-plan cover points not yet shown on the merged design | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The last coverage run left out the tests that reach them, because they were known issues then. Both tests pass now, so the CI run should show them hit. |
 | Victim selection misses timing in the Pointer build | none (`make synth-dhn_victim_bi SYN_CFGS=DhnPtrCfg`) | The path from `vsel_entries_i` to `rotate_q` has -68 ps at synthesis with 30 logic levels, against +295 ps and 21 levels in Full-map. |
 | Timing of the merged allocation path | none | The allocation-cycle region lookup left about 58 ps before wires and now ends in a POC register, and the I/O admission added a registered 2:1 choice in front of it. `dhn_poc` has not been synthesized since. Layout has not been run. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
+| The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | The port's own tests `top_full_io_order` and `top_full_io_buffer` fail, so its share of the mutant table does not run in `make mutants` yet. Both of its rows survive `top_full_io_bursts`. m33 changes the default of a response struct whose every field is assigned right after it, so it is equivalent by inspection (not proved with eqy). m34 drops a B backpressure term, which `io_bursts` never exercises. |
 
 ## Repository
 
