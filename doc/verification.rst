@@ -302,7 +302,9 @@ them left the table when their lines were rewritten (the ingress's refusal
 of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
 and a later draw added two rows each in the atomics ALU, the I/O port and
 the POC. The I/O port has no testbench of its own, so its rows name a
-top-level test (``draw.py --test``). A mutant is applied only to a copy of
+top-level test (``draw.py --test``). They are left out of ``MUTANT_UNITS``
+until the port's own top-level tests pass, and both survive
+``top_full_io_bursts`` today (see the README's Known issues). A mutant is applied only to a copy of
 ``rtl/`` and ``dv/`` under ``build/mutants/``, never to the product.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
