@@ -60,7 +60,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` (the cove
 | ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says a write with ARM clear changes nothing while ARM reads 1, and the test expects every write to write the whole register. The two must be settled. Every other register check passes. |
 | The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
 | Drain test timing | `top_full_drain_traffic`, `top_ptr_drain_traffic` | The test requires at least one quiet point, where it checks the invariants, to fall inside the drain. The Pointer run ends with no quiet point inside the drain, and the Full-map run failed the same way on this landing's tree before the final merge and passed on the final one. The drain itself completes and every check that ran passed. |
-| Test not yet run to its end on the final tree | `top_ptr64_mix` | The 64-agent Pointer mix had not finished when this list was made. |
+| The 64-agent Pointer mix is not in `make test` | none (`make measure`, test `top_ptr64_mix`) | Its build is one 32 MB C++ file that took over half an hour at `-Os` and was stopped, so the test runs with the long measurements in `make measure` and has not been run to its end. Splitting the generated C++ or building it with less optimization has not been tried. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.359 in the full run before the final merge, with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
 | Two test-plan cover points not yet shown on the merged design | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The last coverage run left out the tests that reach them, because they were known issues then. Both tests pass now, so the CI run should show them hit. |
 | Victim selection misses timing in the Pointer build | none (`make synth-dhn_victim_bi SYN_CFGS=DhnPtrCfg`) | The path from `vsel_entries_i` to `rotate_q` has -68 ps at synthesis with 30 logic levels, against +295 ps and 21 levels in Full-map. |
