@@ -88,7 +88,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, GNU m
 make lint test elab mutants formal coverage
 ```
 
-This is what CI runs (`.ci/run`), and it prints the time of each step. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). CI_TIME_PLACEHOLDER `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+This is what CI runs (`.ci/run`), and it prints the time of each step. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). In a run of `.ci/run` on a clean clone on 8 cores, lint took about 3 minutes and the test step about 30, of which about 25 went to the build of the 64-agent Pointer mix, since moved to `make measure`. Lint, test and elab therefore stay above the ten-minute aim, and the whole of CI, with about 30 mutant builds, formal and coverage, above the half-hour aim. The mutant, formal and coverage steps of that run had not finished when this was written. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter and the region filter's counting invariant with SymbiYosys at small sizes, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
