@@ -65,6 +65,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` (the cove
 | Two test-plan cover points not yet shown on the merged design | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The last coverage run left out the tests that reach them, because they were known issues then. Both tests pass now, so the CI run should show them hit. |
 | Victim selection misses timing in the Pointer build | none (`make synth-dhn_victim_bi SYN_CFGS=DhnPtrCfg`) | The path from `vsel_entries_i` to `rotate_q` has -68 ps at synthesis with 30 logic levels, against +295 ps and 21 levels in Full-map. |
 | Timing of the merged allocation path | none | The allocation-cycle region lookup left about 58 ps before wires and now ends in a POC register, and the I/O admission added a registered 2:1 choice in front of it. `dhn_poc` has not been synthesized since. Layout has not been run. |
+| CI time is above its aims | none | Lint, test and elab take well over ten minutes on 8 cores, mostly in compiling the shipped-size and small top-level builds, and the whole of CI well over half an hour, mostly in mutant builds. See Building and testing. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
 | The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | The port's own tests `top_full_io_order` and `top_full_io_buffer` fail, so its share of the mutant table does not run in `make mutants` yet. Both of its rows survive `top_full_io_bursts`. m33 changes the default of a response struct whose every field is assigned right after it, so it is equivalent by inspection (not proved with eqy). m34 drops a B backpressure term, which `io_bursts` never exercises. |
