@@ -43,7 +43,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 in the short form and in every passing Full-map top-level test. The last full run, before this landing's changes, gave 0 of 17,833 | `make test`, test `top_full_accuracy`; `make measure`, test `measure_accuracy_full` |
 | Snoops to non-holders, Pointer | reported | 27,274 of 148,295 snoops, from the last full run before this landing's changes | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | About 0.06 lines a cycle for reads and for writes, bounded by eight lines in flight held about 130 cycles each. Measured before the ports were merged with the other changes | `make measure`, test `measure_io_rate` |
-| Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.1% of line points and 99.0% of branch points before far atomics and the I/O ports were merged. The CI run of `make coverage` prints the current figures | `make coverage` |
+| Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.5% of line points and 98.9% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), and all five cover points hit | `make coverage` (the passing top-level tests of both small builds and six unit tests) |
 
 The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. They were not run again in this landing.
 
@@ -51,7 +51,7 @@ Synthesis of each unit at full size with the stock flow and the slow ASAP7 corne
 
 ## Known issues
 
-Tests named here are in `dv/known_issues.txt`. They run in `make test` (the cover points in `make coverage`) and are reported, but do not fail it. The first two rows are faults in the design that a release must not have.
+Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it. The first two rows are faults in the design that a release must not have.
 
 | Issue | Failing tests | Reason |
 |---|---|---|
@@ -62,7 +62,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` (the cove
 | Drain test timing | `top_full_drain_traffic`, `top_ptr_drain_traffic` | The test requires at least one quiet point, where it checks the invariants, to fall inside the drain. The Pointer run ends with no quiet point inside the drain, and the Full-map run failed the same way on this landing's tree before the final merge and passed on the final one. The drain itself completes and every check that ran passed. |
 | The 64-agent Pointer mix is not in `make test` | none (`make measure`, test `top_ptr64_mix`) | Its build is one 32 MB C++ file that took over half an hour at `-Os` and was stopped, so the test runs with the long measurements in `make measure` and has not been run to its end. Splitting the generated C++ or building it with less optimization has not been tried. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.359 in the full run before the final merge, with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
-| Two test-plan cover points not yet shown on the merged design | `cover_atomic_to_modified`, `cover_double_error_broadcast` (`make coverage`) | The last coverage run left out the tests that reach them, because they were known issues then. Both tests pass now, so the CI run should show them hit. |
 | Victim selection misses timing in the Pointer build | none (`make synth-dhn_victim_bi SYN_CFGS=DhnPtrCfg`) | The path from `vsel_entries_i` to `rotate_q` has -68 ps at synthesis with 30 logic levels, against +295 ps and 21 levels in Full-map. |
 | Timing of the merged allocation path | none | The allocation-cycle region lookup left about 58 ps before wires and now ends in a POC register, and the I/O admission added a registered 2:1 choice in front of it. `dhn_poc` has not been synthesized since. Layout has not been run. |
 | CI time is above its aims | none | Lint, test and elab take well over ten minutes on 8 cores, mostly in compiling the shipped-size and small top-level builds, and the whole of CI well over half an hour, mostly in mutant builds. See Building and testing. |
@@ -89,7 +88,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, GNU m
 make lint test elab mutants formal coverage
 ```
 
-This is what CI runs (`.ci/run`), and it prints the time of each step. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). In a run of `.ci/run` on a clean clone on 8 cores, lint took about 3 minutes and the test step about 30, of which about 25 went to the build of the 64-agent Pointer mix, since moved to `make measure`. Lint, test and elab therefore stay above the ten-minute aim, and the whole of CI, with about 30 mutant builds, formal and coverage, above the half-hour aim. The mutant, formal and coverage steps of that run had not finished when this was written. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+This is what CI runs (`.ci/run`), and it prints the time of each step. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). In a run of `.ci/run` on a clean clone on 8 cores, lint took about 3 minutes and the test step about 30, of which about 25 went to the build of the 64-agent Pointer mix, since moved to `make measure`. Lint, test and elab therefore stay above the ten-minute aim, and the whole of CI, with about 30 mutant builds, formal and coverage, above the half-hour aim. In the same run the mutants took about 16 minutes, formal about 5 and coverage about 18. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter and the region filter's counting invariant with SymbiYosys at small sizes, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
