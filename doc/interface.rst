@@ -1708,7 +1708,8 @@ write clears the register).
      - RW
      - Write 1 to arm. It reads 1 until the injection has happened, and
        meanwhile a write with ARM clear changes nothing, so an armed
-       injection cannot be withdrawn.
+       injection cannot be withdrawn. A write with ARM set is ignored as
+       well, so WIDE and DOUBLE keep the kind that was armed.
    * - ECC_INJECT
      - WIDE
      - 1

@@ -418,11 +418,13 @@ module dhn_pm_regs #(
   logic inject_wide_q;
   logic inject_double_q;
   logic inject_valid_q;
+  logic inject_write_taken;
   logic inject_arm_write;
 
-  // While armed, a write without ARM is dropped, because the pipeline already
-  // holds the armed kind and cannot be disarmed
-  assign inject_arm_write = write_inject && wdata[InjectArm];
+  // Every write is dropped while armed, because the pipeline already holds
+  // the armed kind and can neither give it back nor change it
+  assign inject_write_taken = write_inject && !inject_arm_q;
+  assign inject_arm_write   = inject_write_taken && wdata[InjectArm];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,7 +434,7 @@ module dhn_pm_regs #(
       inject_valid_q <= 1'b0;
     end else begin
       inject_valid_q <= inject_arm_write;
-      if (write_inject && (inject_arm_write || !inject_arm_q)) begin
+      if (inject_write_taken) begin
         inject_wide_q   <= wdata[InjectWide];
         inject_double_q <= wdata[InjectDouble];
       end
@@ -551,6 +553,8 @@ module dhn_pm_regs #(
   a_slverr_in_access: assert property (slverr_q |-> apb_req_i.sel && apb_req_i.enable);
   a_inject_pulse: assert property (inject_valid_o |=> !inject_valid_o || $past(inject_arm_write));
   a_inject_armed: assert property (inject_valid_o |-> inject_arm_q);
+  a_inject_kind_held: assert property (inject_arm_q |=>
+      $stable(inject_wide_q) && $stable(inject_double_q));
   for (genvar p = 0; p < MemErrPorts; p++) begin : g_mem_err
     a_mem_err_resp: assert property (mem_err_valid_i[p] |->
         mem_err_resp_i[p] inside {dhn_pkg::RespSlvErr, dhn_pkg::RespDecErr});

@@ -872,6 +872,21 @@ module tb_dhn_pm #(
     read_expect(AddrEccInject, 32'h3, "ARM reads 1 until done");
     cycles(10);
     read_expect(AddrEccInject, 32'h3, "ARM still 1 without done");
+
+    // Writes while armed change no field and request nothing
+    pulses = 0;
+    fork
+      begin
+        apb_write(AddrEccInject, 32'h5A5A_5A5A);
+        apb_write(AddrEccInject, 32'hA5A5_A5A5);
+      end
+      repeat (10) begin
+        @(negedge clk);
+        if (inject_valid) pulses++;
+      end
+    join
+    check_eq(64'(pulses), 64'(0), "no injection request from writes while armed");
+    read_expect(AddrEccInject, 32'h3, "writes while armed ignored");
     @(negedge clk);
     inject_done = 1'b1;
     @(negedge clk);
