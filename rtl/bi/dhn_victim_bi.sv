@@ -85,6 +85,8 @@ module dhn_victim_bi #(
   localparam int unsigned EntryW = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned WaySelW = (NumWays > 1) ? $clog2(NumWays) : 1;
   localparam int unsigned CostW = $clog2(CFG.NumAgents + 1);
+  localparam int unsigned NumGroups = CFG.NumAgents / dhn_pkg::GroupSize;
+  localparam int unsigned PointerCountW = $clog2(dhn_pkg::NumPointers + 1);
 
   typedef enum logic [2:0] {
     BiIdle,
@@ -113,9 +115,27 @@ module dhn_victim_bi #(
   logic [NumWays-1:0] victim;
   logic [WaySelW-1:0] victim_index;
 
-  // A coarse Pointer entry already shows four holders per group
+  // A Pointer entry names at most NumPointers agents, or whole groups once it
+  // is coarse. We count its pointers in a few bits and its groups rather than
+  // 64 holder bits, because that count decides the timing of the pick.
   for (genvar w = 0; w < NumWays; w++) begin : g_cost
-    assign way_cost[w]  = CostW'($countones(vsel_entries_i[w].holders[CFG.NumAgents-1:0]));
+    if (CFG.PointerDir) begin : g_pointer
+      logic [CFG.NumAgents-1:0] holders;
+      logic [NumGroups-1:0] groups;
+      logic [PointerCountW-1:0] pointer_count;
+      logic [CostW-1:0] group_cost;
+
+      assign holders = vsel_entries_i[w].holders[CFG.NumAgents-1:0];
+      for (genvar g = 0; g < NumGroups; g++) begin : g_group
+        assign groups[g] = holders[g*dhn_pkg::GroupSize];
+      end
+
+      assign pointer_count = PointerCountW'($countones(holders));
+      assign group_cost = CostW'(dhn_pkg::GroupSize * $countones(groups));
+      assign way_cost[w] = vsel_entries_i[w].coarse ? group_cost : CostW'(pointer_count);
+    end else begin : g_presence
+      assign way_cost[w] = CostW'($countones(vsel_entries_i[w].holders[CFG.NumAgents-1:0]));
+    end
     assign way_order[w] = WaySelW'(w) - rotate_q;
   end
 
@@ -133,10 +153,15 @@ module dhn_victim_bi #(
     assign victim[w] = vsel_candidates_i[w] && (beats == '1);
   end
 
+  // The increment is folded into the encoder constants to keep an adder off the path
+  logic [WaySelW-1:0] rotate_next;
+
   always_comb begin
     victim_index = '0;
+    rotate_next  = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
       victim_index |= victim[w] ? WaySelW'(w) : '0;
+      rotate_next |= victim[w] ? WaySelW'(w + 1) : '0;
     end
   end
 
@@ -144,17 +169,13 @@ module dhn_victim_bi #(
     if (!rst_ni) begin
       vsel_way_o   <= '0;
       vsel_found_o <= 1'b0;
+      rotate_q     <= '0;
     end else if (vsel_valid_i) begin
       vsel_way_o   <= WayW'(victim_index);
       vsel_found_o <= vsel_candidates_i != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rotate_q <= '0;
-    end else if (vsel_valid_i && (vsel_candidates_i != '0)) begin
-      rotate_q <= victim_index + 1'b1;
+      if (vsel_candidates_i != '0) begin
+        rotate_q <= rotate_next;
+      end
     end
   end
 
@@ -439,6 +460,10 @@ module dhn_victim_bi #(
   a_victim_onehot: assert property ($onehot0(victim));
   a_victim_found: assert property ((vsel_candidates_i != '0) == (victim != '0));
   a_victim_candidate: assert property ((victim & ~vsel_candidates_i) == '0);
+  for (genvar w = 0; w < NumWays; w++) begin : g_cost_checks
+    a_cost_exact: assert property (vsel_valid_i && vsel_candidates_i[w] |->
+        int'(way_cost[w]) == $countones(vsel_entries_i[w].holders[CFG.NumAgents-1:0]));
+  end
 
   // Allocation
   a_alloc_has_room: assert property (bi_alloc_valid_i |-> idle != '0);
