@@ -19,9 +19,9 @@ Running the flow
 front end, ``abc_speed`` mapped at the 1,739 ps clock) at full size, in both
 builds, and then times the netlist with OpenSTA at the slow corner (SS,
 0.63 V, 100 C). We synthesize unit by unit because the slice top level is not
-complete yet, and because the largest units alone (``dhn_poc`` at 136,000
-cells, ``dhn_sf_pipe`` at 105,000 and ``dhn_region_filter`` at 82,000) add up to far more
-than the 40,000 cells that the flow takes in one piece. ``make synth-<unit>``
+complete yet, and because the largest units alone (``dhn_poc`` at 153,000
+cells, ``dhn_sf_pipe`` at 105,000 and ``dhn_region_filter`` at 82,000) add up
+to far more than the 40,000 cells that the flow takes in one piece. ``make synth-<unit>``
 runs one unit. The target fails when a unit does not synthesize or has
 negative setup slack, after all units have run.
 
@@ -143,7 +143,8 @@ region match in the allocation cycle runs from the POC's ``region_line_o``
 (+774 ps) through the region filter's lookup (+399 ps) to the POC's
 ``region_hit_i`` (+971 ps), so it had at least 774 + 399 + 971 - 2,086 =
 +58 ps before wires. That result now goes into a register in the POC and is
-used a cycle later, and the figures below predate the change.
+used a cycle later. The figures for the present RTL are at the end of the
+results.
 
 Results
 =======
@@ -172,13 +173,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +755
      - ``lookup_line_i`` to ``lookup_hit_o`` (12)
    * - ``dhn_victim_bi``
-     - 9,570
+     - 9,862
      - 1,232
      - 0
-     - 1,294
-     - +295
-     - +777
-     - ``vsel_entries_i`` to ``rotate_q`` (21)
+     - 1,331
+     - +430
+     - +883
+     - ``vsel_entries_i`` to ``vsel_way_o`` (18)
    * - ``dhn_pm``
      - 18,350
      - 3,078
@@ -220,12 +221,12 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +584
      - ``bi_valid_i`` to ``bi_alloc_o`` (17)
    * - ``dhn_poc``
-     - 135,879
-     - 10,448
+     - 153,115
+     - 10,749
      - 3
-     - 17,593
-     - +209
-     - +724
+     - 19,324
+     - +193
+     - +680
      - ``bi_new_valid_i`` to ``buf_rsv_req_o`` (17)
    * - ``dhn_ingress``
      - 1,969
@@ -283,13 +284,13 @@ Measured by ``make synth`` on ``DhnPtrCfg``:
      - +755
      - ``lookup_line_i`` to ``lookup_hit_o`` (12)
    * - ``dhn_victim_bi``
-     - 15,320
+     - 14,900
      - 1,232
      - 0
-     - 2,003
-     - -68
-     - +758
-     - ``vsel_entries_i`` to ``rotate_q`` (30)
+     - 1,981
+     - +205
+     - +880
+     - ``vsel_entries_i`` to ``vsel_way_o`` (23)
    * - ``dhn_pm``
      - 27,760
      - 4,593
@@ -330,6 +331,14 @@ Measured by ``make synth`` on ``DhnPtrCfg``:
      - +230
      - +592
      - ``bi_valid_i`` to ``bi_alloc_o`` (18)
+   * - ``dhn_poc``
+     - 177,163
+     - 13,821
+     - 3
+     - 22,324
+     - +189
+     - +634
+     - ``result_i`` to ``mem_job_o`` (19)
    * - ``dhn_ingress``
      - 5,521
      - 876
@@ -363,13 +372,14 @@ Measured by ``make synth`` on ``DhnPtrCfg``:
      - +922
      - ``axi_req_i`` to ``u_queue.burst_q`` (15)
 
-Every unit meets timing at synthesis in Full-map. In Pointer,
-``dhn_victim_bi`` misses by 68 ps on the same path as in Full-map, from
-``vsel_entries_i`` to ``rotate_q``, which takes 30 logic levels in Pointer
-against 21 in Full-map because the holder count of an entry comes from its
-pointers or its coarse groups. Its reg2reg paths keep +758 ps. ``dhn_atomic_alu``
-and ``dhn_io_port`` do not depend on the directory format and give the same
-netlist in both builds.
+Every unit meets timing at synthesis in both builds. ``dhn_victim_bi`` used
+to miss by 68 ps in Pointer, from ``vsel_entries_i`` to ``rotate_q`` in 30
+logic levels, because it counted the 64 decoded holder bits of every
+candidate. It now counts the pointers of a precise entry in three bits, or
+the groups of a coarse one, and encodes the next rotate start straight from
+the one-hot victim, which gives +205 ps in Pointer and +430 ps in Full-map.
+``dhn_atomic_alu`` and ``dhn_io_port`` do not depend on the directory format
+and give the same netlist in both builds.
 
 The wide arrays' write data used to
 fail by 2,641 ps, because one register drove the 64 wide macros of a bank
@@ -383,7 +393,7 @@ only 16 wide macros, so ``make pnr`` does not show the full-size fan-out.
 
 The back-invalidation line compare now runs in F4, and F5 only masks the
 registered match with ``bi_valid_i``. The loop from the BI tracker through
-the pipeline and back has at least 1,151 + 666 + 862 - 2,086 = +593 ps before
+the pipeline and back has at least 1,173 + 666 + 852 - 2,086 = +605 ps before
 wires (``bi_valid_o`` of ``dhn_victim_bi``, the pipeline's
 ``bi_alloc_valid_o`` and the tracker's ``bi_alloc_valid_i``), against +128 ps
 with the compare in F5, and ``bi_line_i`` itself has +980 ps.
@@ -391,10 +401,21 @@ with the compare in F5, and ``bi_line_i`` itself has +980 ps.
 The split of F4 and F5 holds at synthesis. The region filter's covering
 choice (``choice_o``, +485 ps) meets the pipeline's ``choice_i`` with at
 least +772 ps, and the commit path from the pipeline through the filter and
-back has at least +907 ps. The F0 pick leaves the POC about 990 ps after the
-clock (``op_o``, 18 levels) and meets the pipeline's ``op_i`` with at least
-+603 ps. The thinnest path between units was the allocation-cycle region match
-above, at +58 ps before wires, which has since been given a register.
+back has at least +907 ps. The F0 pick leaves the POC about 1,010 ps after
+the clock (``op_o``, 20 levels) and meets the pipeline's ``op_i`` with at
+least +584 ps.
+
+The thinnest path between units is the allocation-cycle region match. Its
+result now goes into a POC register, which raised ``region_hit_i`` from
++971 to +1,080 ps, but the I/O admission put the 2:1 choice of the request
+in front of ``region_line_o``, which fell from +774 to +585 ps. The bound is
+now 585 + 399 + 1,080 - 2,086 = -22 ps before wires, with the region
+filter's figure from its last run. By its logic the path is shorter than
+that. The worst path to ``region_line_o`` is three gates of the choice
+followed by a chain of five buffers (about 290 ps), which abc built for the
+64 CAM compares that share the allocation line, so the output port sits at
+the far end of a fan-out chain that placement will rebuild as a tree. This
+path must be checked again when the slice is timed whole or laid out.
 
 Layout
 ======
@@ -431,8 +452,9 @@ parasitics):
    * - Run time
      - 84 minutes on four cores, most of it in detailed routing
 
-The worst setup path is the same one that synthesis found (+295 ps), so the
-synthesis figures for this unit held up through layout.
+The worst setup path is the same one that synthesis found at the time
+(+295 ps), so the synthesis figures for this unit held up through layout.
+The layout predates the present victim count and has not been run again.
 
 What has been run and what has not
 ==================================
@@ -442,13 +464,14 @@ table, the I/O port by ``make synth-dhn_io_port``. The
 ``dhn_sf_pipe`` rows come from a later ``make synth-dhn_sf_pipe`` in both
 builds, after the write data copies, the folded partial tag, the F4 BI
 compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
-tracker's port slacks in the BI loop above come from
-``make synth-dhn_victim_bi`` on ``DhnFullCfg`` run at the same time. The other
-Full-map rows predate those changes, and the ``dhn_pm`` row predates the
-flush and drain walks. The Pointer rows were run with ``make
-synth-<unit> SYN_CFGS=DhnPtrCfg`` on the current RTL (``dhn_pm`` with the
-walks). ``dhn_poc`` has not been synthesized in the Pointer build, and the
-slice top level has not been synthesized. ``make pnr`` has been run on
+``dhn_poc`` and ``dhn_victim_bi`` rows of both builds come from
+``make synth-dhn_poc`` and ``make synth-dhn_victim_bi`` on the present RTL
+(the POC with the I/O admission and the registered region result, the
+tracker with the new victim count). The other Full-map rows predate those
+changes, and the ``dhn_pm`` row predates the flush and drain walks. The
+other Pointer rows were run with ``make synth-<unit> SYN_CFGS=DhnPtrCfg``
+on the RTL of their time (``dhn_pm`` with the walks). The slice top level
+has not been synthesized. ``make pnr`` has been run on
 ``dhn_victim_bi`` only. ``dhn_poc`` and ``dhn_region_filter`` do not shrink
 at 512 sets and stay past 40,000 cells, so they need a reduced layout
 configuration (fewer POC entries and region registers), which does not exist

@@ -321,9 +321,12 @@ victim is chosen in the cycle after F5 (F5 holds two cycles). The candidates
 are valid ways that are enabled, not draining, not damaged and not recorded
 by an active POC entry. The POC returns the recorded ways of the set one cycle
 after F3 asks. Among the candidates the one with the fewest holders wins (a
-coarse group counts as four), with a rotating tie-break. F5 moves the victim
-into a BI entry and writes the new entry into that way at once, so the
-requester does not wait for the back-invalidation.
+coarse group counts as four), with a rotating tie-break. In the Pointer build
+we count the pointers of a precise entry in three bits, or the groups of a
+coarse one, rather than the 64 decoded holder bits, because the count decides
+whether the pick fits its cycle. F5 moves the victim into a BI entry and
+writes the new entry into that way at once, so the requester does not wait
+for the back-invalidation.
 
 A BI entry reserves any free buffer line, snoops every holder with SnpUnique
 (``home_txn`` = 64 plus its index), writes dirty data back, and completes when
