@@ -181,13 +181,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +883
      - ``vsel_entries_i`` to ``vsel_way_o`` (18)
    * - ``dhn_pm``
-     - 18,350
-     - 3,078
+     - 28,074
+     - 4,591
      - 0
-     - 2,631
-     - +450
-     - +728
-     - ``apb_req_i`` to ``u_counters.low_q`` (17)
+     - 3,944
+     - +139
+     - +331
+     - ``apb_req_i`` to ``u_regs.rdata_q`` (24)
    * - ``dhn_data_buffer``
      - 3,904
      - 108
@@ -292,12 +292,12 @@ Measured by ``make synth`` on ``DhnPtrCfg``:
      - +880
      - ``vsel_entries_i`` to ``vsel_way_o`` (23)
    * - ``dhn_pm``
-     - 27,760
+     - 27,585
      - 4,593
      - 0
-     - 3,990
-     - +209
-     - +437
+     - 3,943
+     - +139
+     - +356
      - ``apb_req_i`` to ``u_regs.rdata_q`` (23)
    * - ``dhn_data_buffer``
      - 3,904
@@ -464,13 +464,13 @@ table, the I/O port by ``make synth-dhn_io_port``. The
 ``dhn_sf_pipe`` rows come from a later ``make synth-dhn_sf_pipe`` in both
 builds, after the write data copies, the folded partial tag, the F4 BI
 compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
-``dhn_poc`` and ``dhn_victim_bi`` rows of both builds come from
-``make synth-dhn_poc`` and ``make synth-dhn_victim_bi`` on the present RTL
-(the POC with the I/O admission and the registered region result, the
-tracker with the new victim count). The other Full-map rows predate those
-changes, and the ``dhn_pm`` row predates the flush and drain walks. The
-other Pointer rows were run with ``make synth-<unit> SYN_CFGS=DhnPtrCfg``
-on the RTL of their time (``dhn_pm`` with the walks). The slice top level
+``dhn_poc``, ``dhn_victim_bi`` and ``dhn_pm`` rows of both builds come from
+``make synth-dhn_poc``, ``make synth-dhn_victim_bi`` and
+``make synth-dhn_pm`` on the present RTL (the POC with the I/O admission and
+the registered region result, the tracker with the new victim count, and
+power and maintenance with the walks). The other Full-map rows predate those
+changes. The other Pointer rows were run with
+``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. The slice top level
 has not been synthesized. ``make pnr`` has been run on
 ``dhn_victim_bi`` only. ``dhn_poc`` and ``dhn_region_filter`` do not shrink
 at 512 sets and stay past 40,000 cells, so they need a reduced layout
