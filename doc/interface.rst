@@ -1072,7 +1072,9 @@ beat's own byte lanes are ignored.
 
 A port holds at most ``IoBufMax`` (8) bursts that have not been answered,
 refused ones included, and keeps ``aw_ready`` and ``ar_ready`` low while it
-is full. When both AR and AW are offered it takes them in turn. While
+is full. A write is answered at its B handshake and a read at the handshake
+of its last R beat, so a response that is waiting for ``b_ready`` or
+``r_ready`` still holds its place. When both AR and AW are offered it takes them in turn. While
 CLOCK_GATE.IO0 (IO1) is set, a port with nothing in flight takes a new
 burst one cycle after its valid rises.
 

@@ -507,6 +507,10 @@ A refused burst also takes a slot, so that it keeps its place in the
 response order, but it gets no buffer line and no line request. Pointers
 walk the slots in order, one slot a cycle each, and step over slots that are
 not their kind. A slot is reused only when every pointer has passed it.
+A slot is passed as soon as its response is queued, while the master may
+still be holding ``b_ready`` or ``r_ready`` low, so the queue also counts
+bursts from acceptance to their B or last R handshake and takes no new burst
+while that count is at ``IoBufMax``.
 
 .. list-table::
    :header-rows: 1

@@ -101,6 +101,7 @@ module dhn_io_port #(
   dhn_pkg::io_b_t                     b;
   logic                               r_valid;
   dhn_pkg::io_r_t                     r;
+  logic                               r_answered;
 
   always_comb begin
     axi_rsp_o = '0;
@@ -112,6 +113,8 @@ module dhn_io_port #(
     axi_rsp_o.r = r;
     axi_rsp_o.r_valid = r_valid;
   end
+
+  assign r_answered = r_valid && axi_req_i.r_ready && r.last;
 
   dhn_io_queue #(
       .CFG        (CFG),
@@ -129,6 +132,7 @@ module dhn_io_port #(
       .ar_ready_o        (ar_ready),
       .b_valid_o         (b_valid),
       .b_o               (b),
+      .r_answered_i      (r_answered),
       .rsv_req_o         (rsv_req_o),
       .rsv_gnt_i         (rsv_gnt_i),
       .rsv_idx_i         (rsv_idx_i),

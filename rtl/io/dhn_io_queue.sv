@@ -29,6 +29,7 @@ module dhn_io_queue #(
     output logic     ar_ready_o,
     output logic     b_valid_o,
     output b_t       b_o,
+    input  logic     r_answered_i,
 
     // Data buffer lines
     output logic            rsv_req_o,
@@ -105,6 +106,8 @@ module dhn_io_queue #(
 
   // Burst acceptance, AR and AW taking turns when both wait
   logic room;
+  ptr_t held_q;
+  logic b_answered;
   logic pick_ar;
   logic aw_first_q;
   logic ar_fire;
@@ -112,7 +115,10 @@ module dhn_io_queue #(
   logic accept;
   burst_t incoming;
 
-  assign room = (tail_q - head_q) != PtrW'(Slots);
+  // A slot frees when its response is queued, which can be several beats
+  // before the master takes it. We count bursts separately until their B or
+  // last R handshake, so the port never holds more than Slots unanswered.
+  assign room = (tail_q - head_q) != PtrW'(Slots) && held_q != PtrW'(Slots);
   assign pick_ar = axi_req_i.ar_valid && !(axi_req_i.aw_valid && aw_first_q);
   assign ar_ready_o = enable_i && room && pick_ar;
   assign aw_ready_o = enable_i && room && !pick_ar;
@@ -278,6 +284,7 @@ module dhn_io_queue #(
   end
 
   assign b_valid_o = b_valid_q;
+  assign b_answered = b_valid_q && axi_req_i.b_ready;
   assign b_o = b_q;
 
   // Reads go to the R path in AR order once their data is in the buffer
@@ -312,6 +319,7 @@ module dhn_io_queue #(
       bresp_q <= '0;
       read_q <= '0;
       tail_q <= '0;
+      held_q <= '0;
       aw_first_q <= 1'b0;
     end else begin
       if (head_free) head_q <= head_q + 1'b1;
@@ -322,6 +330,7 @@ module dhn_io_queue #(
       if (bresp_skip || bresp_take) bresp_q <= bresp_q + 1'b1;
       if (read_skip || r_take_i) read_q <= read_q + 1'b1;
       if (accept) tail_q <= tail_q + 1'b1;
+      held_q <= held_q + PtrW'(accept) - PtrW'(b_answered) - PtrW'(r_answered_i);
       if (axi_req_i.ar_valid && axi_req_i.aw_valid && accept) aw_first_q <= ar_fire;
     end
   end
@@ -398,8 +407,8 @@ module dhn_io_queue #(
                            axi_req_i.ar.lock, axi_req_i.ar.cache, axi_req_i.ar.prot,
                            axi_req_i.ar.qos};
 
-  assign busy_o = head_q != tail_q || line_req_valid_q || release_valid_q || free_valid_q
-      || b_valid_q;
+  assign busy_o = head_q != tail_q || held_q != '0 || line_req_valid_q || release_valid_q
+      || free_valid_q || b_valid_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -415,6 +424,8 @@ module dhn_io_queue #(
     && behind(head_q, bresp_q) && behind(bresp_q, release_q) && behind(release_q, wdata_q)
     && behind(head_q, read_q));
   a_accept_free: assert property (accept |-> !valid_q[tail_q[SlotW-1:0]]);
+  a_held_bound: assert property (held_q <= PtrW'(Slots));
+  a_held_answer: assert property (held_q == '0 |-> !b_answered && !r_answered_i);
   a_read_done_expected: assert property (read_done_valid_i
     |-> valid_q[read_done_i.slot] && !burst_q[read_done_i.slot].write && !done_q[read_done_i.slot]);
   a_write_done_expected: assert property (write_done_valid_i
