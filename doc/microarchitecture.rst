@@ -572,11 +572,15 @@ read a beat, into a four-beat FIFO whose room is counted before the read. A
 W beat is written from a one-beat stage under its strobes, limited to the
 beat's own byte lanes, and the slot's 64-bit strobe mask collects them. Both
 paths keep one beat a cycle, so a port moves at most half a line a cycle.
-The real limit is the eight lines a port may hold. A read holds its line
-from reservation to its last R beat and a write until its B response, about
-130 cycles with the 100-cycle memory, so one port cannot pass about 0.06
-lines a cycle of back-to-back full-line reads or writes. Test
-``measure_io_rate`` of ``make measure`` measures the rate.
+The real limit is the eight bursts a port may hold. A read is held from its
+AR handshake to its last R beat and a write from its AW handshake to its B,
+and each burst needs one memory round trip, which averages about 104 cycles
+with the 100-cycle memory. With about 14 cycles in the slice around it, eight
+bursts in flight allow at most about 0.07 lines a cycle. Test
+``measure_io_rate`` of ``make measure`` measures 0.068 lines a cycle for
+back-to-back full-line reads (about 118 cycles held each) and 0.063 for
+writes (about 127 cycles, because the W beats come before the line request
+and the release before the B).
 
 The port reports work (a valid on AW, W or AR, or anything in flight) one
 cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready

@@ -42,7 +42,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Not measured with the folded partial tag. The last run, with the partial tag tag[5:0], gave 85.2% for private streaming and 82.0% for producer-consumer and the read-mostly table at every register count | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 in the short form and in every passing Full-map top-level test. The last full run, before this landing's changes, gave 0 of 17,833 | `make test`, test `top_full_accuracy`; `make measure`, test `measure_accuracy_full` |
 | Snoops to non-holders, Pointer | reported | 27,274 of 148,295 snoops, from the last full run before this landing's changes | `make measure`, test `measure_accuracy_ptr` |
-| Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | About 0.06 lines a cycle for reads and for writes, bounded by eight lines in flight held about 130 cycles each. Measured before the ports were merged with the other changes | `make measure`, test `measure_io_rate` |
+| Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.5% of line points and 98.9% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), and all five cover points hit | `make coverage` (the passing top-level tests of both small builds and six unit tests) |
 
 The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. They were not run again in this landing.
@@ -56,7 +56,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Issue | Failing tests | Reason |
 |---|---|---|
 | An I/O write can run beside a back-invalidation of its line | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units` | In the mixes with I/O traffic, an I/O write to a line whose entry has just become a BI victim (directory U, one dirty owner) is looked up as state I and writes memory while the BI is still snooping the owner, so its B comes back before the model's memory write and the BI's writeback can land after it. The specification says a BI entry goes ahead of every request of its line that has not been looked up. Cause not found yet. Data corruption. |
-| A port takes more than `IoBufMax` unanswered bursts | `top_full_io_order`, `top_full_io_buffer` | The specification counts a burst as held until it is answered, and the model sees the port take a fifth burst while four are unanswered in the small build (`IoBufMax` 4), under response backpressure. Cause not found yet. |
+| The model cannot split an I/O read from the next request of its line | `top_full_io_order` | The specification completes an I/O read when its data is in the buffer, so the next request of the line (here an I/O write) can write memory while the read's R beats still wait for `r_ready`. The reference model then counts the read's memory read and the write's memory write as one service and reports that the write was answered before its memory B response. In each of the four cases of seed 19 the memory B response for the write reaches the slice about five cycles before the port sends its B, as the specification requires. The model is to be fixed. |
 | ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says that every write is ignored while ARM reads 1, and the RTL does so, but the test still expects every write to write the whole register. Every other register check passes. |
 | The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
 | Drain test timing | `top_full_drain_traffic`, `top_ptr_drain_traffic` | The test requires at least one quiet point, where it checks the invariants, to fall inside the drain. The Pointer run ends with no quiet point inside the drain, and the Full-map run failed the same way on this landing's tree before the final merge and passed on the final one. The drain itself completes and every check that ran passed. |
