@@ -303,9 +303,9 @@ of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
 and a later draw added two rows each in the atomics ALU, the I/O port and
 the POC. The I/O port has no testbench of its own, so its rows name a
 top-level test (``draw.py --test``). They are left out of ``MUTANT_UNITS``
-until the port's own top-level tests pass, and both survive
-``top_full_io_bursts`` today (see the README's Known issues). A mutant is applied only to a copy of
-``rtl/`` and ``dv/`` under ``build/mutants/``, never to the product.
+until the port's own top-level tests pass (see the README's Known issues).
+A mutant is applied only to a copy of ``rtl/`` and ``dv/`` under
+``build/mutants/``, never to the product.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
 source comes from ``dv/mutants/seed``, so a draw can be repeated. A line is
@@ -324,8 +324,14 @@ Each test first runs on an unchanged copy, because a test that already fails
 would kill every mutant. A mutant is killed when a check, an assertion or the
 testbench cycle watchdog fails, and survives when the test passes. A build
 error or a wall-clock time-out is not counted as a kill. A survivor gets a
-new test, or is shown equivalent and waived in ``dv/mutants/waivers.tsv``
-with its reason (at most two). Note that the testbenches of the common
+new test, or is proved equivalent, or is waived in ``dv/mutants/waivers.tsv``
+with its reason (at most two). A row whose test is ``eqy`` is proved rather
+than simulated. ``run.sh`` has eqy compare the mutated module with the
+original at its default parameters, with every module below it as a black
+box, and counts the row as equivalent only when eqy proves it. The module's
+outputs are compared by temporal induction to depth 2, which is enough for
+the combinational rows we prove this way (``m33``, a default that every
+field overwrites). Note that the testbenches of the common
 library, the region filter and victim selection have no cycle watchdog, so a
 mutant that hangs them ends as a time-out.
 

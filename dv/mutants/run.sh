@@ -104,6 +104,46 @@ run_test() {
   rm -rf "$folder"/build/*/obj
 }
 
+# Source files of a file list, with nested lists expanded
+list_files() {
+  local entry
+  while read -r entry; do
+    case $entry in
+      -f\ *) list_files "${entry#-f }" ;;
+      "") ;;
+      *) echo "$entry" ;;
+    esac
+  done < "$1"
+}
+
+# A row whose test is eqy is proved equivalent instead of simulated. The
+# mutated module is compared with the original at its default parameters, and
+# every module below it is a black box, because only the mutated file differs.
+prove_equivalent() {
+  local folder=$1 file=$2 top sources side base
+  top=$(basename "$file" .sv)
+  sources=$(cd "$root" && list_files rtl/dhn_full.f | tr '\n' ' ')
+  {
+    for side in gold gate; do
+      base=$root
+      [[ $side == gate ]] && base=$folder
+      echo "[$side]"
+      echo "read_slang $(for source in $sources; do printf '%s/%s ' "$base" "$source"; done)--top $top"
+      echo "blackbox dhn_* $top %d"
+      echo "prep -top $top"
+      echo
+    done
+    printf '[collect %s]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 2\n' "$top"
+  } > "$folder/equivalence.eqy"
+  if (cd "$folder" && timeout "$limit" eqy -f equivalence.eqy > eqy.log 2>&1); then
+    printf 'equivalent\teqy\n' > "$folder/result"
+  elif grep -q "DONE (FAIL" "$folder/eqy.log"; then
+    printf 'survived\teqy found a difference\n' > "$folder/result"
+  else
+    printf 'error\teqy did not finish, see eqy.log\n' > "$folder/result"
+  fi
+}
+
 result_of() {
   if [[ -f $1/result ]]; then cat "$1/result"; else printf 'error\tno result\n'; fi
 }
@@ -147,7 +187,11 @@ mutant_one() {
   elif cmp -s "$root/$file" "$folder/$file"; then
     printf 'error\tthe change left the file as it was\n' > "$folder/result"
   else
-    run_test "$folder" "$test"
+    if [[ $test == eqy ]]; then
+      prove_equivalent "$folder" "$file"
+    else
+      run_test "$folder" "$test"
+    fi
     if [[ $(cat "$where") != "$line" ]]; then
       IFS=$'\t' read -r result detail < "$folder/result"
       printf '%s\t%s\n' "$result" "${detail:+$detail, }line moved to $(cat "$where")" \
@@ -177,22 +221,23 @@ if [[ ${#ids[@]} -eq 0 ]]; then
 fi
 
 # Unchanged copies first, because a test that fails as it is kills every mutant
-tests=$(for id in "${ids[@]}"; do cut -f7 <<< "${rows[$id]}"; done | sort -u)
+tests=$(for id in "${ids[@]}"; do cut -f7 <<< "${rows[$id]}"; done | grep -vx eqy | sort -u || true)
 # shellcheck disable=SC2086
 pool baseline_one $tests
 pool mutant_one "${ids[@]}"
 
 # Summary in table order
-killed=0 survived=0 waived_count=0 failed=0 not_counted=0
+killed=0 equivalent=0 survived=0 waived_count=0 failed=0 not_counted=0
 printf 'id\tunit\ttest\tresult\tdetail\n' > "$out/results.tsv"
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ unit _ _ _ _ test _ <<< "${rows[$id]}"
   IFS=$'\t' read -r result detail < <(result_of "$out/$id")
-  if [[ $(result_of "$out/base-$test" | cut -f1) != survived ]]; then
+  if [[ $test != eqy && $(result_of "$out/base-$test" | cut -f1) != survived ]]; then
     result=error detail="$test fails without the mutant"
   fi
   case $result in
     killed) killed=$((killed + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     survived)
       if [[ -n ${waived[$id]:-} ]]; then
         result=waived detail=${waived[$id]}
@@ -208,7 +253,7 @@ for id in "${ids[@]}"; do
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$result" "$detail" >> "$out/results.tsv"
 done
 
-echo "killed $killed, survived $survived, waived $waived_count, not counted $not_counted"
+echo "killed $killed, equivalent $equivalent, survived $survived, waived $waived_count, not counted $not_counted"
 echo "results in $out/results.tsv"
-echo "$killed passed, $failed failed"
-[[ $failed -eq 0 && $killed -gt 0 ]]
+echo "$((killed + equivalent)) passed, $failed failed"
+[[ $failed -eq 0 && $((killed + equivalent)) -gt 0 ]]
