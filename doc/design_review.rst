@@ -65,8 +65,7 @@ First review
      - Each I/O port reserves buffer lines in its own request order, at most
        eight at a time, with one line per port kept for it alone.
      - Top-level test ``io_buffer`` (twenty reads per port, the first
-       behind a held snoop). It fails on a separate fault, a port taking
-       more bursts than ``IoBufMax``, listed in the README.
+       behind a held snoop).
    * - DR-5
      - A wide way has one flipped bit. The operation sees a non-zero
        syndrome, replays without writing, reads the same word again and
