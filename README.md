@@ -66,7 +66,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | CI time is above its aims | none | Lint, test and elab take well over ten minutes on 8 cores, mostly in compiling the shipped-size and small top-level builds, and the whole of CI well over half an hour, mostly in mutant builds. See Building and testing. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
-| The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | m33 changes the default of a response struct whose every field is assigned right after it, and eqy proves it equivalent. m34 drops a B backpressure term and survives `top_full_io_bursts`, which never has a second write released while B waits. `top_full_io_order` kills it with the assertion `a_b_stable` and with B responses out of AW order, so the row names that test, but the test fails without the mutant (see the model row above). `io` joins `MUTANT_UNITS` once `top_full_io_order` passes. |
+| The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | m33 changes the default of a response struct whose every field is assigned right after it, and eqy proves it equivalent. m34 drops a B backpressure term and survives `top_full_io_bursts`, also with 20% B backpressure (`+io_stall=20`), because that test never has a second write ready to answer while a B is held. `top_full_io_order` kills it with the assertion `a_b_stable` and with B responses out of AW order, so the row names that test, but the test fails without the mutant (see the model row above). `io` joins `MUTANT_UNITS` once `top_full_io_order` passes. |
 
 ## Repository
 
