@@ -988,6 +988,20 @@ module dhn_poc #(
   a_alu_sent_entry: assert property (alu_sent_valid_i
     |-> entry_valid_q[IdxW'(alu_sent_txn_i)]);
   // verilog_format: on
+
+  // No snoop or memory job beside a BI entry of its line
+  logic [BiN-1:0] snoop_job_bi;
+  logic [BiN-1:0] mem_job_bi;
+
+  for (genvar bi = 0; bi < BiN; bi++) begin : g_bi_jobs
+    assign snoop_job_bi[bi] = bi_valid_i[bi] && bi_line_i[bi] == snoop_job_o.line;
+    assign mem_job_bi[bi]   = bi_valid_i[bi] && bi_line_i[bi] == mem_job_o.line;
+  end
+
+  // verilog_format: off
+  a_snoop_job_no_bi: assert property (snoop_job_valid_o |-> snoop_job_bi == '0);
+  a_mem_job_no_bi: assert property (mem_job_valid_o |-> mem_job_bi == '0);
+  // verilog_format: on
 `endif
 
 endmodule
