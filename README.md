@@ -51,11 +51,11 @@ Synthesis of each unit at full size with the stock flow and the slow ASAP7 corne
 
 ## Known issues
 
-Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it. The first two rows are faults in the design that a release must not have.
+Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it. The second row is a fault in the design that a release must not have.
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| An I/O write can run beside a back-invalidation of its line | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units` | In the mixes with I/O traffic, an I/O write to a line whose entry has just become a BI victim (directory U, one dirty owner) is looked up as state I and writes memory while the BI is still snooping the owner, so its B comes back before the model's memory write and the BI's writeback can land after it. The specification says a BI entry goes ahead of every request of its line that has not been looked up. Cause not found yet. Data corruption. |
+| The reference model gives an I/O write's memory write to the BI before it | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units` | The model reports an I/O write to line X as answered before its memory write had its B response, and a BI entry of X as having written memory without dirty data. The slice serves X in order. In all 62 such reports of these tests the BI entry had completed, with clean snoop answers, before the I/O write was looked up, and the I/O write found X in state I and wrote memory under its strobes. The model cannot see a BI entry complete, so it keeps the BI open until the next service of the line starts and gives it the next memory write. A BI entry writes memory only after a SnpRespData with `pass_dirty` = 1, and with the model changed to give it a write only then, all five tests pass. Other seeds (`reset_io` seed 1, Pointer `mix` seed 6) show the same fault for an I/O write right after an I/O read of its line, because the read's R beats leave after it completes and the model gives the write to the read. Assertions `a_snoop_job_no_bi` and `a_mem_job_no_bi` in `dhn_poc` check that no POC entry sends a snoop or memory job for a line with a BI entry. |
 | A port takes more than `IoBufMax` unanswered bursts | `top_full_io_order`, `top_full_io_buffer` | The specification counts a burst as held until it is answered, and the model sees the port take a fifth burst while four are unanswered in the small build (`IoBufMax` 4), under response backpressure. Cause not found yet. |
 | ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says a write with ARM clear changes nothing while ARM reads 1, and the test expects every write to write the whole register. The two must be settled. Every other register check passes. |
 | The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
