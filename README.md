@@ -51,7 +51,7 @@ Synthesis of each unit at full size with the stock flow and the slow ASAP7 corne
 
 ## Known issues
 
-Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it. The second row is a fault in the design that a release must not have.
+Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it.
 
 | Issue | Failing tests | Reason |
 |---|---|---|
