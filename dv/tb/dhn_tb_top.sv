@@ -963,17 +963,19 @@ module dhn_tb_top;
              CFG.PointerDir ? "Pointer" : "Full-map", NumAgents, CFG.NumSets, seed);
     reset_system(8);
 
+    // One fork per test, so that Verilator compiles each test as a function
+    // of its own
     case (test_name)
-      "random": test_random();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "io_tieoff": test_io_tieoff();
-      "apb_basic": test_apb_basic();
-      "latency": test_latency();
-      "mem_errors": test_mem_errors();
-      "bandwidth": test_bandwidth();
-      "private_streaming": test_private_streaming();
-      "producer_consumer": test_producer_consumer();
-      "read_mostly": test_read_mostly();
+      "random": fork test_random(); join
+      "reset_mid_traffic": fork test_reset_mid_traffic(); join
+      "io_tieoff": fork test_io_tieoff(); join
+      "apb_basic": fork test_apb_basic(); join
+      "latency": fork test_latency(); join
+      "mem_errors": fork test_mem_errors(); join
+      "bandwidth": fork test_bandwidth(); join
+      "private_streaming": fork test_private_streaming(); join
+      "producer_consumer": fork test_producer_consumer(); join
+      "read_mostly": fork test_read_mostly(); join
       default: begin
         automatic bit known = 1'b0;
 `ifdef DHN_TOP_TESTS

@@ -84,10 +84,11 @@
 
   task automatic run_counterexample(input string name, output bit known);
     known = 1'b1;
+    // One fork per test, as in run()
     case (name)
-      "cx_buffer_starve": test_cx_buffer_starve();
-      "cx_coarse_cleanunique": test_cx_coarse_cleanunique();
-      "cx_damaged_wbf": test_cx_damaged_wbf();
+      "cx_buffer_starve": fork test_cx_buffer_starve(); join
+      "cx_coarse_cleanunique": fork test_cx_coarse_cleanunique(); join
+      "cx_damaged_wbf": fork test_cx_damaged_wbf(); join
       default: known = 1'b0;
     endcase
   endtask

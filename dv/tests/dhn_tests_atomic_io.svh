@@ -753,13 +753,14 @@
 
   task automatic run_atomic_io(input string name, output bit known);
     known = 1'b1;
+    // One fork per test, as in run()
     case (name)
-      "atomic_err": test_atomic_err();
-      "io_bursts": test_io_bursts();
-      "io_order": test_io_order();
-      "io_buffer": test_io_buffer();
-      "mix_wide": test_mix_wide();
-      "io_rate": test_io_rate();
+      "atomic_err": fork test_atomic_err(); join
+      "io_bursts": fork test_io_bursts(); join
+      "io_order": fork test_io_order(); join
+      "io_buffer": fork test_io_buffer(); join
+      "mix_wide": fork test_mix_wide(); join
+      "io_rate": fork test_io_rate(); join
       default: run_counterexample(name, known);
     endcase
   endtask

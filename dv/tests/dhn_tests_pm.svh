@@ -1188,19 +1188,20 @@
 
   task automatic run_pm(input string name, output bit known);
     known = 1'b1;
+    // One fork per test, as in run()
     case (name)
-      "registers": test_registers();
-      "flush_result": test_flush_result();
-      "flush_traffic": test_flush_traffic();
-      "drain_traffic": test_drain_traffic();
-      "way_enable_late": test_way_enable(1'b0);
-      "way_enable_never": test_way_enable(1'b1);
-      "auto_ways": test_auto_ways();
-      "walk_grant": test_walk_grant();
-      "way_garbage": test_way_garbage();
-      "clock_gates": test_clock_gates();
-      "reset_walks": test_reset_walks();
-      "tag_stream": test_tag_stream();
+      "registers": fork test_registers(); join
+      "flush_result": fork test_flush_result(); join
+      "flush_traffic": fork test_flush_traffic(); join
+      "drain_traffic": fork test_drain_traffic(); join
+      "way_enable_late": fork test_way_enable(1'b0); join
+      "way_enable_never": fork test_way_enable(1'b1); join
+      "auto_ways": fork test_auto_ways(); join
+      "walk_grant": fork test_walk_grant(); join
+      "way_garbage": fork test_way_garbage(); join
+      "clock_gates": fork test_clock_gates(); join
+      "reset_walks": fork test_reset_walks(); join
+      "tag_stream": fork test_tag_stream(); join
       default: known = 1'b0;
     endcase
   endtask

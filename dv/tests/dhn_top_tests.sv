@@ -868,35 +868,39 @@ module dhn_top_tests #(
     known = 1'b1;
     max_errors_printed = arg_int("max_errors", 20);
     dhn_tb_top.wait_ready();
+
+    // Every test runs in a fork of its own, which Verilator compiles as a
+    // separate function. Called plainly, all the tests are inlined into one
+    // function, and a single compiler process spends most of the build on it.
     case (name)
-      "flows_read": test_flows(1'b0);
-      "flows_write": test_flows(1'b1);
-      "flows_atomic": test_flows_atomic();
-      "atomic_modified": test_atomic_modified();
-      "flows_io": test_flows_io();
-      "evict_cross": test_evict_cross();
+      "flows_read": fork test_flows(1'b0); join
+      "flows_write": fork test_flows(1'b1); join
+      "flows_atomic": fork test_flows_atomic(); join
+      "atomic_modified": fork test_atomic_modified(); join
+      "flows_io": fork test_flows_io(); join
+      "evict_cross": fork test_evict_cross(); join
       "wb_cross": begin
-        test_wb_cross();
+        fork test_wb_cross(); join
         sweep = ReqWriteBackFull;
       end
-      "wb_cross_io": test_wb_cross_io();
+      "wb_cross_io": fork test_wb_cross_io(); join
       "victim_rs": sweep = ReqReadShared;
       "victim_atomic": sweep = ReqAtomicAdd;
       "victim_ioread": sweep = ReqIoRead;
-      "region_widen": test_region_widen();
-      "mix": test_random();
-      "reset_traffic": test_reset();
-      "reset_io": test_reset_io();
-      "ecc_double": test_ecc_double();
-      "ecc_single": test_ecc_single();
-      "ptr_coarse": test_ptr_coarse();
-      "flush": test_flush_result();
-      "drain": test_drain();
-      "accept_latency": test_latency();
-      "accept_latency_atomic": test_latency_atomic();
-      "read_bandwidth": test_bandwidth();
-      "tag_reads": test_filtering();
-      "snoop_accuracy": test_accuracy();
+      "region_widen": fork test_region_widen(); join
+      "mix": fork test_random(); join
+      "reset_traffic": fork test_reset(); join
+      "reset_io": fork test_reset_io(); join
+      "ecc_double": fork test_ecc_double(); join
+      "ecc_single": fork test_ecc_single(); join
+      "ptr_coarse": fork test_ptr_coarse(); join
+      "flush": fork test_flush_result(); join
+      "drain": fork test_drain(); join
+      "accept_latency": fork test_latency(); join
+      "accept_latency_atomic": fork test_latency_atomic(); join
+      "read_bandwidth": fork test_bandwidth(); join
+      "tag_reads": fork test_filtering(); join
+      "snoop_accuracy": fork test_accuracy(); join
       default: begin
         run_pm(name, known);
         if (!known) run_atomic_io(name, known);
