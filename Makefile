@@ -72,7 +72,25 @@ OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 SIM_MAKEFLAGS := -j $(VERILATOR_JOBS) $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT)) \
   $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
+
+# Under make -j the model's own make draws its jobs from the same pool rather
+# than adding VERILATOR_JOBS of its own, and each model is cut into
+# SIM_GROUPS files, so that a long top-level build can spread over the cores
+# that the unit builds leave idle.
+SIM_GROUPS ?= 8
+ifneq ($(filter -j%,$(MAKEFLAGS)),)
+SIM_MAKEFLAGS := $(filter-out -j $(VERILATOR_JOBS),$(SIM_MAKEFLAGS))
+SIM_FLAGS += --output-groups $(SIM_GROUPS)
+endif
 SIM_FLAGS += --MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))"
+
+# Verilator writes a large always block as one C++ function, and the
+# compiler's time grows faster than the size of a function, so we split
+# functions past SIM_SPLIT statements. Coroutines, which is what an initial
+# block or a task with timing becomes, cannot be split this way, so each
+# top-level test runs in a fork of its own instead.
+SIM_SPLIT ?= 3000
+SIM_FLAGS += --output-split-cfuncs $(SIM_SPLIT)
 
 # Options and sources added to every build, such as the coverage build's
 EXTRA_SIM_FLAGS ?=
@@ -204,7 +222,8 @@ $(foreach t,$(TESTS),$(eval $(call test_rule,$(t),$(call build_of,$(t)))))
 # issues in the README. They run and are reported, but do not fail the target.
 KNOWN_ISSUES := $(strip $(file < dv/known_issues.txt))
 
-test: $(addprefix test-,$(TESTS))
+# Top-level builds take longest, so under make -j they start first
+test: $(addprefix test-,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)))
 	@passed=0; failed=0; known=0; \
 	for t in $(TESTS); do \
 	  if [[ -f $(BUILD_DIR)/$$t/result && $$(cat $(BUILD_DIR)/$$t/result) == PASS ]]; then \
