@@ -199,7 +199,7 @@ $(foreach b,$(SIM_BUILDS),$(eval $(call build_rule,$(b),$(call first_test_of,$(b
 define test_rule
 test-$(1): sim-$(2)
 	@mkdir -p $(BUILD_DIR)/$(1)
-	@rm -f $(BUILD_DIR)/$(1)/result
+	@rm -f $(BUILD_DIR)/$(1)/result $(BUILD_DIR)/$(1)/coverage.dat
 	@if [[ ! -f $(BUILD_DIR)/$(2)/build_ok ]]; then \
 	  echo "FAIL $(1) (build, see $(BUILD_DIR)/$(2)/build.log)"; \
 	  echo FAIL > $(BUILD_DIR)/$(1)/result; \
