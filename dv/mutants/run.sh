@@ -26,16 +26,22 @@ shift $((OPTIND - 1))
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
-# Rows of the chosen units
+# Rows of the chosen units, unit by unit in the order given
 declare -A rows=()
+declare -A unit_ids=()
 ids=()
 while IFS=$'\t' read -r id unit rest; do
   [[ $id == \#* || $id == id || -z $id ]] && continue
   if [[ $# -eq 0 || " $* " == *" $unit "* ]]; then
     rows[$id]="$id"$'\t'"$unit"$'\t'"$rest"
-    ids+=("$id")
+    unit_ids[$unit]+=" $id"
+    if [[ $# -eq 0 ]]; then ids+=("$id"); fi
   fi
 done < "$table"
+for unit in "$@"; do
+  # shellcheck disable=SC2206
+  ids+=(${unit_ids[$unit]:-})
+done
 
 declare -A waived=()
 if [[ -f $waivers ]]; then
@@ -202,14 +208,19 @@ mutant_one() {
   echo "$id $result $test $file:$line${detail:+ ($detail)}"
 }
 
+run_one() {
+  case $1 in
+    base:*) baseline_one "${1#base:}" ;;
+    *) mutant_one "$1" ;;
+  esac
+}
+
 pool() {
-  local task=$1
-  shift
   for item in "$@"; do
     while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
       wait -n || true
     done
-    "$task" "$item" &
+    run_one "$item" &
   done
   wait
 }
@@ -220,16 +231,17 @@ if [[ ${#ids[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Unchanged copies first, because a test that fails as it is kills every mutant
-tests=$(for id in "${ids[@]}"; do cut -f7 <<< "${rows[$id]}"; done | grep -vx eqy | sort -u || true)
-# shellcheck disable=SC2086
-pool baseline_one $tests
-pool mutant_one "${ids[@]}"
+# Unchanged copies first, because a test that fails as it is kills every
+# mutant. The mutants do not wait for them, since the summary below counts a
+# mutant of a failing test as an error.
+tests=$(for id in "${ids[@]}"; do cut -f7 <<< "${rows[$id]}"; done | grep -vx eqy | awk '!seen[$0]++' || true)
+# shellcheck disable=SC2046
+pool $(for test in $tests; do echo "base:$test"; done) "${ids[@]}"
 
 # Summary in table order
 killed=0 equivalent=0 survived=0 waived_count=0 failed=0 not_counted=0
 printf 'id\tunit\ttest\tresult\tdetail\n' > "$out/results.tsv"
-for id in "${ids[@]}"; do
+for id in $(printf '%s\n' "${ids[@]}" | sort); do
   IFS=$'\t' read -r _ unit _ _ _ _ test _ <<< "${rows[$id]}"
   IFS=$'\t' read -r result detail < <(result_of "$out/$id")
   if [[ $test != eqy && $(result_of "$out/base-$test" | cut -f1) != survived ]]; then
