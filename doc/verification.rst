@@ -455,7 +455,8 @@ Coverage
 
 ``make coverage`` builds a set of tests with Verilator line coverage and
 cover points (``--coverage-line --coverage-user``) in
-``build/coverage/``, merges their data with ``verilator_coverage`` and
+``build/coverage/`` (or takes their data from a ``make test COVERAGE=1``
+run, see Build time), merges their data with ``verilator_coverage`` and
 writes ``build/coverage/report.txt``, with an annotated copy of the sources
 in ``build/coverage/annotated/``. The figures count the line and branch
 points that Verilator places in the files of ``rtl/dhn_full.f`` and
@@ -509,3 +510,81 @@ issues in the README. Every point left out of the figures is listed in
 Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
 measure`` uses.
+
+Build time
+==========
+
+Most of the time of ``make test`` goes into compiling the C++ that
+Verilator generates, and the top-level builds take the longest. Verilator
+inlines a task at every call, and the top-level tests are all called from
+one initial block, so they used to end up in a single C++ coroutine of about
+174,000 lines (a 13.7 MB file in the small Full-map build and 32 MB with 64
+agents), on which one compiler process spent most of the build. Every test
+is now called inside a ``fork ... join`` of its own, which Verilator
+compiles as a separate function, and the tests spread over many files that
+compile in parallel. Functions that are not coroutines, such as large always
+blocks of the slice, are split past 3,000 statements
+(``--output-split-cfuncs``, ``SIM_SPLIT`` in the Makefile).
+
+Neither change alters a simulation. Each of the 41 tests of the small
+Full-map build printed the same log, line for line, from the build of the
+previous tree and from the new one, and so did the region filter's unit
+test. Simulation time stayed within the scatter of the shared machine.
+
+The builds below were compiled from a clean build folder, with
+``VERILATOR_JOBS`` as given, on the 8-core machine while other people's
+builds were running (at times two of ours side by side), so the wall-clock
+times are loose and the CPU times are the firmer figure. The figures
+before the change come from the tree just before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Build
+     - Before
+     - After
+   * - ``top_full_small``
+     - 541 CPU s, 590 s on 2 jobs
+     - 247 CPU s, 241 s on 2 jobs
+   * - ``top_ptr_small``
+     - 1,040 CPU s, 868 s on 2 jobs
+     - 272 CPU s, 311 s on 1 job
+   * - ``top_full``
+     - 993 CPU s, 781 s on 2 jobs
+     - 375 CPU s, 385 s on 1 job
+   * - ``top_ptr64_small``
+     - stopped after more than 30 minutes
+     - 438 CPU s, 358 s on 2 jobs
+   * - ``region_filter``
+     - 138 CPU s, 160 s on 1 job
+     - 102 CPU s, 216 s on 1 job
+
+Under ``make -j``, the make that Verilator runs for each model takes its
+jobs from the same pool as the outer make instead of ``VERILATOR_JOBS`` of
+its own, and Verilator groups each model into ``SIM_GROUPS`` (8) files, so
+that a top-level build can use the cores that the unit builds leave idle.
+The top-level tests come first in the list of ``make test``, so their
+builds start first. A plain ``make test`` compiles each model on
+``VERILATOR_JOBS`` (2) cores as before.
+
+``make test COVERAGE=1`` compiles the builds of the coverage tests with
+coverage on, and ``make coverage COVERAGE=1`` then merges and reports the
+data of that run instead of building and running the same tests again. The
+coverage build of the small Full-map model took 320 CPU seconds against 247
+without coverage. Its top-level simulations ran about a fifth to a half
+slower, which matters little because they are short
+(``top_full_mix_coherent`` took 4.8 CPU seconds against 3.9), and the two
+tests that we compared printed the same logs with coverage on as without
+it. On 3 of the 8 cores of the shared machine, ``make -j3 test COVERAGE=1``
+took 1,466 s (2,880 CPU seconds), and ``make coverage COVERAGE=1`` after it
+took 4 s and gave the figures quoted in the README.
+
+Mutants run unit by unit in the order of ``MUTANT_UNITS``, the units with
+the most generated C++ first (region filter 16.9 MB, snoop-filter pipeline
+8.6 MB, memory master 8.3 MB, POC 7.5 MB, power and maintenance 5.1 MB), so
+that their long builds do not come last. The unchanged copies share the
+pool with the mutants instead of all finishing before the first mutant
+starts. The mutant builds are split like the test builds. A run of the
+common library's and the ALU's rows in this order killed all five mutants,
+but the time of ``make mutants`` as a whole has not been measured since.

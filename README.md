@@ -55,15 +55,14 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| The reference model gives an I/O write's memory write to the BI before it | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units` | The model reports an I/O write to line X as answered before its memory write had its B response, and a BI entry of X as having written memory without dirty data. The slice serves X in order. In all 62 such reports of these tests the BI entry had completed, with clean snoop answers, before the I/O write was looked up, and the I/O write found X in state I and wrote memory under its strobes. The model cannot see a BI entry complete, so it keeps the BI open until the next service of the line starts and gives it the next memory write. A BI entry writes memory only after a SnpRespData with `pass_dirty` = 1, and with the model changed to give it a write only then, all five tests pass. Other seeds (`reset_io` seed 1, Pointer `mix` seed 6) show the same fault for an I/O write right after an I/O read of its line, because the read's R beats leave after it completes and the model gives the write to the read. Assertions `a_snoop_job_no_bi` and `a_mem_job_no_bi` in `dhn_poc` check that no POC entry sends a snoop or memory job for a line with a BI entry. |
+| The reference model gives an I/O write's memory write to the BI before it | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units`, `top_ptr64_mix` | The model reports an I/O write to line X as answered before its memory write had its B response, and a BI entry of X as having written memory without dirty data. The slice serves X in order. In all 62 such reports of these tests the BI entry had completed, with clean snoop answers, before the I/O write was looked up, and the I/O write found X in state I and wrote memory under its strobes. The model cannot see a BI entry complete, so it keeps the BI open until the next service of the line starts and gives it the next memory write. A BI entry writes memory only after a SnpRespData with `pass_dirty` = 1, and with the model changed to give it a write only then, all five tests pass. The 64-agent Pointer mix, back in `make test`, reports the same pair of errors twice (an I/O write to a line answered before its memory write had its B response, and BI 65 of that line in directory U credited with a memory write of dirty data from no agent) and has not been run with the changed model. Other seeds (`reset_io` seed 1, Pointer `mix` seed 6) show the same fault for an I/O write right after an I/O read of its line, because the read's R beats leave after it completes and the model gives the write to the read. Assertions `a_snoop_job_no_bi` and `a_mem_job_no_bi` in `dhn_poc` check that no POC entry sends a snoop or memory job for a line with a BI entry. |
 | The model cannot split an I/O read from the next request of its line | `top_full_io_order` | The specification completes an I/O read when its data is in the buffer, so the next request of the line (here an I/O write) can write memory while the read's R beats still wait for `r_ready`. The reference model then counts the read's memory read and the write's memory write as one service and reports that the write was answered before its memory B response. In each of the four cases of seed 19 the memory B response for the write reaches the slice about five cycles before the port sends its B, as the specification requires. The model is to be fixed. |
 | ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says that every write is ignored while ARM reads 1, and the RTL does so, but the test still expects every write to write the whole register. Every other register check passes. |
 | The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
 | Drain test timing | `top_full_drain_traffic`, `top_ptr_drain_traffic` | The test requires at least one quiet point, where it checks the invariants, to fall inside the drain. The Pointer run ends with no quiet point inside the drain, and the Full-map run failed the same way on this landing's tree before the final merge and passed on the final one. The drain itself completes and every check that ran passed. |
-| The 64-agent Pointer mix is not in `make test` | none (`make measure`, test `top_ptr64_mix`) | Its build is one 32 MB C++ file that took over half an hour at `-Os` and was stopped, so the test runs with the long measurements in `make measure` and has not been run to its end. Splitting the generated C++ or building it with less optimization has not been tried. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.359 in the full run before the final merge, with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
 | Timing of the allocation-cycle region match | none (`make synth-dhn_poc`) | `dhn_poc` meets timing alone in both builds, but the path from its `region_line_o` (+585 ps) through the region filter's lookup (+399 ps) to its `region_hit_i` (+1,080 ps) has a bound of -22 ps before wires. About 290 ps of it is a chain of five buffers that abc built for the 64 CAM compares on the allocation line, which placement rebuilds as a tree. The slice has not been timed whole or laid out, so the path is not settled. |
-| CI time is above its aims | none | Lint, test and elab take well over ten minutes on 8 cores, mostly in compiling the shipped-size and small top-level builds, and the whole of CI well over half an hour, mostly in mutant builds. See Building and testing. |
+| CI time is not known to meet its aims | none | The last run of `.ci/run`, before the build changes, took well over ten minutes for lint, test and elab and well over half an hour in all. A top-level build now takes about half the CPU time or less and spreads over the cores, but the whole of CI has not been timed since. See Building and testing. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
 | The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | m33 changes the default of a response struct whose every field is assigned right after it, and eqy proves it equivalent. m34 drops a B backpressure term and survives `top_full_io_bursts`, also with 20% B backpressure (`+io_stall=20`), because that test never has a second write ready to answer while a B is held. `top_full_io_order` kills it with the assertion `a_b_stable` and with B responses out of AW order, so the row names that test, but the test fails without the mutant (see the model row above). `io` joins `MUTANT_UNITS` once `top_full_io_order` passes. |
@@ -84,10 +83,17 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, GNU make, Python 3, a C++ compiler and ccache, and for `make model` the Debian package rumur. The ASAP7 checks read the platform's Liberty files from the OpenROAD flow in `$FLOW_HOME`.
 
 ```
-make lint test elab mutants formal coverage
+make -j8 lint
+make -j8 test COVERAGE=1
+make -j8 elab
+make mutants
+make -j8 formal
+make coverage COVERAGE=1
 ```
 
-This is what CI runs (`.ci/run`), and it prints the time of each step. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing). In a run of `.ci/run` on a clean clone on 8 cores, lint took about 3 minutes and the test step about 30, of which about 25 went to the build of the 64-agent Pointer mix, since moved to `make measure`. Lint, test and elab therefore stay above the ten-minute aim, and the whole of CI, with about 30 mutant builds, formal and coverage, above the half-hour aim. In the same run the mutants took about 16 minutes, formal about 5 and coverage about 18. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the time of each step. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing).
+
+In the last run of `.ci/run`, on a clean clone on 8 cores and before the build changes below, lint took about 3 minutes, the test step about 30 (about 25 of them in the build of the 64-agent Pointer mix), elab about 3, the mutants about 16, formal about 5 and coverage about 18. Since then every top-level test runs in a fork of its own and large generated functions are split. This took the small Full-map build from 541 to 247 CPU seconds, the small Pointer build from 1,040 to 272, the shipped-size Full-map build from 993 to 375 and the 64-agent Pointer build from over half an hour, when it was stopped, to 438 (`doc/verification.rst`, Build time), so the 64-agent build and its test are back in `make test`. On 3 of the 8 cores of a machine shared with other builds, `make -j3 test COVERAGE=1` took 24 minutes (2,880 CPU seconds) and `make coverage COVERAGE=1` after it 4 seconds. The whole of `.ci/run` has not been run since these changes. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter and the region filter's counting invariant with SymbiYosys at small sizes, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
