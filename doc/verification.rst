@@ -330,8 +330,10 @@ than simulated. ``run.sh`` has eqy compare the mutated module with the
 original at its default parameters, with every module below it as a black
 box, and counts the row as equivalent only when eqy proves it. The module's
 outputs are compared by temporal induction to depth 2, which is enough for
-the combinational rows we prove this way (``m33``, a default that every
-field overwrites). Note that the testbenches of the common
+the combinational rows we prove this way: ``m22``, a ``>`` turned into
+``>=`` where both arms are equal when the operands are, and ``m33``, a
+default that every field overwrites. No row is waived. Note that the
+testbenches of the common
 library, the region filter and victim selection have no cycle watchdog, so a
 mutant that hangs them ends as a time-out.
 
