@@ -1161,29 +1161,11 @@
     string placement = arg_str("placement", "contiguous");
     int unsigned lines = arg_int("stream_lines", 3072);
     longint served[NumReqClasses];
-    bit used_pages[line_t];
     start_workload(served);
-    for (int agent = 0; agent < NumAgents; agent++) begin
-      line_t page = 0;
-      for (int unsigned index = 0; index < lines; index++) begin
-        line_t line;
-        case (placement)
-          "apart": line = (line_t'(agent) << 20) + line_t'(index);
-          "pages": begin
-            if (index % 8 == 0) begin
-              do page = line_t'($urandom_range(32'h00FF_FFFF, 0)); while (used_pages.exists(page));
-              used_pages[page] = 1'b1;
-            end
-            line = (page << 3) + line_t'(index % 8);
-          end
-          default: line = (line_t'(1) << 24) + line_t'(agent) * 8192 + line_t'(index);
-        endcase
-        push_load(agent, line);
-      end
-    end
+    push_stream(placement, lines);
     settle();
     $display("private streaming, %s placement, %0d lines per agent", placement, lines);
-    report_filtering("private streaming", served);
+    report_filtering($sformatf("private streaming, %s", placement), served);
   endtask
 
   task automatic run_pm(input string name, output bit known);

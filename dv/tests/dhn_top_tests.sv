@@ -757,6 +757,20 @@ module dhn_top_tests #(
     value = {high, low};
   endtask
 
+  // Region results of allocations, seen at the POC's registered lookup. An
+  // entry asleep at allocation looks the registers up again when it wakes,
+  // and that lookup is not seen here, so it counts as no miss.
+  bit count_lookups;
+  longint region_lookups;
+  longint region_misses;
+
+  always @(posedge dhn_tb_top.clk) begin
+    if (count_lookups && dhn_tb_top.rst_n && dhn_tb_top.u_dut.u_poc.region_late_valid_q) begin
+      region_lookups++;
+      if (!dhn_tb_top.u_dut.u_poc.region_late_hit_q) region_misses++;
+    end
+  end
+
   task automatic report_filtering(string workload, longint served[NumReqClasses]);
     longint unsigned narrow_bits;
     longint unsigned wide_bits;
@@ -766,7 +780,9 @@ module dhn_top_tests #(
     longint unsigned total_no_array = 0;
     longint unsigned no_array;
     longint unsigned no_wide;
+    longint coherent = 0;
     real avoided;
+    count_lookups = 1'b0;
     apb_write_reg(RegCounterCtrl, 32'h1);
     counter_read(CounterNarrowBits, narrow_bits);
     counter_read(CounterWideBits, wide_bits);
@@ -776,6 +792,7 @@ module dhn_top_tests #(
              CFG.NumRegions, 100.0 * avoided, narrow_bits, wide_bits, baseline_bits);
     for (int class_index = 0; class_index < NumReqClasses; class_index++) begin
       longint expected = ref_model::class_served[class_index] - served[class_index];
+      coherent += expected;
       counter_read(CounterReq + class_index, requests);
       total += requests;
       tb_check(requests == longint'(expected), $sformatf("%s: REQ_%0d counts %0d, %0d requests were served", workload,
@@ -794,8 +811,13 @@ module dhn_top_tests #(
              workload, CFG.NumRegions, (total == 0) ? 0.0 : 100.0 * real'(total_no_array) / real'(total), total);
     tb_check(total != 0 && baseline_bits == total * CFG.NumWays * WideWordBits,
              $sformatf("%s: BASELINE_BITS %0d for %0d requests", workload, baseline_bits, total));
+    $display("region lookup missed, %s, %0d region registers: %0.1f%% of %0d coherent requests (%0d misses in %0d allocation lookups)",
+             workload, CFG.NumRegions, (coherent == 0) ? 0.0 : 100.0 * real'(region_misses) / real'(coherent), coherent,
+             region_misses, region_lookups);
+    tb_check(region_lookups <= coherent, $sformatf("%s: %0d allocation lookups for %0d coherent requests", workload,
+                                                   region_lookups, coherent));
     apb_write_reg(RegCounterCtrl, 32'h0);
-    if (workload == "private streaming" && CFG.NumRegions == 64) begin
+    if (workload.substr(0, 16) == "private streaming" && CFG.NumRegions == 64) begin
       tb_check(avoided >= 0.70, $sformatf("private streaming avoided %0.1f%% of tag reads, target 70%%", 100.0 * avoided));
     end
   endtask
@@ -804,6 +826,34 @@ module dhn_top_tests #(
     restart();
     apb_write_reg(RegCounterCtrl, 32'h2);
     foreach (served[index]) served[index] = ref_model::class_served[index];
+    region_lookups = 0;
+    region_misses = 0;
+    count_lookups = 1'b1;
+  endtask
+
+  // Private streaming: each agent reads its own 4 MiB buffer once, placed
+  // after the previous agent's, 512 MiB apart, or as 4 KiB pages at random.
+  // A buffer is 8,192 lines of this slice and a page is 8.
+  task automatic push_stream(string placement, int unsigned lines);
+    bit used_pages[line_t];
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      line_t page = 0;
+      for (int unsigned index = 0; index < lines; index++) begin
+        line_t line;
+        case (placement)
+          "apart": line = (line_t'(agent) << 20) + line_t'(index);
+          "pages": begin
+            if (index % 8 == 0) begin
+              do page = line_t'($urandom_range(32'h00FF_FFFF, 0)); while (used_pages.exists(page));
+              used_pages[page] = 1'b1;
+            end
+            line = (page << 3) + line_t'(index % 8);
+          end
+          default: line = (line_t'(1) << 24) + line_t'(agent) * 8192 + line_t'(index);
+        endcase
+        push_load(agent, line);
+      end
+    end
   endtask
 
   task automatic test_filtering();
@@ -811,14 +861,14 @@ module dhn_top_tests #(
     int unsigned stream_lines = arg_int("stream_lines", 8192);
     int unsigned tile_rounds = arg_int("tile_rounds", 8);
     int unsigned table_ops = arg_int("table_ops", 2000);
+    string placements[3] = '{"contiguous", "apart", "pages"};
 
-    start_workload(served);
-    for (int agent = 0; agent < NumAgents; agent++) begin
-      traffic[agent] = '{enable: 1'b1, ops: stream_lines, base: line_t'(agent) << 20, lines: stream_lines,
-                         sequential: 1'b1, load_pct: 100, default: 0};
+    foreach (placements[index]) begin
+      start_workload(served);
+      push_stream(placements[index], stream_lines);
+      settle();
+      report_filtering($sformatf("private streaming, %s", placements[index]), served);
     end
-    settle();
-    report_filtering("private streaming", served);
 
     // 4 KiB tiles are 8 lines of this slice, handed from each agent to the next
     start_workload(served);
