@@ -113,10 +113,11 @@ First review
        three workloads.
      - The ``tag_reads`` measurements (``make measure``) report all three
        figures for all three workloads at 16, 32 and 64 registers. With the
-       partial tag folded from every tag bit, the short forms in ``make
-       test`` (``tags_contiguous``, ``tags_apart``, ``tags_pages``) avoid
-       86.3%, 86.3% and 85.7% on private streaming (pass). The full runs
-       have not been repeated with the folded tag.
+       partial tag folded from every tag bit, ``measure_filter_r64`` avoids
+       85.2%, 85.2% and 84.4% on private streaming in its three placements
+       (target met), but the run fails an invariant check after the pages
+       stream. The short forms in ``make test`` (``tags_contiguous``,
+       ``tags_apart``, ``tags_pages``) avoided 86.3%, 86.3% and 85.7%.
    * - DR-9
      - F0 held a pick over 64 entries, a 64:1 mux of the line and a
        64-register region match in series, about 2.6 ns against 1.64 ns.
@@ -155,7 +156,7 @@ First review
        lines a cycle and 48 outstanding reads (0.475) are the limit. The I/O
        ports keep one POC entry each, leaving 62 for agents.
      - Bandwidth measurement at full size (``make measure``, tests
-       ``measure_bandwidth_figures_*``): 0.359 lines a cycle with 16
+       ``measure_bandwidth_figures_*``): 0.354 lines a cycle with 16
        requests per agent, so the target is still missed. The fix does not
        hold as measured. A receiver returns at most one credit a cycle, so a
        withheld credit takes a later cycle that another return would have

@@ -313,6 +313,75 @@ The invariant is that each count equals the directory entries plus the active
 BI entries that point to the register, and every such entry's line is covered
 by it. A damaged way keeps its count until the next reset.
 
+Filtering as measured
+---------------------
+
+The tag-read measurement counts the bits read from the narrow and wide
+arrays against a read of all 16 wide ways for every coherent request, at the
+shipped set count (``make measure``, tests ``measure_filter_r64``, ``_r32``
+and ``_r16``). In private streaming every agent reads its whole 4 MiB buffer
+once, placed after the previous agent's, 512 MiB apart, or as 4 KiB pages at
+random. The region-miss figure is the share of coherent requests whose
+lookup at allocation found no covering register, counted by the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Workload
+     - Bits avoided, 64
+     - Region misses, 64
+     - Bits avoided, 32
+     - Region misses, 32
+     - Bits avoided, 16
+     - Region misses, 16
+   * - Private streaming, contiguous
+     - 85.2%
+     - 0.14%
+     - 85.2%
+     - 0.09%
+     - 85.2%
+     - 0.05%
+   * - Private streaming, 512 MiB apart
+     - 85.2%
+     - 0.13%
+     - 85.2%
+     - 0.08%
+     - 85.2%
+     - 0.04%
+   * - Private streaming, 4 KiB pages
+     - 84.4%
+     - 0.06%
+     - 84.4%
+     - 0.04%
+     - 84.3%
+     - 0.03%
+   * - Producer-consumer
+     - 82.0%
+     - 5.37%
+     - 82.0%
+     - 3.91%
+     - 82.0%
+     - 3.37%
+   * - Read-mostly table
+     - 82.0%
+     - 1.05%
+     - 82.0%
+     - 0.55%
+     - 82.0%
+     - 0.41%
+
+Almost every request finds a covering register, so the region filter itself
+saves little on these workloads. The bits avoided come from the narrow
+way-valid word. A ReadShared of a line that nobody holds usually matches no
+partial tag and reads no wide way, and an Evict reads the one wide way of its
+line. The narrow word is read for every request and costs 120 of the 992
+baseline bits in Full-map, so no workload can pass 87.9% this way.
+
+Every run fails the invariant check at the quiet point after the pages
+stream, so these figures come from failing runs. The fault is listed under
+Known issues.
+
 Victims and back-invalidation
 =============================
 
@@ -796,11 +865,12 @@ Budgets
 Read bandwidth as measured
 --------------------------
 
-These figures were measured before far atomics and the I/O ports were
-merged with the RetryAck queue and the early hand-back, and they have not been
-measured again on the merged design. They are means over the 20,000-cycle
-window of the bandwidth test, from the testbench's occupancy monitor (``make measure``, tests
-``measure_bandwidth_figures_16``, ``_8``, ``_4`` and ``_stagger``). Every
+These figures are means over the 20,000-cycle window of the bandwidth
+test, from the testbench's occupancy monitor, which reads the POC, ingress,
+buffer and link state through hierarchical references (``make measure``,
+tests ``measure_bandwidth_figures_16``, ``_8``, ``_4`` and ``_stagger``, on
+the design with far atomics, the I/O ports, the folded partial tag and the
+registered region result). Every
 agent streams through lines that nobody holds, and in the first three
 columns every agent's stream starts at the same set. The last column has 16
 requests per agent with each agent's stream starting 67 sets after the
@@ -816,95 +886,95 @@ previous agent's.
      - 4
      - 16, staggered
    * - Lines a cycle
-     - 0.359
-     - 0.362
-     - 0.438
-     - 0.434
+     - 0.354
+     - 0.357
+     - 0.439
+     - 0.435
    * - POC entries active
-     - 60.81
-     - 61.39
+     - 60.88
+     - 61.41
      - 61.56
-     - 60.10
+     - 60.18
    * - POC entries reserved for a granted resend
-     - 7.18
-     - 6.65
+     - 7.01
+     - 6.52
      - 0.00
-     - 9.60
+     - 9.55
    * - Agent entries free or waiting only for CompAck, unreserved
+     - 0.35
      - 0.36
-     - 0.36
-     - 8.31
-     - 0.43
+     - 8.38
+     - 0.44
    * - Entries awaiting their directory pass
-     - 14.50
-     - 14.73
-     - 3.97
+     - 15.26
+     - 15.44
+     - 3.80
      - 2.79
    * - Entries held off by a locked set
-     - 8.90
-     - 9.05
-     - 0.80
+     - 9.42
+     - 9.55
+     - 0.67
      - 0.00
    * - Entries with a memory read pending
-     - 37.89
-     - 38.23
-     - 46.98
-     - 46.72
+     - 37.37
+     - 37.65
+     - 47.07
+     - 46.76
    * - Entries waiting only for CompAck
-     - 7.07
-     - 7.14
-     - 8.88
-     - 8.76
+     - 6.97
+     - 7.02
+     - 8.94
+     - 8.78
    * - Region hits among awake allocations
-     - 0.995
+     - 0.993
      - 0.992
-     - 0.995
-     - 0.992
+     - 0.996
+     - 0.993
    * - Buffer lines held by POC entries
-     - 51.92
-     - 52.41
-     - 51.42
-     - 50.30
+     - 51.99
+     - 52.45
+     - 51.38
+     - 50.35
    * - Buffer lines held through the DAT egress
-     - 1.13
-     - 1.15
+     - 1.11
+     - 1.12
      - 1.56
-     - 1.55
+     - 1.56
    * - Buffer lines unreserved (floor 10)
-     - 10.95
-     - 10.45
-     - 11.02
-     - 12.15
+     - 10.90
+     - 10.43
+     - 11.07
+     - 12.09
    * - Memory reads outstanding
-     - 36.74
-     - 37.07
-     - 45.40
-     - 45.11
+     - 36.24
+     - 36.51
+     - 45.50
+     - 45.17
    * - REQ flits a cycle
-     - 0.725
-     - 0.725
-     - 0.438
-     - 0.876
-   * - RSP-out flits a cycle
-     - 0.725
-     - 0.725
-     - 0.000
-     - 0.876
-   * - DAT-out flits a cycle
-     - 0.718
-     - 0.724
+     - 0.715
+     - 0.714
+     - 0.439
      - 0.877
-     - 0.869
+   * - RSP-out flits a cycle
+     - 0.716
+     - 0.714
+     - 0.000
+     - 0.878
+   * - DAT-out flits a cycle
+     - 0.708
+     - 0.713
+     - 0.879
+     - 0.871
    * - Fraction of REQ flits retried
      - 0.505
      - 0.501
      - 0.000
      - 0.504
    * - Cycles the REQ head waits
-     - 0.217
-     - 0.218
-     - 0.553
-     - 0.113
+     - 0.220
+     - 0.221
+     - 0.551
+     - 0.112
 
 A grant can name an entry that still waits for its CompAck, so the active and
 reserved entries can add up to more than 62.
@@ -915,7 +985,7 @@ directory pass. Grants go round-robin over the agents, so consecutive
 admissions are the same position in every agent's stream and fall into one
 set, and the set interlock lets one operation of a set at a time through F1
 to F6 and its queued write. Staggering the streams removes that wait, and the
-figure at 16 requests per agent rises to 0.434. There the entries are full,
+figure at 16 requests per agent rises to 0.435. There the entries are full,
 RSP-out carries a RetryAck and a PCrdGrant for every line (0.88 flits a
 cycle) and DAT-out 0.87 flits a cycle, all close to their limits. At 4
 requests per agent nothing is retried, because the entry that an agent's

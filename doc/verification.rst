@@ -238,6 +238,19 @@ and fail when their target is missed.
        buffer, placed after the previous agent's, 512 MiB apart, or as 4 KiB
        pages scattered at random. Each must avoid at least 70% of the
        baseline tag-array bits.
+   * - ``measure_filter_r16``, ``_r32``, ``_r64``
+     - The tag-read measurement at the shipped set count with 16, 32 and 64
+       region registers, from ``make measure``. Every agent reads its whole
+       4 MiB buffer in each of the three placements above, then the agents
+       hand 4 KiB tiles round (producer-consumer) and read a 256 KiB table
+       with 1% writes. Each workload reports the bits avoided and the
+       fraction of coherent requests whose region lookup missed. The misses
+       are counted by the testbench from the POC's registered region result
+       (``u_poc.region_late_valid_q`` and ``region_late_hit_q``, through a
+       hierarchical reference), against the requests that the reference
+       model served. An entry that sleeps at allocation looks the registers
+       up again when it wakes, which is not seen there, so it counts as a
+       hit. With 64 registers every placement must avoid 70%.
 
 Cover points
 ============
