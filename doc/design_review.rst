@@ -115,8 +115,8 @@ First review
        figures for all three workloads at 16, 32 and 64 registers. With the
        partial tag folded from every tag bit, ``measure_filter_r64`` avoids
        85.2%, 85.2% and 84.4% on private streaming in its three placements
-       (target met), but the run fails an invariant check after the pages
-       stream. The short forms in ``make test`` (``tags_contiguous``,
+       (target met), but the run fails an invariant check in the reset after
+       the pages stream. The short forms in ``make test`` (``tags_contiguous``,
        ``tags_apart``, ``tags_pages``) avoided 86.3%, 86.3% and 85.7%.
    * - DR-9
      - F0 held a pick over 64 entries, a 64:1 mux of the line and a

@@ -378,9 +378,9 @@ partial tag and reads no wide way, and an Evict reads the one wide way of its
 line. The narrow word is read for every request and costs 120 of the 992
 baseline bits in Full-map, so no workload can pass 87.9% this way.
 
-Every run fails the invariant check at the quiet point after the pages
-stream, so these figures come from failing runs. The fault is listed under
-Known issues.
+Every run fails one invariant check, in the reset after the pages stream,
+so these figures come from failing runs. The check appears to run while the
+init walk is clearing the filter, and this is listed under Known issues.
 
 Victims and back-invalidation
 =============================
