@@ -361,6 +361,95 @@
     void'(io_read_submit(requester % 2, line));
   endtask
 
+  // I/O writes meeting the back-invalidation of their line. Agent 0 holds X
+  // Modified in a full set of lines that two agents share, so X is the victim
+  // when agent 1 reads one more line of the set. An I/O write to X, full or
+  // partial, is sent from each port over a range of offsets around that
+  // read. In half of the rounds the owner holds its snoops for a while, so
+  // that writes arriving after the victim choice meet a BI that is still
+  // open. Whatever the order, memory must end with the write over the
+  // owner's data, the B must follow the write's memory B, and no agent may
+  // hold X afterwards.
+  task automatic io_write_bi_case(bit full, int port, bit held, int offset, int unsigned hold_cycles);
+    int owner = 0;
+    int set = $urandom_range(CFG.NumSets - 1, 0);
+    line_t victim = fresh(set);
+    line_t others[$];
+    int unsigned load_at = (offset < 0) ? -offset : 0;
+    int unsigned submit_at = (offset < 0) ? 0 : offset;
+    int handle = -1;
+    resp_err_e resp;
+    logic [7:0] data[$];
+    restart();
+    fixed_mesh(2);
+    store(owner, victim);
+    for (int way = 1; way < CFG.NumWays; way++) begin
+      line_t line = fresh(set);
+      others.push_back(line);
+      load(1 % NumAgents, line);
+      load(2 % NumAgents, line);
+    end
+    others.push_back(fresh(set));
+
+    hold_snoops[owner] = held;
+    for (int unsigned tick = 0;; tick++) begin
+      if (tick == load_at) push_load(1 % NumAgents, others[$]);
+      if (tick == submit_at) begin
+        handle = full ? io_write_submit(port, victim, 0, LineBytes, port)
+            : io_write_submit(port, victim, 4 * $urandom_range(8, 0), $urandom_range(30, 1), port);
+      end
+      if (tick == hold_cycles) hold_snoops[owner] = 1'b0;
+      if (tick >= load_at && tick >= submit_at && (!held || tick >= hold_cycles)) break;
+      cycles(1);
+    end
+    hold_snoops[owner] = 1'b0;
+    io_wait(handle, resp, data);
+    settle();
+
+    tb_check(resp == RespOkay, $sformatf("io%0d %s write of line %0h at offset %0d%s answered %0d", port,
+                                         full ? "full" : "partial", victim, offset, held ? " (snoops held)" : "", resp));
+    tb_check(memory_line(victim) === shadow_line(victim),
+             $sformatf("memory of line %0h after an io%0d %s write at offset %0d%s: %s", victim, port,
+                       full ? "full" : "partial", offset, held ? " (snoops held)" : "",
+                       dhn_ref_pkg::first_word_difference(memory_line(victim), shadow_line(victim))));
+    tb_check(!holders.exists(victim), $sformatf("line %0h is held by agents %s after an I/O write", victim,
+                                                holders.exists(victim) ? dhn_ref_pkg::agents_text(
+                                                holders[victim].valid) : "none"));
+    load(2 % NumAgents, victim);
+    clean(others);
+    clean('{victim});
+    u_invariants.check($sformatf("after an io%0d %s write at offset %0d%s", port, full ? "full" : "partial", offset,
+                                 held ? " with snoops held" : ""));
+  endtask
+
+  task automatic test_io_write_bi();
+    int unsigned lead = arg_int("bi_lead", 6);
+    int unsigned lag = arg_int("bi_lag", 20);
+    int unsigned hold_cycles = arg_int("bi_hold", 40);
+    int offsets[$];
+    int late[5] = '{28, 40, 56, 80, 120};
+    longint waiting_before = ref_model::crossing_count("BI with a request waiting");
+    longint bi_before = ref_model::bi_checked;
+    string rows[4] = '{"I/O full write U", "I/O full write I", "I/O partial write U", "I/O partial write I"};
+    longint rows_before[4];
+    foreach (rows[index]) rows_before[index] = row_count(rows[index]);
+    for (int offset = -int'(lead); offset <= int'(lag); offset++) offsets.push_back(offset);
+    foreach (late[index]) if (late[index] > int'(lag)) offsets.push_back(late[index]);
+
+    for (int full = 1; full >= 0; full--) begin
+      for (int port = 0; port < 2; port++) begin
+        for (int held = 0; held < 2; held++) begin
+          foreach (offsets[index]) io_write_bi_case(full[0], port, held[0], offsets[index], hold_cycles);
+        end
+      end
+    end
+
+    fixed_mesh(1);
+    foreach (rows[index]) expect_row(rows[index], rows_before[index]);
+    expect_crossing("BI with a request waiting", waiting_before);
+    tb_check(ref_model::bi_checked > bi_before, "no back-invalidation was checked");
+  endtask
+
   // I/O requests in every directory state, on both ports. A read leaves
   // every holder as it was, so the next ReadShared still finds them. A
   // write leaves the line in I.
@@ -758,6 +847,7 @@
       "io_bursts": test_io_bursts();
       "io_order": test_io_order();
       "io_buffer": test_io_buffer();
+      "io_write_bi": test_io_write_bi();
       "mix_wide": test_mix_wide();
       "io_rate": test_io_rate();
       default: run_counterexample(name, known);
