@@ -97,6 +97,40 @@
     dhn_tb_top.u_apb.transfer(write, addr, wdata, strb, rdata, slverr, timed_out);
   endtask
 
+  // ECC_INJECT is written like any RW register until ARM is set. While ARM
+  // reads 1, a write with ARM clear changes nothing and a write with ARM set
+  // replaces the fields. The injection then lands in the next directory
+  // write, so ARM clears, and a reset takes the damage away again.
+  task automatic expect_ecc_inject(logic [ApbDataW-1:0] write_value, logic [ApbDataW-1:0] expected, string when);
+    logic [ApbDataW-1:0] data;
+    logic slverr;
+    apb_raw(1'b1, RegEccInject, write_value, 4'hF, data, slverr);
+    tb_check(!slverr, $sformatf("write of %08h to ECC_INJECT got PSLVERR", write_value));
+    cycles(4);
+    apb_raw(1'b0, RegEccInject, '0, '0, data, slverr);
+    tb_check(!slverr && data == expected, $sformatf("ECC_INJECT reads %08h after writing %08h %s, expected %08h", data,
+                                                    write_value, when, expected));
+  endtask
+
+  task automatic test_ecc_inject_register();
+    logic [ApbDataW-1:0] data;
+    expect_ecc_inject(32'hFFFF_FFFE, 32'h6, "while not armed");
+    expect_ecc_inject(32'h0000_0004, 32'h4, "while not armed");
+    expect_ecc_inject(32'h0, 32'h0, "while not armed");
+    expect_ecc_inject(32'hA5A5_A5A5, 32'h5, "while not armed");
+    expect_ecc_inject(32'h0, 32'h5, "while armed");
+    expect_ecc_inject(32'h5A5A_5A5A, 32'h5, "while armed");
+    expect_ecc_inject(32'hFFFF_FFFE, 32'h5, "while armed");
+    expect_ecc_inject(32'h0000_0003, 32'h3, "while armed");
+    expect_ecc_inject(32'h0000_0006, 32'h3, "while armed");
+    push_load(0, fresh());
+    settle();
+    apb_read(RegEccInject, data);
+    tb_check(data[0] == 1'b0, $sformatf("ECC_INJECT reads %08h after a directory write, ARM still set", data));
+    restart();
+    cycles(40);
+  endtask
+
   // Every register: reset value in the first access after a reset, value
   // after the init walk, read-back of every writable bit, writes to
   // read-only registers ignored, and PSLVERR on every unmapped word
@@ -123,6 +157,7 @@
     end
     dhn_tb_top.wait_ready();
     cycles(40);
+    test_ecc_inject_register();
 
     // After the init walk every way is powered and enabled
     foreach (map[index]) begin
@@ -143,7 +178,7 @@
     patterns[4] = $urandom;
     foreach (map[index]) begin
       logic [ApbDataW-1:0] kept = map[index].reset;
-      if (map[index].access != AccessRw) continue;
+      if (map[index].access != AccessRw || map[index].offset == RegEccInject) continue;
       foreach (patterns[pattern]) begin
         logic [ApbDataW-1:0] expected = patterns[pattern] & map[index].writable;
         if (map[index].offset == RegWayEnable && expected == '0) expected = kept;
