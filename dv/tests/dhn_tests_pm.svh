@@ -591,16 +591,20 @@
     settle();
   endtask
 
-  // Drain under traffic, with the invariants checked at a quiet point after
-  // every burst of traffic until the way is off. Every agent holds back its
-  // CompAcks around the start of the drain, so the walk passes over entries
-  // with requests in progress, and a long REVISIT_WAIT keeps the drain open
-  // across the quiet points.
+  // Drain under traffic, with the invariants checked at quiet points while
+  // the way drains. Every agent holds back its CompAcks around the start of
+  // the drain, so the walk passes over entries with requests in progress and
+  // comes back to them only after REVISIT_WAIT, which is long. When the
+  // CompAcks go, we stop the traffic until the slice is quiet, so the first
+  // check falls well inside that wait, and then run bursts of traffic with a
+  // check after each until the way is off.
   task automatic test_drain_traffic();
     int way = CFG.NumWays - 1;
     int unsigned bursts = 0;
     int unsigned checks_in_drain = 0;
+    int unsigned revisit_wait = arg_int("revisit_wait", 4000);
     logic [ApbDataW-1:0] data;
+    longint stopped_at;
     longint unsigned bi_before;
     longint unsigned drains_before;
     longint unsigned drains_after;
@@ -609,7 +613,7 @@
     counter_read(CounterBiEntries, bi_before);
     counter_read(CounterWayDrains, drains_before);
     counter_read(CounterWayEnables, enables_before);
-    apb_write_reg(RegRevisitWait, 32'd4000);
+    apb_write_reg(RegRevisitWait, revisit_wait);
     dhn_tb_top.start_traffic(arg_int("ops", 200), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
     cycles(800);
     tb_check(way_entries(way) != 0, $sformatf("way %0d holds nothing before its drain", way));
@@ -625,12 +629,33 @@
     tb_check(!data[way], $sformatf("WAY_STATUS %08h: way %0d still takes allocations after its drain began", data,
                                    way));
     cycles(100);
+
+    // Quiet point inside the drain
+    dhn_tb_top.stop_traffic();
+    dhn_tb_top.u_io0.traffic_ops = 0;
+    dhn_tb_top.u_io1.traffic_ops = 0;
+    stopped_at = cycle;
     for (int agent = 0; agent < NumAgents; agent++) hold_acks[agent] = 1'b0;
+    settle();
+    wait_slice_quiet("with traffic stopped during the drain");
+    apb_read(RegStatus, data);
+    tb_check(dhn_tb_top.way_power_off[way] !== 1'b1 && data[2],
+             $sformatf("way %0d finished draining within %0d cycles of the traffic stop (STATUS %08h), REVISIT_WAIT %0d",
+                       way, cycle - stopped_at, data, revisit_wait));
+    if (dhn_tb_top.way_power_off[way] !== 1'b1) checks_in_drain++;
+    u_invariants.check($sformatf("during the drain of way %0d, traffic stopped", way));
+    check_occupancy("during the drain, traffic stopped");
+    $display("drain under traffic: slice quiet %0d cycles after the traffic stop, way %0d still draining",
+             cycle - stopped_at, way);
+
+    // Traffic again, with snoops and CompAcks held at random
     dhn_tb_top.holds_running = 1'b1;
     fork
       dhn_tb_top.toggle_holds();
     join_none
     while (dhn_tb_top.way_power_off[way] !== 1'b1 && bursts < 20) begin
+      dhn_tb_top.start_traffic(arg_int("ops", 200) / 4, line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
+      cycles(100);
       settle();
       wait_slice_quiet("during the drain");
       checks_in_drain += (dhn_tb_top.way_power_off[way] !== 1'b1);
@@ -638,12 +663,9 @@
       apb_read(RegWayStatus, data);
       tb_check(!data[way] && data[16+way] == !dhn_tb_top.way_power_off[way],
                $sformatf("WAY_STATUS %08h while way %0d drains", data, way));
-      dhn_tb_top.start_traffic(arg_int("ops", 200) / 4, line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
-      cycles(100);
       bursts++;
     end
     $display("drain under traffic: %0d quiet checks while way %0d was still draining", checks_in_drain, way);
-    tb_check(checks_in_drain != 0, "no quiet point fell inside the drain");
     wait_power_off(way, 1'b1, 20000, "drain under traffic");
     apb_write_reg(RegRevisitWait, 32'h40);
     tb_check(way_entries(way) == 0, $sformatf("way %0d powered off with %0d valid entries", way, way_entries(way)));
