@@ -438,60 +438,97 @@ module dhn_top_tests #(
 
   // A count reaches zero in the cycle of a widening allocation. Every
   // register holds one line. A new line V fills the set of Z, the only line
-  // of its register, so Z is back-invalidated and its count reaches zero when
-  // the BI completes. V itself widens the register of D, one bit away. W is
-  // sent a chosen number of cycles after V, so over the sweep its widening
-  // commit meets the BI's decrement. In the first pass W is one bit away from
-  // Z and widens Z's own register, which then does not free. In the second W
+  // of its register, so Z is back-invalidated, and its count reaches zero
+  // when the BI completes. Agent 0 holds Z and keeps its snoops back, so the
+  // BI completes a fixed time after we let them go. W is sent a swept number
+  // of cycles before or after that moment, so its widening commit meets the
+  // BI's decrement over the sweep. In the first pass W is one bit away from Z
+  // and widens Z's own register, which then does not free. In the second W
   // is one bit away from a filler line and widens that line's register while
   // Z's register frees. Both are counted at the region filter's commit port.
+  //
+  // The tags are chosen so that each widening has exactly one cheapest
+  // register. Z and the mates of its set are two bits apart, V is two bits
+  // from each of them and one from D, and the fillers sit in sets at least
+  // two bits away, so the tie-break by register index never decides.
   function automatic longint widen_hits(int variant);
     return (variant == 0) ? u_invariants.zero_and_widen_same : u_invariants.free_and_widen;
   endfunction
 
+  function automatic line_t widen_line(int round, int unsigned tag, int set);
+    return (line_t'(1) << 29) + (line_t'(round) << (SetW + 6)) + (line_t'(tag) << SetW) + line_t'(set % CFG.NumSets);
+  endfunction
+
+  localparam int unsigned MateTags[3] = '{'b000011, 'b000101, 'b000110};
+
+  int widen_round = 0;
+
+  task automatic region_widen_case(int variant, int offset);
+    int set = $urandom_range(CFG.NumSets / 2 - 1, 0) * 2;
+    int round = ++widen_round;
+    line_t z = widen_line(round, 'b000000, set);
+    line_t v = widen_line(round, 'b011000, set);
+    line_t d = v ^ line_t'(1);
+    line_t mates[$];
+    line_t fillers[$];
+    line_t w;
+    int unsigned release_at = (offset < 0) ? -offset : 0;
+    int unsigned send_at = (offset < 0) ? 0 : offset;
+    int unsigned waited = 0;
+    longint bi_before = ref_model::bi_checked;
+    restart();
+    fixed_mesh(2);
+    load(0, z);
+    for (int way = 1; way < CFG.NumWays && way <= 3; way++) begin
+      mates.push_back(widen_line(round, MateTags[way-1], set));
+      load(1 % NumAgents, mates[$]);
+      load(2 % NumAgents, mates[$]);
+    end
+    load(3 % NumAgents, d);
+    for (int index = CFG.NumWays + 1; index < CFG.NumRegions; index++) begin
+      fillers.push_back(widen_line(round, 'b110000 | (index - CFG.NumWays - 1), set + 3 + 2 * (index - CFG.NumWays - 1)));
+      load(index % NumAgents, fillers[$]);
+    end
+    w = (variant == 0 || fillers.size() == 0) ? z ^ line_t'(1) : fillers[0] ^ line_t'(1);
+    u_invariants.check("with every region register in use");
+
+    // V makes Z the victim, and the BI's snoop waits at agent 0
+    hold_snoops[0] = 1'b1;
+    push_load(1 % NumAgents, v);
+    while (!(dhn_tb_top.snp_valid && dhn_tb_top.snp_flit.tgt == 0 && dhn_tb_top.snp_flit.home_txn >= 64)
+           && waited++ < 2000) begin
+      cycles(1);
+    end
+    tb_check(waited < 2000, $sformatf("no BI snoop reached agent 0 for line %0h", z));
+    cycles(30);
+
+    for (int unsigned tick = 0;; tick++) begin
+      if (tick == release_at) hold_snoops[0] = 1'b0;
+      if (tick == send_at) push_load(2 % NumAgents, w);
+      if (tick >= release_at && tick >= send_at) break;
+      cycles(1);
+    end
+    settle();
+    ref_model::close_finished_bi();
+    tb_check(ref_model::bi_checked > bi_before, $sformatf("line %0h was not back-invalidated", z));
+    u_invariants.check($sformatf("after a BI completion beside a widening at offset %0d", offset));
+    clean('{z, v, d, w});
+    clean(mates);
+    clean(fillers);
+  endtask
+
   task automatic test_region_widen();
-    int unsigned span = arg_int("widen_span", 48);
+    int unsigned lead = arg_int("widen_lead", 20);
+    int unsigned lag = arg_int("widen_lag", 12);
     for (int variant = 0; variant < 2; variant++) begin
       longint hits_before = widen_hits(variant);
-      for (int offset = 0; offset < span && widen_hits(variant) == hits_before; offset++) begin
-        int set = $urandom_range(CFG.NumSets / 2 - 1, 0) * 2;
-        line_t z = fresh(set);
-        line_t mates[$];
-        line_t fillers[$];
-        line_t v;
-        line_t d;
-        line_t w;
-        restart();
-        fixed_mesh(2);
-        load(0, z);
-        for (int way = 1; way < CFG.NumWays; way++) begin
-          line_t line = fresh(set);
-          mates.push_back(line);
-          load(1 % NumAgents, line);
-          load(2 % NumAgents, line);
-        end
-        v = fresh(set);
-        d = v ^ line_t'(1);
-        load(3 % NumAgents, d);
-        for (int index = CFG.NumWays + 1; index < CFG.NumRegions; index++) begin
-          line_t line = fresh((set + 3 + 2 * (index - CFG.NumWays - 1)) % CFG.NumSets);
-          fillers.push_back(line);
-          load(index % NumAgents, line);
-        end
-        w = (variant == 0 || fillers.size() == 0) ? z ^ line_t'(1) : fillers[0] ^ line_t'(1);
-        u_invariants.check("with every region register in use");
-        push_load(1 % NumAgents, v);
-        cycles(offset);
-        push_load(2 % NumAgents, w);
-        settle();
-        u_invariants.check($sformatf("after a BI beside a widening %0d cycles later", offset));
-        if (widen_hits(variant) != hits_before) begin
-          $display("cover: a count reached zero beside a widening of %s register, W sent %0d cycles after V",
+      for (int offset = -int'(lead); offset <= int'(lag); offset++) begin
+        longint hits = widen_hits(variant);
+        region_widen_case(variant, offset);
+        if (widen_hits(variant) != hits) begin
+          $display("cover: a count reached zero beside a widening of %s register, W sent %0d cycles from the release",
                    (variant == 0) ? "the same" : "another", offset);
         end
-        clean('{z, v, d, w});
-        clean(mates);
-        clean(fillers);
       end
       fixed_mesh(1);
       tb_check(widen_hits(variant) > hits_before,
