@@ -19,8 +19,10 @@ module dhn_tb_io #(
   typedef logic [PaW-1:0] addr_t;
   typedef logic [7:0] byte_t;
 
-  // Knobs
+  // Knobs. A B or R stall starts on stall_pct of cycles and lasts up to
+  // stall_run cycles.
   int unsigned stall_pct = 0;
+  int unsigned stall_run = 1;
 
   // Channel ownership between concurrent callers
   bit aw_busy;
@@ -136,6 +138,16 @@ module dhn_tb_io #(
   end
 
   // Response collection and ready backpressure
+  int unsigned b_stall_left;
+  int unsigned r_stall_left;
+
+  function automatic bit ready_now(ref int unsigned stall_left);
+    if (stall_left == 0 && chance(stall_pct)) stall_left = (stall_run > 1) ? $urandom_range(stall_run, 1) : 1;
+    if (stall_left == 0) return 1'b1;
+    stall_left--;
+    return 1'b0;
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_o.b_ready <= 1'b0;
@@ -157,6 +169,8 @@ module dhn_tb_io #(
       end
       aw_busy = 1'b0;
       ar_busy = 1'b0;
+      b_stall_left = 0;
+      r_stall_left = 0;
     end else begin
       if (rsp_i.b_valid && req_o.b_ready) begin
         automatic int unsigned id = rsp_i.b.id;
@@ -188,8 +202,8 @@ module dhn_tb_io #(
           end
         end
       end
-      req_o.b_ready <= !chance(stall_pct);
-      req_o.r_ready <= !chance(stall_pct);
+      req_o.b_ready <= ready_now(b_stall_left);
+      req_o.r_ready <= ready_now(r_stall_left);
     end
   end
 

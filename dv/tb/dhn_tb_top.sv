@@ -951,6 +951,8 @@ module dhn_tb_top;
 
     u_io0.stall_pct = arg_int("io_stall", 0);
     u_io1.stall_pct = arg_int("io_stall", 0);
+    u_io0.stall_run = arg_int("io_stall_run", 1);
+    u_io1.stall_run = arg_int("io_stall_run", 1);
     u_io0.traffic_workers = arg_int("io_workers", 4);
     u_io1.traffic_workers = arg_int("io_workers", 4);
 

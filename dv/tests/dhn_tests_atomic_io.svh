@@ -561,6 +561,13 @@
     tb_check(memory_line(line) === shadow_line(line), "memory does not hold the exclusive writes");
   endtask
 
+  task automatic io_write_done_check(int handle);
+    resp_err_e resp;
+    logic [7:0] data[$];
+    io_wait(handle, resp, data);
+    tb_check(resp == RespOkay, $sformatf("I/O write job %0d answered %0d", handle, resp));
+  endtask
+
   // Every burst type and size, from aligned and unaligned starts, read and
   // written on both ports, over lines that an agent holds dirty half of the
   // time so that partial writes merge over owner data
@@ -603,6 +610,33 @@
     end
     io_wait_all();
     settle();
+
+    // Writes back to back on both ports, so that B responses queue up behind
+    // a held b_ready. Each port has at most io_depth of them in flight, by
+    // default one below the number of bursts it may hold.
+    begin
+      int unsigned depth = arg_int("io_depth", CFG.IoBufMax - 1);
+      line_t lines[$];
+      int open[2][$];
+      for (int index = 0; index < 16; index++) begin
+        lines.push_back(fresh());
+        if (index % 2 == 1) store(1 % NumAgents, lines[$]);
+      end
+      foreach (lines[index]) begin
+        int port = index % 2;
+        if (open[port].size() >= depth) io_write_done_check(open[port].pop_front());
+        open[port].push_back((index % 3 == 0) ? io_write_submit(port, lines[index], 0, LineBytes, index % 4)
+                             : io_write_submit(port, lines[index], $urandom_range(32, 0), $urandom_range(32, 1),
+                                               index % 4));
+      end
+      foreach (open[port]) while (open[port].size() != 0) io_write_done_check(open[port].pop_front());
+      settle();
+      foreach (lines[index]) begin
+        tb_check(memory_line(lines[index]) === shadow_line(lines[index]),
+                 $sformatf("memory of line %0h after back-to-back I/O writes: %s", lines[index],
+                           dhn_ref_pkg::first_word_difference(memory_line(lines[index]), shadow_line(lines[index]))));
+      end
+    end
     u_invariants.check("after every burst shape");
   endtask
 
