@@ -361,85 +361,174 @@
     void'(io_read_submit(requester % 2, line));
   endtask
 
+  // An I/O read of a line whose entry has a wide double-bit error. The read
+  // is broadcast as SnpOnce, takes the holder's answer and is logged. The
+  // entry rewritten after it must record the agent that answered UC as the
+  // owner, so that after the agent's silent store the next I/O read snoops
+  // it and returns the new data (finding M-4 of the protocol models).
+  task automatic test_io_read_damaged();
+    line_t line = fresh();
+    int owner = 1 % NumAgents;
+    logic [ApbDataW-1:0] data;
+    resp_err_e resp;
+    logic [7:0] bytes[$];
+    line_data_t expected;
+    longint broadcasts = ref_model::broadcasts;
+    apb_write_reg(RegIrqEnable, 32'h2);
+    apb_write_reg(RegEccInject, 32'h7);
+    load(owner, line);
+    apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
+    u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
+
+    io_read_line(0, line);
+    settle();
+    tb_check(ref_model::broadcasts > broadcasts, "an I/O read of the damaged entry was not broadcast");
+    tb_check(dhn_tb_top.irq === 1'b1, "irq_o is low after an uncorrectable error");
+    apb_read(RegEccLog, data);
+    tb_check(data[0] && data[1] && data[2] && data[31:16] == 16'(line[SetW-1:0]),
+             $sformatf("ECC_LOG %08h after an uncorrectable wide error in set %0d", data, line[SetW-1:0]));
+    apb_read(RegEccUncorrCount, data);
+    tb_check(data != 0, "ECC_UNCORR_COUNT is zero after an uncorrectable error");
+    apb_read(RegIrqStatus, data);
+    tb_check(data[1], $sformatf("IRQ_STATUS %08h without ECC_UNCORR", data));
+    tb_check(holders.exists(line) && holders[line].unique_copy[owner],
+             $sformatf("agent %0d lost its unique copy of line %0h to SnpOnce", owner, line));
+
+    // Silent store, then a read that the rewritten entry serves
+    store(owner, line);
+    broadcasts = ref_model::broadcasts;
+    io_wait(io_read_submit(1, line, 2), resp, bytes);
+    expected = shadow_line(line);
+    tb_check(resp == RespOkay && bytes.size() == LineBytes,
+             $sformatf("io1 read of line %0h: resp %0d, %0d bytes", line, resp, bytes.size()));
+    foreach (bytes[index]) begin
+      if (bytes[index] !== expected[index*8+:8]) begin
+        tb_error($sformatf("io1 read of line %0h after a silent store: byte %0d is %02h, expected %02h", line, index,
+                           bytes[index], expected[index*8+:8]));
+        break;
+      end
+    end
+    settle();
+    tb_check(ref_model::broadcasts == broadcasts, "the rewritten entry did not serve the second I/O read");
+
+    apb_write_reg(RegIrqStatus, 32'h7);
+    apb_write_reg(RegEccLog, 32'h1);
+    dhn_tb_top.start_traffic(100, line_t'(1) << 28, 4 * CFG.NumSets, 1'b0);
+    settle();
+    u_invariants.check("after I/O reads of a damaged entry");
+  endtask
+
   // I/O writes meeting the back-invalidation of their line. Agent 0 holds X
-  // Modified in a full set of lines that two agents share, so X is the victim
-  // when agent 1 reads one more line of the set. An I/O write to X, full or
-  // partial, is sent from each port over a range of offsets around that
-  // read. In half of the rounds the owner holds its snoops for a while, so
-  // that writes arriving after the victim choice meet a BI that is still
-  // open. Whatever the order, memory must end with the write over the
-  // owner's data, the B must follow the write's memory B, and no agent may
-  // hold X afterwards.
-  task automatic io_write_bi_case(bit full, int port, bit held, int offset, int unsigned hold_cycles);
+  // alone, Modified or clean, in a full set of lines that three agents
+  // share, so X is the victim when agent 2 reads one more line of the set. An I/O write to X,
+  // full or partial, is sent from each port over a range of offsets around
+  // that read, in three ways:
+  //   0: the write and the read race on their own;
+  //   1: the owner holds its snoops for a while, so that a write arriving
+  //      after the victim choice meets a BI that is still open;
+  //   2: the write sleeps behind a ReadShared of X by agent 1 that waits for
+  //      its CompAck, and the CompAck is let go around the read, so that the
+  //      write wakes while X becomes a candidate victim again;
+  //   3: as 2, but X starts in I and the request ahead is agent 0's own
+  //      load or store, which allocates X into the last free way.
+  // Whatever the order, memory must end with the write over the latest data,
+  // the B must follow the write's memory B, and no agent may hold X
+  // afterwards.
+  task automatic io_write_bi_case(bit full, bit dirty, int port, int mode, int offset, int unsigned hold_cycles);
     int owner = 0;
+    int reader = 1 % NumAgents;
     int set = $urandom_range(CFG.NumSets - 1, 0);
     line_t victim = fresh(set);
     line_t others[$];
     int unsigned load_at = (offset < 0) ? -offset : 0;
-    int unsigned submit_at = (offset < 0) ? 0 : offset;
+    int unsigned act_at = (offset < 0) ? 0 : offset;
     int handle = -1;
+    int failed_before = checks_failed;
     resp_err_e resp;
     logic [7:0] data[$];
     restart();
     fixed_mesh(2);
-    store(owner, victim);
+    if (mode != 3 && dirty) store(owner, victim);
+    else if (mode != 3) load(owner, victim);
     for (int way = 1; way < CFG.NumWays; way++) begin
       line_t line = fresh(set);
       others.push_back(line);
-      load(1 % NumAgents, line);
-      load(2 % NumAgents, line);
+      for (int agent = 1; agent < 4; agent++) load(agent % NumAgents, line);
     end
     others.push_back(fresh(set));
 
-    hold_snoops[owner] = held;
+    // The request ahead of modes 2 and 3 waits for its CompAck, with the
+    // write behind it
+    if (mode >= 2) begin
+      hold_acks[(mode == 2) ? reader : owner] = 1'b1;
+      if (mode == 2) push_load(reader, victim);
+      else if (dirty) push_store(owner, victim, 0, {$urandom, $urandom});
+      else push_load(owner, victim);
+      cycles(30);
+      handle = io_write_submit(port, victim, full ? 0 : 4 * $urandom_range(8, 0), full ? LineBytes
+                               : $urandom_range(30, 1), port);
+      cycles(20);
+    end
+
+    // At act_at the write is sent (modes 0 and 1) or the CompAck let go
+    hold_snoops[owner] = (mode == 1);
     for (int unsigned tick = 0;; tick++) begin
-      if (tick == load_at) push_load(1 % NumAgents, others[$]);
-      if (tick == submit_at) begin
-        handle = full ? io_write_submit(port, victim, 0, LineBytes, port)
-            : io_write_submit(port, victim, 4 * $urandom_range(8, 0), $urandom_range(30, 1), port);
+      if (tick == load_at) push_load(2 % NumAgents, others[$]);
+      if (tick == act_at) begin
+        if (mode >= 2) hold_acks[(mode == 2) ? reader : owner] = 1'b0;
+        else handle = io_write_submit(port, victim, full ? 0 : 4 * $urandom_range(8, 0), full ? LineBytes
+                                      : $urandom_range(30, 1), port);
       end
       if (tick == hold_cycles) hold_snoops[owner] = 1'b0;
-      if (tick >= load_at && tick >= submit_at && (!held || tick >= hold_cycles)) break;
+      if (tick >= load_at && tick >= act_at && (mode != 1 || tick >= hold_cycles)) break;
       cycles(1);
     end
     hold_snoops[owner] = 1'b0;
     io_wait(handle, resp, data);
     settle();
 
-    tb_check(resp == RespOkay, $sformatf("io%0d %s write of line %0h at offset %0d%s answered %0d", port,
-                                         full ? "full" : "partial", victim, offset, held ? " (snoops held)" : "", resp));
+    tb_check(resp == RespOkay, $sformatf("io%0d %s write of %s line %0h at offset %0d in mode %0d answered %0d", port,
+                                         full ? "full" : "partial", dirty ? "dirty" : "clean", victim, offset, mode,
+                                         resp));
     tb_check(memory_line(victim) === shadow_line(victim),
-             $sformatf("memory of line %0h after an io%0d %s write at offset %0d%s: %s", victim, port,
-                       full ? "full" : "partial", offset, held ? " (snoops held)" : "",
+             $sformatf("memory of %s line %0h after an io%0d %s write at offset %0d in mode %0d: %s",
+                       dirty ? "dirty" : "clean", victim, port, full ? "full" : "partial", offset, mode,
                        dhn_ref_pkg::first_word_difference(memory_line(victim), shadow_line(victim))));
     tb_check(!holders.exists(victim), $sformatf("line %0h is held by agents %s after an I/O write", victim,
                                                 holders.exists(victim) ? dhn_ref_pkg::agents_text(
                                                 holders[victim].valid) : "none"));
-    load(2 % NumAgents, victim);
+    load(3 % NumAgents, victim);
     clean(others);
     clean('{victim});
-    u_invariants.check($sformatf("after an io%0d %s write at offset %0d%s", port, full ? "full" : "partial", offset,
-                                 held ? " with snoops held" : ""));
+    u_invariants.check($sformatf("after an io%0d %s write of a %s line at offset %0d in mode %0d", port,
+                                 full ? "full" : "partial", dirty ? "dirty" : "clean", offset, mode));
+    if (checks_failed != failed_before) begin
+      $display("io_write_bi: the case above was io%0d, %s write, %s line %0h, mode %0d, offset %0d", port,
+               full ? "full" : "partial", dirty ? "dirty" : "clean", victim, mode, offset);
+    end
   endtask
 
   task automatic test_io_write_bi();
-    int unsigned lead = arg_int("bi_lead", 6);
-    int unsigned lag = arg_int("bi_lag", 20);
+    int unsigned lead = arg_int("bi_lead", 8);
+    int unsigned lag = arg_int("bi_lag", 16);
     int unsigned hold_cycles = arg_int("bi_hold", 40);
     int offsets[$];
-    int late[5] = '{28, 40, 56, 80, 120};
+    int late[4] = '{24, 32, 48, 80};
     longint waiting_before = ref_model::crossing_count("BI with a request waiting");
     longint bi_before = ref_model::bi_checked;
-    string rows[4] = '{"I/O full write U", "I/O full write I", "I/O partial write U", "I/O partial write I"};
-    longint rows_before[4];
+    string rows[6] = '{"I/O full write U", "I/O full write O", "I/O full write I", "I/O partial write U",
+                       "I/O partial write O", "I/O partial write I"};
+    longint rows_before[6];
     foreach (rows[index]) rows_before[index] = row_count(rows[index]);
     for (int offset = -int'(lead); offset <= int'(lag); offset++) offsets.push_back(offset);
     foreach (late[index]) if (late[index] > int'(lag)) offsets.push_back(late[index]);
 
-    for (int full = 1; full >= 0; full--) begin
-      for (int port = 0; port < 2; port++) begin
-        for (int held = 0; held < 2; held++) begin
-          foreach (offsets[index]) io_write_bi_case(full[0], port, held[0], offsets[index], hold_cycles);
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      for (int full = 1; full >= 0; full--) begin
+        for (int port = 0; port < 2; port++) begin
+          for (int mode = 0; mode < 4; mode++) begin
+            foreach (offsets[index]) io_write_bi_case(full[0], dirty[0], port, mode, offsets[index], hold_cycles);
+          end
         end
       end
     end
@@ -882,6 +971,7 @@
       "io_order": test_io_order();
       "io_buffer": test_io_buffer();
       "io_write_bi": test_io_write_bi();
+      "io_read_damaged": test_io_read_damaged();
       "mix_wide": test_mix_wide();
       "io_rate": test_io_rate();
       default: run_counterexample(name, known);
