@@ -131,7 +131,9 @@
           if (is_write && last.writes == 0) return last;
           if (is_read && last.reads == 0 && last.writes == 0) return last;
           if (!is_read && !is_write && last.writes == 0 && (last.home_txn < 0 || last.home_txn == home_txn)) return last;
-        end else if (is_write && last.writes == 0) begin
+        end else if (is_write && last.writes == 0 && last.pass_dirty != '0) begin
+          // A BI entry writes memory only after dirty data came in. A write
+          // after a clean BI belongs to the next request of the line.
           return last;
         end
       end
