@@ -246,8 +246,10 @@ faults in the plan, recorded here in the same form.
      - An agent that answers UC or UD becomes the owner of a U entry in the
        rewrite.
      - Run ``case_rebuild`` of ``make -C model counterexamples`` (the fault
-       returns without the fix). No top-level test yet of an I/O read on a
-       damaged entry.
+       returns without the fix), and top-level test ``io_read_damaged``: an
+       I/O read of the damaged entry, a silent store by the agent that
+       answered UC, and a second I/O read that must return the new data
+       (passes).
    * - P-1
      - Two back-to-back allocations in different sets both choose a register
        one below its maximum count, and the second increment overflows it.

@@ -82,7 +82,10 @@ and fail when their target is missed.
      - A back-invalidation victim with a ReadShared in flight for its line.
    * - ``region_widen``
      - A region count reaching zero in the cycle of a widening allocation,
-       on the widened register and on another one.
+       on the widened register and on another one. The last line of a
+       register is back-invalidated while its holder keeps the snoop, and
+       the widening request is sent over a range of cycles around the
+       snoop's release.
    * - ``ecc_single``, ``ecc_double``
      - Correctable errors under traffic, and a wide double-bit error treated
        as all-present, broadcast, logged with an interrupt and rewritten.
@@ -98,7 +101,8 @@ and fail when their target is missed.
      - Random mixes and resets in mid-traffic as above, with far atomics and
        random I/O bursts on both ports (every burst type, size and start,
        refused and exclusive bursts among them) and 10% ready backpressure
-       on the I/O masters. Both builds for ``mix``.
+       on the I/O masters, held in runs of up to four cycles. Both builds
+       for ``mix``.
    * - ``ptr64_mix``
      - The mix on the Pointer build with all 64 agents, the small sets and
        eight region registers, so that entries turn coarse, sets fill and
@@ -134,10 +138,13 @@ and fail when their target is missed.
        get SLVERR, another slice's line and bursts leaving their line get
        DECERR, with no memory access or snoop, and exclusive accesses are
        performed and answered OKAY. Both builds.
-   * - ``io_bursts``
+   * - ``io_bursts``, ``io_bursts_queue``
      - INCR bursts of every size from aligned and unaligned starts and WRAP
        bursts of every size and length, written on one port and read back on
-       the other, over lines that an agent holds Modified half of the time.
+       the other, over lines that an agent holds Modified half of the time,
+       then sixteen writes back to back with up to ``IoBufMax`` - 1 of them
+       in flight per port (eight in ``io_bursts_queue``). B and R are held
+       low on 20% of cycles, in runs of up to eight.
    * - ``io_order``
      - Runs of one ID on each port to one line and to a few lines, beside
        random I/O bursts on both ports with 20% backpressure and agent
@@ -148,6 +155,24 @@ and fail when their target is missed.
        waiting on a held snoop, while agents fill the data buffer, as in the
        fourth case of the design review. Nothing may complete ahead of the
        first read, and all complete within the stated bound.
+   * - ``io_write_bi``
+     - An I/O write, full or partial and from each port, to a line that one
+       agent holds, Modified or clean, and that becomes a back-invalidation
+       victim. The write is sent over a range of cycles before and after the
+       request that picks the victim, once as it comes, once with the
+       owner's snoops held for a while, and twice queued behind a request
+       whose CompAck is let go over the same range (another agent's
+       ReadShared, or the owner's own load or store that brings the line
+       into the last free way). Memory must
+       hold the write over the line's latest data, each B must follow its
+       memory write's B, and no agent may hold the line afterwards. Both
+       builds.
+   * - ``io_read_damaged``
+     - An I/O read of a line whose entry has a wide double-bit error. It
+       must be broadcast as SnpOnce, return the line and be logged, counted
+       and signalled on ``irq_o``. After the holder's silent store, a second
+       I/O read must be served by the rewritten entry and return the new
+       data (finding M-4 of the protocol models).
    * - ``wb_cross_io``
      - I/O reads, full writes and partial writes meeting the owner's
        WriteBackFull, and I/O writes meeting a ReadUnique, over a range of
@@ -166,9 +191,11 @@ and fail when their target is missed.
    * - ``registers``
      - Every register of the map: its reset value in an access set up in
        cycle 1 after a reset, its value after the init walk, read-back of
-       every writable bit, writes to read-only and clear-type registers,
-       ignored address bits and strobes, WAY_ENABLE writes that are ignored,
-       and PSLVERR with read data 0 on every unmapped word.
+       every writable bit, ECC_INJECT writes while an injection is armed
+       and ARM clearing after the next directory write, writes to read-only
+       and clear-type registers, ignored address bits and strobes,
+       WAY_ENABLE writes that are ignored, and PSLVERR with read data 0 on
+       every unmapped word.
    * - ``flush``
      - A flush of a quiet slice that holds dirty, shared and owned lines.
        Afterwards no narrow valid bit is set, every region count is zero, no
@@ -187,9 +214,12 @@ and fail when their target is missed.
      - Both builds. A way drains under traffic with held snoops and
        CompAcks. Every agent holds back its CompAcks as the drain starts and
        REVISIT_WAIT is long, so the walk passes over entries and the drain
-       stays open across quiet points. The invariants are checked at a quiet
-       point after every burst until the way powers off, at least one of
-       them inside the drain, and the way takes no entry from 24 cycles after
+       stays open. When the CompAcks go, traffic stops until the slice is
+       quiet, and the invariants and OCCUPANCY are checked there. The drain
+       must still be open at that point, because the walk comes back to the
+       passed entries only after REVISIT_WAIT (4,000 cycles). Traffic then
+       runs in bursts, with a check after each, until the way powers off,
+       and the way takes no entry from 24 cycles after
        the WAY_ENABLE write (an allocation already past its way choice may
        still land). Afterwards the way holds no valid entry, WAY_DRAINS
        and later WAY_ENABLES have each counted one, and traffic goes on
@@ -303,8 +333,11 @@ of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
 and a later draw added two rows each in the atomics ALU, the I/O port and
 the POC. The I/O port has no testbench of its own, so its rows name a
 top-level test (``draw.py --test``). They are left out of ``MUTANT_UNITS``
-until the port's own top-level tests pass, and both survive
-``top_full_io_bursts`` today (see the README's Known issues). A mutant is applied only to a copy of
+until the port's own top-level tests pass. m34 survived
+``top_full_io_bursts`` until the I/O masters held B and R ready low in runs,
+and is now killed by it (in a run outside ``make mutants`` that applied
+the row to a copy of the tree). m33 survived it and has not been run since (see the README's
+Known issues). A mutant is applied only to a copy of
 ``rtl/`` and ``dv/`` under ``build/mutants/``, never to the product.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random

@@ -51,23 +51,19 @@ Synthesis of each unit at full size with the stock flow and the slow ASAP7 corne
 
 ## Known issues
 
-Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it. The first two rows are faults in the design that a release must not have.
+Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it. The first two rows may be faults in the design that a release must not have.
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| An I/O write can run beside a back-invalidation of its line | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units` | In the mixes with I/O traffic, an I/O write to a line whose entry has just become a BI victim (directory U, one dirty owner) is looked up as state I and writes memory while the BI is still snooping the owner, so its B comes back before the model's memory write and the BI's writeback can land after it. The specification says a BI entry goes ahead of every request of its line that has not been looked up. Cause not found yet. Data corruption. |
-| A port takes more than `IoBufMax` unanswered bursts | `top_full_io_order`, `top_full_io_buffer` | The specification counts a burst as held until it is answered, and the model sees the port take a fifth burst while four are unanswered in the small build (`IoBufMax` 4), under response backpressure. Cause not found yet. |
-| ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says a write with ARM clear changes nothing while ARM reads 1, and the test expects every write to write the whole register. The two must be settled. Every other register check passes. |
-| The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
-| Drain test timing | `top_full_drain_traffic`, `top_ptr_drain_traffic` | The test requires at least one quiet point, where it checks the invariants, to fall inside the drain. The Pointer run ends with no quiet point inside the drain, and the Full-map run failed the same way on this landing's tree before the final merge and passed on the final one. The drain itself completes and every check that ran passed. |
+| A line-order error in the clock-gate test with far atomics and I/O | `top_full_clock_gates_units`, `top_ptr_mix`, `top_ptr_io_write_bi` | The I/O write beside a back-invalidation that was listed here was a fault of the reference model, which gave the memory write of a request after a BI entry with clean data to that BI. With the model corrected, `top_full_io_write_bi`, `top_full_mix`, `top_full_reset_traffic` and `top_full_reset_io` pass. `top_full_clock_gates_units` now stops at a ReadShared served after a later request of its line, which has not been looked into. The two Pointer tests have not been run with the corrected model, and before it they failed only on clean BI entries. |
+| A port takes more than `IoBufMax` unanswered bursts | `top_full_io_order`, `top_full_io_buffer`, `top_full_io_bursts_queue` | The specification counts a burst as held until it is answered, and the model sees the port take a fifth burst while four are unanswered in the small build (`IoBufMax` 4), under response backpressure. `top_full_io_bursts_queue` shows it with eight writes queued on each port and B held low in runs. Cause not found yet. |
 | The 64-agent Pointer mix is not in `make test` | none (`make measure`, test `top_ptr64_mix`) | Its build is one 32 MB C++ file that took over half an hour at `-Os` and was stopped, so the test runs with the long measurements in `make measure` and has not been run to its end. Splitting the generated C++ or building it with less optimization has not been tried. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.359 in the full run before the final merge, with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
 | Victim selection misses timing in the Pointer build | none (`make synth-dhn_victim_bi SYN_CFGS=DhnPtrCfg`) | The path from `vsel_entries_i` to `rotate_q` has -68 ps at synthesis with 30 logic levels, against +295 ps and 21 levels in Full-map. |
 | Timing of the merged allocation path | none | The allocation-cycle region lookup left about 58 ps before wires and now ends in a POC register, and the I/O admission added a registered 2:1 choice in front of it. `dhn_poc` has not been synthesized since. Layout has not been run. |
 | CI time is above its aims | none | Lint, test and elab take well over ten minutes on 8 cores, mostly in compiling the shipped-size and small top-level builds, and the whole of CI well over half an hour, mostly in mutant builds. See Building and testing. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
-| No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
-| The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | The port's own tests `top_full_io_order` and `top_full_io_buffer` fail, so its share of the mutant table does not run in `make mutants` yet. Both of its rows survive `top_full_io_bursts`. m33 changes the default of a response struct whose every field is assigned right after it, so it is equivalent by inspection (not proved with eqy). m34 drops a B backpressure term, which `io_bursts` never exercises. |
+| The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | The port's own tests `top_full_io_order` and `top_full_io_buffer` fail, so its share of the mutant table does not run in `make mutants` yet. m33 survived `top_full_io_bursts` and has not been run since the masters gained B and R backpressure. It changes the default of a response struct whose every field is assigned right after it, so it is equivalent by inspection (not proved with eqy). m34 drops a B backpressure term and is killed by `top_full_io_bursts` now that the I/O masters hold B and R ready low in runs (an assertion in the port and the model's B order check). That run applied the row to a copy of the tree outside `make mutants`. |
 
 ## Repository
 
