@@ -55,18 +55,13 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| The reference model gives an I/O write's memory write to the BI before it | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_io`, `top_ptr_mix`, `top_full_clock_gates_units`, `top_ptr64_mix` | The model reports an I/O write to line X as answered before its memory write had its B response, and a BI entry of X as having written memory without dirty data. The slice serves X in order. In all 62 such reports of these tests the BI entry had completed, with clean snoop answers, before the I/O write was looked up, and the I/O write found X in state I and wrote memory under its strobes. The model cannot see a BI entry complete, so it keeps the BI open until the next service of the line starts and gives it the next memory write. A BI entry writes memory only after a SnpRespData with `pass_dirty` = 1, and with the model changed to give it a write only then, all five tests pass. The 64-agent Pointer mix, back in `make test`, reports the same pair of errors twice (an I/O write to a line answered before its memory write had its B response, and BI 65 of that line in directory U credited with a memory write of dirty data from no agent) and has not been run with the changed model. Other seeds (`reset_io` seed 1, Pointer `mix` seed 6) show the same fault for an I/O write right after an I/O read of its line, because the read's R beats leave after it completes and the model gives the write to the read. Assertions `a_snoop_job_no_bi` and `a_mem_job_no_bi` in `dhn_poc` check that no POC entry sends a snoop or memory job for a line with a BI entry. |
+| A line-order error in the clock-gate test with far atomics and I/O | `top_full_clock_gates_units`, `top_ptr_mix`, `top_ptr_io_write_bi` | The I/O write beside a back-invalidation that was listed here was a fault of the reference model, which gave the memory write of a request after a BI entry with clean data to that BI. With the model corrected, `top_full_io_write_bi`, `top_full_mix`, `top_full_reset_traffic` and `top_full_reset_io` pass. `top_full_clock_gates_units` now stops at a ReadShared served after a later request of its line, which has not been looked into. The two Pointer tests have not been run with the corrected model, and before it they failed only on clean BI entries. |
 | The model cannot split an I/O read from the next request of its line | `top_full_io_order` | The specification completes an I/O read when its data is in the buffer, so the next request of the line (here an I/O write) can write memory while the read's R beats still wait for `r_ready`. The reference model then counts the read's memory read and the write's memory write as one service and reports that the write was answered before its memory B response. In each of the four cases of seed 19 the memory B response for the write reaches the slice about five cycles before the port sends its B, as the specification requires. The model is to be fixed. |
-| ECC_INJECT writes while an injection is armed | `top_full_registers` | The register map says that every write is ignored while ARM reads 1, and the RTL does so, but the test still expects every write to write the whole register. Every other register check passes. |
-| The widening corner is not reached | `top_full_region_widen` | The test sweeps the cycle of a widening allocation against a BI's decrement and reports that no count reached zero in that cycle, for either the widened register or another one. The region filter's unit test drives the same corner directly and checks that it happened (`make test-region_filter`, passes). |
 | The tag-read runs fail an invariant check in a reset | none (`make measure`, tests `measure_filter_r64`, `measure_filter_r32`, `measure_filter_r16`) | In each run (seed 24) one automatic quiet-point check fails, in the reset that follows the pages stream. With 64 registers it finds 31,254 and 1,162 directory entries in sets 40 to 4095 pointing to region registers 63 and 7, which read valid 0 and count 0, their reset values, and sets 0 to 39 are clean. The check waits only for an empty pipeline, so it looks as if it ran while the init walk was clearing the filter, which would make this a testbench fault and not a region filter fault. This has not been confirmed. The same stream run alone (`make test-top_full_tags_pages PLUSARGS=+stream_lines=8192`, seeds 24 and 34) passes. |
-| Drain test timing | `top_full_drain_traffic`, `top_ptr_drain_traffic` | The test requires at least one quiet point, where it checks the invariants, to fall inside the drain. The Pointer run ends with no quiet point inside the drain, and the Full-map run failed the same way on this landing's tree before the final merge and passed on the final one. The drain itself completes and every check that ran passed. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.354 in the full run (`make measure`), with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.435. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
 | Timing of the allocation-cycle region match | none (`make synth-dhn_poc`) | `dhn_poc` meets timing alone in both builds, but the path from its `region_line_o` (+585 ps) through the region filter's lookup (+399 ps) to its `region_hit_i` (+1,080 ps) has a bound of -22 ps before wires. About 290 ps of it is a chain of five buffers that abc built for the 64 CAM compares on the allocation line, which placement rebuilds as a tree. The slice has not been timed whole or laid out, so the path is not settled. |
 | CI time is not known to meet its aims | none | The last run of `.ci/run`, before the build changes, took well over ten minutes for lint, test and elab and well over half an hour in all. A top-level build now takes about half the CPU time or less and spreads over the cores, but the whole of CI has not been timed since. See Building and testing. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
-| No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
-| The I/O port's mutant rows are not in CI | none (`dv/mutants/run.sh io`) | m33 changes the default of a response struct whose every field is assigned right after it, and eqy proves it equivalent. m34 drops a B backpressure term and survives `top_full_io_bursts`, also with 20% B backpressure (`+io_stall=20`), because that test never has a second write ready to answer while a B is held. `top_full_io_order` kills it with the assertion `a_b_stable` and with B responses out of AW order, so the row names that test, but the test fails without the mutant (see the model row above). `io` joins `MUTANT_UNITS` once `top_full_io_order` passes. |
 
 ## Repository
 
