@@ -345,10 +345,9 @@ them left the table when their lines were rewritten (the ingress's refusal
 of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
 and a later draw added two rows each in the atomics ALU, the I/O port and
 the POC. The I/O port has no testbench of its own, so its rows name a
-top-level test (``draw.py --test``). They are left out of ``MUTANT_UNITS``
-until the port's own top-level tests pass. m34 survived
-``top_full_io_bursts`` until the I/O masters held B and R ready low in runs,
-and is now killed by it, and eqy proves m33 equivalent. A mutant is applied
+top-level test (``draw.py --test``). m34 survived ``top_full_io_bursts``
+until the I/O masters held B and R ready low in runs, and is now killed by
+it, and eqy proves m33 equivalent. A mutant is applied
 only to a copy of ``rtl/`` and ``dv/`` under ``build/mutants/``, never to the
 product.
 
