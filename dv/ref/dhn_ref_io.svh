@@ -178,11 +178,12 @@
     endfunction
 
     // Memory write of an I/O write: the burst's bytes over the latest value,
-    // as a whole line or under the burst's strobes
-    static function bit io_write_applies(line_t line, line_data_t data, logic [LineBytes-1:0] strobes);
+    // as a whole line or under the burst's strobes. Returns the write's
+    // request, or -1.
+    static function int io_write_applies(line_t line, line_data_t data, logic [LineBytes-1:0] strobes);
       line_data_t latest = value_of(line);
       line_data_t bit_mask = byte_mask(strobes);
-      if (!io_writes_pending.exists(line)) return 1'b0;
+      if (!io_writes_pending.exists(line)) return -1;
       foreach (io_writes_pending[line][index]) begin
         int id = io_writes_pending[line][index];
         line_data_t merged = io_merge(latest, id);
@@ -198,10 +199,10 @@
           shadow_write(line, merged, request_text(id));
           io_write_done[id] = 1'b1;
           io_writes_pending[line].delete(index);
-          return 1'b1;
+          return id;
         end
       end
-      return 1'b0;
+      return -1;
     endfunction
 
     // Responses come back in request order per port

@@ -5,6 +5,8 @@
     static ref_service ack_map[int];
     static ref_service read_map[int];
     static ref_service write_map[int];
+    static line_t write_line[int];
+    static longint write_issued[int];
     static int read_beats[int];
     static resp_err_e read_resp[int];
     static int write_order[$];
@@ -57,7 +59,7 @@
         ReqReadShared: return snoop inside {SnpSharedFwd, SnpShared};
         ReqReadUnique, ReqCleanUnique: return snoop inside {SnpUniqueFwd, SnpUnique};
         ReqMakeUnique: return snoop == SnpMakeInvalid;
-        ReqWriteBackFull: return snoop == SnpOnce;
+        ReqWriteBackFull: return snoop == SnpOnce && damage_possible;
         ReqEvict: return 1'b0;
         ReqIoRead: return snoop == SnpOnce;
         ReqIoWriteFull: return snoop == SnpMakeInvalid;
@@ -95,8 +97,9 @@
 
     // The service of a request, found from its first response. A response that
     // may leave the slice after the next request of the line has started
-    // (Comp I, AtomicData, I/O responses) takes the oldest service it fits,
-    // every other response the latest.
+    // (Comp I, I/O responses) takes the oldest service it fits, every other
+    // response the latest. AtomicData is sent before its request completes,
+    // so it must not take the older service of an I/O read still sending R.
     static function ref_service identify(int id, int home_txn, bit may_lag);
       request_t request = requests[id];
       ref_line record = line_of(request.line);
@@ -120,19 +123,27 @@
       return service;
     endfunction
 
-    // Service for a snoop, memory read or memory write of a line
-    static function ref_service service_for(line_t line, int home_txn, bit is_bi, bit is_read, bit is_write);
+    // Every snoop of one request has the same opcode and an agent of its own
+    static function bit snoop_fits(ref_service service, int target, snp_op_e op);
+      if (service.snooped[target]) return 1'b0;
+      foreach (service.snoop_op[agent]) if (service.snoop_op[agent] != op) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Service for a snoop (target and op) or memory read of a line
+    static function ref_service service_for(line_t line, int home_txn, bit is_bi, bit is_read, int target = 0,
+                                            snp_op_e op = SnpOnce);
       ref_line record = line_of(line);
       ref_service last = (record.services.size() != 0) ? record.services[$] : null;
       if (last != null && !last.complete && !last.closed) begin
         if (is_bi) begin
           if (last.kind == SvcBi && last.home_txn == home_txn) return last;
         end else if (last.kind != SvcBi) begin
-          if (is_write && last.writes == 0) return last;
           if (is_read && last.reads == 0 && last.writes == 0) return last;
-          if (!is_read && !is_write && last.writes == 0 && (last.home_txn < 0 || last.home_txn == home_txn)) return last;
-        end else if (is_write && last.writes == 0) begin
-          return last;
+          if (!is_read && last.writes == 0 && (last.home_txn < 0 || last.home_txn == home_txn)
+              && snoop_fits(last, target, op)) begin
+            return last;
+          end
         end
       end
 
@@ -153,6 +164,30 @@
       end
       if (is_bi) note_released(line);
       return new_service(record, line, is_bi ? SvcBi : SvcUnknown);
+    endfunction
+
+    // Service for a memory write, chosen once its data shows which I/O write
+    // it carries (carrier, or -1 for none). A BI entry writes only dirty data
+    // it was passed, and an I/O read is complete once its data is in, so a
+    // write after either belongs to the next request of the line.
+    static function ref_service write_service(line_t line, int carrier, longint issued);
+      ref_line record = line_of(line);
+      ref_service last = (record.services.size() != 0) ? record.services[$] : null;
+      ref_service service;
+      if (last != null && !last.complete && !last.closed && last.writes == 0) begin
+        if (last.kind == SvcBi) begin
+          if (last.pass_dirty != '0 && carrier < 0) return last;
+        end else if (carrier < 0 || last.request == carrier
+                     || (last.kind == SvcUnknown && compatible(last, requests[carrier], -1))) begin
+          service = last;
+        end
+      end
+      if (service == null) begin
+        service = new_service(record, line, SvcUnknown);
+        service.started = issued;
+      end
+      if (carrier >= 0 && service.request < 0) claim(service, carrier, -1);
+      return service;
     endfunction
 
     static function bit service_done(ref_service service);
@@ -418,6 +453,8 @@
       ack_map.delete();
       read_map.delete();
       write_map.delete();
+      write_line.delete();
+      write_issued.delete();
       read_beats.delete();
       read_resp.delete();
       write_order.delete();
@@ -486,7 +523,7 @@
       end
 
       // A forwarding snoop names the requester
-      service = service_for(line, flit.home_txn, is_bi, 1'b0, 1'b0);
+      service = service_for(line, flit.home_txn, is_bi, 1'b0, int'(flit.tgt), flit.op);
       if (forward) begin
         int requester_key = agent_key(flit.fwd_tgt, flit.fwd_txn);
         int id = current_request.exists(requester_key) ? current_request[requester_key] : -1;
@@ -689,7 +726,7 @@
         end
         DatAtomicData: begin
           logic [63:0] old_value;
-          service = identify(id, flit.home_txn, 1'b1);
+          service = identify(id, flit.home_txn, 1'b0);
           if (service.grant != GrantNoneSeen) tb_error($sformatf("second AtomicData for %s", request_text(id)));
           service.grant = GrantSeenAtomic;
           service.grant_state = flit.state;
@@ -754,7 +791,7 @@
                && ax.addr[LineOffW+:SliceIdW] == slice_id[SliceIdW-1:0] && ax.id < cfg.BufLines,
                $sformatf("memory %s id %0d addr %0h len %0d size %0d burst %0d lock %0d cache %0h prot %0d qos %0d",
                          channel, ax.id, ax.addr, ax.len, ax.size, ax.burst, ax.lock, ax.cache, ax.prot, ax.qos));
-      if (read_map.exists(int'(ax.id)) || write_map.exists(int'(ax.id))) begin
+      if (read_map.exists(int'(ax.id)) || write_line.exists(int'(ax.id))) begin
         tb_error($sformatf("memory %s reuses id %0d while it is outstanding", channel, ax.id));
       end
     endfunction
@@ -774,7 +811,7 @@
       line_t line = addr_line(ax.addr);
       ref_service service;
       check_ax("AR", ax);
-      service = service_for(line, -1, 1'b0, 1'b1, 1'b0);
+      service = service_for(line, -1, 1'b0, 1'b1);
       service.reads++;
       read_map[int'(ax.id)] = service;
       read_beats[int'(ax.id)] = 0;
@@ -804,20 +841,21 @@
       end
     endfunction
 
+    // A write joins its service when its data is in (see write_service)
     static function void ref_port_mem_aw(mem_ax_t ax);
       line_t line = addr_line(ax.addr);
-      ref_service service;
       check_ax("AW", ax);
-      service = service_for(line, -1, 1'b0, 1'b0, 1'b1);
-      service.writes++;
-      write_map[int'(ax.id)] = service;
+      write_line[int'(ax.id)] = line;
+      write_issued[int'(ax.id)] = cycle;
       write_order.push_back(int'(ax.id));
       memory_opened(line);
-      if (write_map.size() > cfg.MaxWrites) tb_error($sformatf("%0d memory writes outstanding", write_map.size()));
+      if (write_line.size() > cfg.MaxWrites) tb_error($sformatf("%0d memory writes outstanding", write_line.size()));
     endfunction
 
     static function void ref_port_mem_w(mem_w_t beat);
       ref_service service;
+      int id;
+      int carrier;
       if (write_order.size() == 0) begin
         tb_error("memory W beat ahead of its AW");
         return;
@@ -828,22 +866,30 @@
       if (beat.last != (write_beat == 2)) tb_error($sformatf("memory W: WLAST on beat %0d", write_beat));
       if (write_beat < 2) return;
       write_beat = 0;
-      service = write_map[write_order.pop_front()];
+      id = write_order.pop_front();
+      carrier = check_write(write_line[id], write_data, write_strobes);
+      service = write_service(write_line[id], carrier, write_issued[id]);
+      service.writes++;
       service.write_full = (write_strobes == '1);
       service.write_mask = write_strobes;
-      check_write(service, write_data, write_strobes);
+      write_map[id] = service;
     endfunction
 
     static function void ref_port_mem_b(mem_b_t response);
       int id = int'(response.id);
       ref_service service;
-      if (!write_map.exists(id)) begin
+      if (!write_line.exists(id)) begin
         tb_error($sformatf("memory B on id %0d with no write open", id));
+        return;
+      end
+      if (!write_map.exists(id)) begin
+        tb_error($sformatf("memory B on id %0d before its W", id));
         return;
       end
       service = write_map[id];
       write_map.delete(id);
-      foreach (write_order[index]) if (write_order[index] == id) tb_error($sformatf("memory B on id %0d before its W", id));
+      write_line.delete(id);
+      write_issued.delete(id);
       service.write_err = response.resp;
       service.writes_done++;
       service.last_inbound = cycle;
@@ -852,16 +898,17 @@
     endfunction
 
     // A memory write carries the latest value of its line, a far atomic's
-    // result, or an I/O write merged over the latest value
-    static function void check_write(ref_service service, line_data_t data, logic [LineBytes-1:0] strobes);
-      line_t line = service.line;
+    // result, or an I/O write merged over the latest value. Returns the I/O
+    // write it carries, or -1.
+    static function int check_write(line_t line, line_data_t data, logic [LineBytes-1:0] strobes);
       line_data_t latest = value_of(line);
       line_data_t bit_mask = byte_mask(strobes);
+      int carrier;
       memory_writes_checked++;
 
       if (strobes == '1 && data === latest) begin
         tb_pass();
-        return;
+        return -1;
       end
       if (atomics_pending.exists(line)) begin
         foreach (atomics_pending[line][index]) begin
@@ -871,16 +918,18 @@
                                                      request.operand, request.compare)) begin
             apply_atomic(id);
             tb_pass();
-            return;
+            return -1;
           end
         end
       end
-      if (io_write_applies(line, data, strobes)) begin
+      carrier = io_write_applies(line, data, strobes);
+      if (carrier >= 0) begin
         tb_pass();
-        return;
+        return carrier;
       end
       tb_error($sformatf("memory write of line %0h with strobes %016h: %s%s", line, strobes,
                          first_word_difference(data & bit_mask, latest & bit_mask), version_hint(line, data)));
+      return -1;
     endfunction
 
     // APB: an armed uncorrectable wide injection may damage any entry
@@ -936,7 +985,7 @@
 
     // Nothing in flight at the ports
     static function bit ref_quiet();
-      if (snoop_map.size() != 0 || read_map.size() != 0 || write_map.size() != 0 || open_services != 0) return 1'b0;
+      if (snoop_map.size() != 0 || read_map.size() != 0 || write_line.size() != 0 || open_services != 0) return 1'b0;
       foreach (requests[id]) if (requests[id].status inside {ReqBegun, ReqAtPort, ReqServed}) return 1'b0;
       return 1'b1;
     endfunction
@@ -972,8 +1021,8 @@
                                                                grants_owed[agent].size()));
       end
       if (snoop_map.size() != 0) tb_error($sformatf("%0d snoops never answered", snoop_map.size()));
-      if (read_map.size() != 0 || write_map.size() != 0) begin
-        tb_error($sformatf("%0d memory reads and %0d writes never finished", read_map.size(), write_map.size()));
+      if (read_map.size() != 0 || write_line.size() != 0) begin
+        tb_error($sformatf("%0d memory reads and %0d writes never finished", read_map.size(), write_line.size()));
       end
       io_final();
       $display("model: %0d services checked (%0d BI, %0d I/O, %0d broadcasts), %0d memory writes, %0d atomics, %0d bound checks (longest %0d cycles)",
