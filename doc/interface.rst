@@ -1002,10 +1002,15 @@ Where requests meet
      - Served in the order of their accepted REQ flits on ``req_valid_i``
        (a RetryAck'd flit has no place until its resend).
    * - Same line, I/O and agent requests
-     - Served one at a time in the order they enter the slice's queue. The
-       order between a REQ flit and an I/O burst that arrive within a few
-       cycles of each other is free, and the result is that of one of the
-       two orders.
+     - Served one at a time in the order they enter the slice's queue, which
+       the ports do not show. An accepted REQ flit can wait in the ingress
+       for an entry's CompAck, and an I/O burst for its buffer line or its
+       last W beat, while the other goes ahead. The order between an I/O
+       burst and an agent request of one line is therefore free whenever
+       both have been accepted and neither has been served, and the result
+       is that of one of the two orders. Agent requests keep their own order
+       around the burst. For example, a credited resend that waits for a
+       CompAck can be served after an I/O read whose AR came later.
    * - Same line, back-invalidation
      - A BI entry goes ahead of every request of its line that has not yet
        been looked up. It never runs beside a request that has been looked up
