@@ -55,7 +55,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| A line-order error in the clock-gate test with far atomics and I/O | `top_full_clock_gates_units`, `top_ptr_mix`, `top_ptr_io_write_bi` | The I/O write beside a back-invalidation that was listed here was a fault of the reference model, which gave the memory write of a request after a BI entry with clean data to that BI. With the model corrected, `top_full_io_write_bi`, `top_full_mix`, `top_full_reset_traffic` and `top_full_reset_io` pass. `top_full_clock_gates_units` now stops at a ReadShared served after a later request of its line, which has not been looked into. The two Pointer tests have not been run with the corrected model, and before it they failed only on clean BI entries. |
+| A line-order error in the clock-gate test with far atomics and I/O | `top_full_clock_gates_units`, `top_ptr_mix`, `top_ptr_io_write_bi` | The I/O write beside a back-invalidation that was listed here was a fault of the reference model, which gave the memory write of a request after a BI entry with clean data to that BI. With the model corrected, `top_full_io_write_bi`, `top_full_mix`, `top_full_reset_traffic` and `top_full_reset_io` pass. `top_full_clock_gates_units` has one failing check left, a ReadShared served after an I/O read of its line. Its credited resend waited in the ingress for a CompAck while the read, whose AR came two cycles later, took the port's reserved entry. The specification leaves that order free, and the reference model still orders I/O bursts and REQ flits by the cycle the ports accepted them. The two Pointer tests have not been run with the corrected model, and before it they failed only on clean BI entries. |
 | The model cannot split an I/O read from the next request of its line | `top_full_io_order` | The specification completes an I/O read when its data is in the buffer, so the next request of the line (here an I/O write) can write memory while the read's R beats still wait for `r_ready`. The reference model then counts the read's memory read and the write's memory write as one service and reports that the write was answered before its memory B response. In each of the four cases of seed 19 the memory B response for the write reaches the slice about five cycles before the port sends its B, as the specification requires. The model is to be fixed. |
 | The tag-read runs fail an invariant check in a reset | none (`make measure`, tests `measure_filter_r64`, `measure_filter_r32`, `measure_filter_r16`) | In each run (seed 24) one automatic quiet-point check fails, in the reset that follows the pages stream. With 64 registers it finds 31,254 and 1,162 directory entries in sets 40 to 4095 pointing to region registers 63 and 7, which read valid 0 and count 0, their reset values, and sets 0 to 39 are clean. The check waits only for an empty pipeline, so it looks as if it ran while the init walk was clearing the filter, which would make this a testbench fault and not a region filter fault. This has not been confirmed. The same stream run alone (`make test-top_full_tags_pages PLUSARGS=+stream_lines=8192`, seeds 24 and 34) passes. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.354 in the full run (`make measure`), with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.435. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
