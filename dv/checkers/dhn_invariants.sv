@@ -171,6 +171,7 @@ module dhn_invariants #(
   // Check whenever traffic has been quiet for a while
   int unsigned quiet_cycles;
   longint last_check;
+  longint quiet_checks;
 
   always @(posedge clk_i) begin
     if (!rst_ni || in_reset || !dhn_ref_pkg::ref_quiet() || !slice_settled()) begin
@@ -179,6 +180,7 @@ module dhn_invariants #(
       quiet_cycles <= quiet_cycles + 1;
       if (quiet_cycles == 16 && cycle - last_check > 2000) begin
         last_check <= cycle;
+        quiet_checks <= quiet_checks + 1;
         check_all("quiet slice");
       end
     end
@@ -195,5 +197,8 @@ module dhn_invariants #(
       else free_and_widen <= free_and_widen + 1;
     end
   end
+
+  final $display("invariant checks %0d (%0d at quiet points), directory entries read %0d", checks_run, quiet_checks,
+                 entries_seen);
 
 endmodule
