@@ -62,6 +62,11 @@
     return word[way*(1+dhn_pkg::PartialTagW)];
   endfunction
 
+  // REQ credit port, whose first pulse after reset ends the init walk
+  function automatic bit req_credit();
+    return `DHN_SLICE.req_crd_o;
+  endfunction
+
   // No operation in the filter pipeline or its write queues
   function automatic bit slice_settled();
     return `DHN_SF.pipe_empty;

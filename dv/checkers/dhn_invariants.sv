@@ -147,6 +147,16 @@ module dhn_invariants #(
     if (checks_failed == errors_before) tb_pass();
   endfunction
 
+  // The arrays keep their old words through a reset until the init walk has
+  // cleared them, so no check reads them before the first REQ credit after
+  // reset, the cycle in which STATUS.INIT_DONE is set.
+  bit init_done;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) init_done <= 1'b0;
+    else if (req_credit()) init_done <= 1'b1;
+  end
+
   // Checks asked for by a test run in this module's own process
   event check_request;
   event check_done;
@@ -164,6 +174,7 @@ module dhn_invariants #(
   task automatic check(string when, int skip_set = -1);
     check_when = when;
     check_skip_set = skip_set;
+    while (!init_done) @(posedge clk_i);
     ->check_request;
     @(check_done);
   endtask
@@ -174,7 +185,7 @@ module dhn_invariants #(
   longint quiet_checks;
 
   always @(posedge clk_i) begin
-    if (!rst_ni || in_reset || !dhn_ref_pkg::ref_quiet() || !slice_settled()) begin
+    if (!rst_ni || in_reset || !init_done || !dhn_ref_pkg::ref_quiet() || !slice_settled()) begin
       quiet_cycles <= 0;
     end else begin
       quiet_cycles <= quiet_cycles + 1;
