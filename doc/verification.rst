@@ -55,7 +55,9 @@ Top-level environment
        settled: one writer or many readers, inclusion of every agent-held
        line in the directory or the BI tracker, and every region count equal
        to the entries and BI entries that point to its register, each entry
-       covered by its register.
+       covered by its register. After a reset they wait for the first REQ
+       credit, because the directory holds old words until the init walk
+       ends.
 
 Top-level tests
 ===============
