@@ -264,9 +264,12 @@
       bit found = 1'b0;
       int position = -1;
 
-      // Requests accepted ahead of this one must have been retried
+      // Agent requests accepted ahead of an agent request must have been
+      // retried. An I/O burst and an agent request of the line may be served
+      // in either order, because each can wait in the slice while the other
+      // enters.
       foreach (record.queue[index]) if (record.queue[index] == service.request) position = index;
-      for (int index = 0; index < position; index++) begin
+      for (int index = 0; index < position && request.agent >= 0; index++) begin
         int other = record.queue[index];
         if (requests[other].status == ReqAtPort && requests[other].agent >= 0
             && !(requests[other].op inside {ReqEvict, ReqWriteBackFull})) begin
