@@ -1856,7 +1856,9 @@ environment keeps the rules of this document. Let
   any credit return,
 * k the number of requests and BI entries ahead of the request on its line
   when it is accepted. For an I/O burst, k also counts the earlier bursts of
-  the same port that have not completed.
+  the same port that have not completed. For an agent request, k also counts
+  the I/O bursts of its line that are served before it although they were
+  accepted after it (see `Where requests meet`_).
 
 The request completes, and its last response leaves the slice, within T
 cycles::
