@@ -98,9 +98,9 @@
   endtask
 
   // ECC_INJECT is written like any RW register until ARM is set. While ARM
-  // reads 1, a write with ARM clear changes nothing and a write with ARM set
-  // replaces the fields. The injection then lands in the next directory
-  // write, so ARM clears, and a reset takes the damage away again.
+  // reads 1 every write is ignored, with ARM set or clear. The injection then
+  // lands in the next directory write, so ARM clears, and a reset takes the
+  // damage away again.
   task automatic expect_ecc_inject(logic [ApbDataW-1:0] write_value, logic [ApbDataW-1:0] expected, string when);
     logic [ApbDataW-1:0] data;
     logic slverr;
@@ -121,8 +121,8 @@
     expect_ecc_inject(32'h0, 32'h5, "while armed");
     expect_ecc_inject(32'h5A5A_5A5A, 32'h5, "while armed");
     expect_ecc_inject(32'hFFFF_FFFE, 32'h5, "while armed");
-    expect_ecc_inject(32'h0000_0003, 32'h3, "while armed");
-    expect_ecc_inject(32'h0000_0006, 32'h3, "while armed");
+    expect_ecc_inject(32'h0000_0003, 32'h5, "while armed");
+    expect_ecc_inject(32'h0000_0007, 32'h5, "while armed");
     push_load(0, fresh());
     settle();
     apb_read(RegEccInject, data);
