@@ -287,7 +287,6 @@ module dhn_poc #(
   assign alloc_behind_bi = (bi_tail_match & ~bi_done_onehot) != '0;
   assign alloc_awake = !alloc_behind_entry && !alloc_behind_bi;
 
-  assign region_line_o[0] = alloc_line;
   assign alloc_region_hit = region_hit_i[0] || bi_match != '0;
   assign alloc_read = is_atomic(alloc_op)
       || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
@@ -328,6 +327,7 @@ module dhn_poc #(
       .alloc_src_o       (alloc_src),
       .alloc_txn_o       (alloc_txn),
       .alloc_buf_line_o  (alloc_io_buf),
+      .region_line_o     (region_line_o[0]),
       .entry_op_i        (entry_op_q),
       .entry_src_i       (entry_src_q),
       .entry_txn_i       (entry_txn_q),

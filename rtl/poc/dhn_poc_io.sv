@@ -47,6 +47,7 @@ module dhn_poc_io #(
     output logic             [dhn_pkg::AgentIdW-1:0] alloc_src_o,
     output logic             [    dhn_pkg::TxnW-1:0] alloc_txn_o,
     output logic             [ dhn_pkg::BufIdxW-1:0] alloc_buf_line_o,
+    output logic             [            LineW-1:0] region_line_o,
 
     // Entry fields
     input dhn_pkg::req_op_e   [N-1:0]                        entry_op_i,
@@ -114,6 +115,7 @@ module dhn_poc_io #(
   logic [Sources-1:0] source_gnt;
   logic source_any;
   logic [Ports-1:0] chosen_q;
+  logic [Ports-1:0] chosen_n_q;
   logic [Ports-1:0] io_pick;
   logic port_room;
 
@@ -135,11 +137,16 @@ module dhn_poc_io #(
       .valid_o  (source_any)
   );
 
+  // The region lookup gets its own copy of the choice, so its line does not
+  // wait behind the buffer tree of the CAM and entry loads. The copy is kept
+  // inverted because synthesis merges flops with equal inputs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chosen_q <= '0;
+      chosen_q   <= '0;
+      chosen_n_q <= '1;
     end else begin
-      chosen_q <= source_gnt[Sources-1:1];
+      chosen_q   <= source_gnt[Sources-1:1];
+      chosen_n_q <= ~source_gnt[Sources-1:1];
     end
   end
 
@@ -171,6 +178,9 @@ module dhn_poc_io #(
       alloc_buf_line_o = '0;
     end
   end
+
+  assign region_line_o = (chosen_n_q != '1) ? io_req_i[chosen_n_q[0]].line
+      : agent_flit_i.addr[PaW-1:PaW-LineW];
 
   // Retirement
   logic retire_io;
@@ -263,6 +273,7 @@ module dhn_poc_io #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
+  a_region_copy: assert property (chosen_n_q == ~chosen_q && region_line_o == alloc_line_o);
   a_one_source: assert property ($onehot0(chosen_q) && !(agent_ready_o && io_pick != '0));
   a_chosen_valid: assert property ((chosen_q & ~io_req_valid_i) == '0);
   a_io_fields: assert property (alloc_fire_o && alloc_io_o |-> is_io(alloc_op_o));
