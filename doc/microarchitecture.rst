@@ -39,7 +39,7 @@ Units
      - Picks the victim in a full set and runs the 8-entry back-invalidation
        tracker, which the drain and flush walks also use.
    * - Point-of-coherence queue
-     - ``dhn_poc``
+     - ``dhn_poc``, ``dhn_poc_store``
      - 64 transaction entries, the line CAM, the per-line sleep chains and
        the schedulers that feed the other units.
    * - Snoop engine

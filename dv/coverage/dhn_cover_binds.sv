@@ -26,7 +26,7 @@ bind dhn_slice dhn_cover_slice #(
 );
 
 // A new back-invalidation entry whose line has a request in the POC
-bind dhn_poc dhn_cover_point u_cover_bi_inflight (
+bind dhn_poc_store dhn_cover_point u_cover_bi_inflight (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .hit_i (bi_new_valid_i && cam_match != '0)

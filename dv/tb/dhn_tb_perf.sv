@@ -97,7 +97,7 @@ module dhn_tb_perf
       end
       for (int entry = 0; entry < Entries; entry++) begin
         if (dhn_tb_top.u_dut.u_poc.buf_valid[entry]) poc_lines++;
-        if (dhn_tb_top.u_dut.u_poc.entry_valid_q[entry]) begin
+        if (dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q[entry]) begin
           if (dhn_tb_top.u_dut.u_poc.awake[entry]) active++;
           else asleep++;
         end
@@ -115,12 +115,12 @@ module dhn_tb_perf
       buf_free += unreserved;
       buf_egress += CFG.BufLines - unreserved - poc_lines - bi_lines;
       reads_sum += reads_out;
-      phase_pass += $countones(pass_pending & dhn_tb_top.u_dut.u_poc.entry_valid_q);
-      phase_in_pipe += $countones(in_pipe & dhn_tb_top.u_dut.u_poc.entry_valid_q);
-      phase_memory += $countones(memory_pending & dhn_tb_top.u_dut.u_poc.entry_valid_q);
-      phase_data_early += $countones(data_early & dhn_tb_top.u_dut.u_poc.entry_valid_q);
-      phase_dat += $countones(dat_pending & dhn_tb_top.u_dut.u_poc.entry_valid_q);
-      phase_ack += $countones(ack_only & dhn_tb_top.u_dut.u_poc.entry_valid_q);
+      phase_pass += $countones(pass_pending & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
+      phase_in_pipe += $countones(in_pipe & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
+      phase_memory += $countones(memory_pending & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
+      phase_data_early += $countones(data_early & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
+      phase_dat += $countones(dat_pending & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
+      phase_ack += $countones(ack_only & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
       issue_blocked += $countones(dhn_tb_top.u_dut.u_poc.wants_issue
                                   & ~dhn_tb_top.u_dut.u_poc.u_issue.unlocked_q);
       if (dhn_tb_top.u_dut.u_poc.issue_onehot != '0) ops_issued++;

@@ -1,11 +1,10 @@
 // Point-of-coherence queue: 64 transaction entries that progress in parallel.
 //
 // In its allocation cycle a request is compared with every entry and every
-// back-invalidation (BI) entry, and either sleeps at the tail of its line's
-// chain or starts awake with its region result. Chains are linked lists through
-// the entries, with a BI entry always at the head. Each entry carries out its
-// own F5 plan through one round-robin scheduler per output. A finished entry
-// retires, one a cycle, and wakes the next entry of its chain.
+// back-invalidation (BI) entry in the entry table, and either sleeps at the
+// tail of its line's chain or starts awake with its region result. Each entry
+// carries out its own F5 plan through one round-robin scheduler per output. A
+// finished entry retires, one a cycle, and wakes the next entry of its chain.
 module dhn_poc #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type req_flit_t = dhn_pkg::req_flit_t,
@@ -142,46 +141,21 @@ module dhn_poc #(
     return valid ? (N'(1) << index) : '0;
   endfunction
 
-  function automatic logic [IdxW-1:0] encode(logic [N-1:0] onehot);
-    logic [IdxW-1:0] index;
-    index = '0;
-    for (int unsigned entry = 0; entry < N; entry++) begin
-      if (onehot[entry]) index = index | IdxW'(entry);
-    end
-    return index;
-  endfunction
-
-  function automatic logic [N-1:0] first_set(logic [N-1:0] bits);
-    logic [N-1:0] below;
-    below = bits;
-    for (int unsigned distance = 1; distance < N; distance *= 2) begin
-      below = below | (below << distance);
-    end
-    return bits & ~(below << 1);
-  endfunction
-
-  function automatic logic [HomeTxnW-1:0] home_txn(logic [IdxW-1:0] index);
-    return HomeTxnW'(index);
-  endfunction
-
-  // Entry storage
-  logic [N-1:0] entry_valid_q;
-  logic [N-1:0][LineW-1:0] entry_line_q;
-  logic [N-1:0][SetW-1:0] entry_set_q;
-  logic [N-1:0] entry_way_valid_q;
-  logic [N-1:0][WayW-1:0] entry_way_q;
-  req_op_e [N-1:0] entry_op_q;
-  logic [N-1:0][AgentIdW-1:0] entry_src_q;
-  logic [N-1:0][TxnW-1:0] entry_txn_q;
-
-  // Line chains
-  logic [N-1:0] prev_valid_q;
-  logic [N-1:0] next_valid_q;
-  logic [N-1:0][IdxW-1:0] next_idx_q;
-  logic [N-1:0] tail_q;
-  logic [BiN-1:0] bi_next_valid_q;
-  logic [BiN-1:0][IdxW-1:0] bi_next_idx_q;
-  logic [BiN-1:0] bi_tail_q;
+  // Entry table
+  logic [N-1:0] entry_valid;
+  logic [N-1:0][LineW-1:0] entry_line;
+  logic [N-1:0][SetW-1:0] entry_set;
+  logic [N-1:0] entry_way_valid;
+  logic [N-1:0][WayW-1:0] entry_way;
+  req_op_e [N-1:0] entry_op;
+  logic [N-1:0][AgentIdW-1:0] entry_src;
+  logic [N-1:0][TxnW-1:0] entry_txn;
+  logic [N-1:0] prev_valid;
+  logic [N-1:0] bi_head_onehot;
+  logic [N-1:0] chain_wake;
+  logic [N-1:0] wait_event;
+  logic [N-1:0] lookup_apply;
+  logic lookup_hit;
 
   // Per-entry control outputs
   logic [N-1:0] awake;
@@ -210,84 +184,95 @@ module dhn_poc #(
   line_state_e [N-1:0] grant_state;
   resp_err_e [N-1:0] err;
 
-  // Free list
-  logic [N-1:0] free_q;
-  logic spare_valid_q;
-  logic [IdxW-1:0] spare_idx_q;
-  logic alloc_fire;
-  logic retire_fire;
-  logic [IdxW-1:0] retire_idx;
-  logic retire_released;
-  logic release_fire;
-  logic [N-1:0] spare_pick;
-
-  assign spare_pick = first_set(free_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_q        <= '1;
-      spare_valid_q <= 1'b0;
-      spare_idx_q   <= '0;
-    end else begin
-      if (!spare_valid_q || alloc_fire) begin
-        spare_valid_q <= free_q != '0;
-        spare_idx_q   <= encode(spare_pick);
-      end
-      free_q <= (free_q & ~((!spare_valid_q || alloc_fire) ? spare_pick : '0)) | decode(
-          retire_fire, retire_idx
-      );
-    end
-  end
-
-  // Allocation stage with the CAM and the region lookup
+  // Allocation stage with the entry table and the region lookup
 
   // A BI entry joins its chain through the same CAM, so it holds off
   // allocation for its cycle.
+  logic spare_valid;
+  logic [IdxW-1:0] spare_idx;
+  logic alloc_fire;
   logic [LineW-1:0] alloc_line;
   logic [SetW-1:0] alloc_set;
-  logic [LineW-1:0] cam_line;
-  logic [N-1:0] cam_match;
-  logic [BiN-1:0] bi_match;
-  logic [N-1:0] tail_match;
-  logic [BiN-1:0] bi_tail_match;
-  logic [BiN-1:0] bi_done_onehot;
-  logic [N-1:0] retire_onehot;
-  logic alloc_behind_entry;
-  logic alloc_behind_bi;
+  logic [N-1:0] alloc_onehot;
   logic alloc_awake;
+  logic alloc_bi_hit;
   logic alloc_region_hit;
   logic alloc_read;
   logic alloc_buf_req;
-  logic [N-1:0] alloc_onehot;
   logic alloc_io;
   req_op_e alloc_op;
   logic [AgentIdW-1:0] alloc_src;
   logic [TxnW-1:0] alloc_txn;
   logic [BufW-1:0] alloc_io_buf;
   logic alloc_io_fast;
+  logic [N-1:0] result_onehot;
+  logic result_proceed;
+  logic retire_fire;
+  logic [IdxW-1:0] retire_idx;
+  logic [N-1:0] retire_onehot;
+  logic retire_released;
+  logic release_fire;
 
   assign alloc_set = alloc_line[SetW-1:0];
-  assign cam_line = bi_new_valid_i ? bi_new_line_i : alloc_line;
-  assign alloc_onehot = decode(alloc_fire, spare_idx_q);
+  assign result_onehot = decode(result_valid_i, IdxW'(result_i.poc_idx));
+  assign result_proceed = result_valid_i && result_i.outcome == OutProceed;
 
-  for (genvar entry = 0; entry < N; entry++) begin : g_cam
-    assign cam_match[entry] = entry_valid_q[entry] && entry_line_q[entry] == cam_line;
-  end
+  dhn_poc_store #(
+      .CFG(CFG)
+  ) u_store (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .spare_valid_o       (spare_valid),
+      .spare_idx_o         (spare_idx),
+      .alloc_fire_i        (alloc_fire),
+      .alloc_line_i        (alloc_line),
+      .alloc_op_i          (alloc_op),
+      .alloc_src_i         (alloc_src),
+      .alloc_txn_i         (alloc_txn),
+      .alloc_onehot_o      (alloc_onehot),
+      .alloc_awake_o       (alloc_awake),
+      .alloc_bi_hit_o      (alloc_bi_hit),
+      .bi_valid_i          (bi_valid_i),
+      .bi_line_i           (bi_line_i),
+      .bi_new_valid_i      (bi_new_valid_i),
+      .bi_new_idx_i        (bi_new_idx_i),
+      .bi_new_line_i       (bi_new_line_i),
+      .bi_done_valid_i     (bi_done_valid_i),
+      .bi_done_idx_i       (bi_done_idx_i),
+      .result_record_i     (result_proceed ? result_onehot : '0),
+      .result_entry_freed_i(result_i.entry_freed),
+      .result_broadcast_i  (result_i.broadcast),
+      .result_dir_hit_i    (result_i.dir_hit),
+      .result_way_i        (result_i.way),
+      .done_i              (done),
+      .ack_wait_i          (ack_wait),
+      .retire_fire_o       (retire_fire),
+      .retire_idx_o        (retire_idx),
+      .retire_onehot_o     (retire_onehot),
+      .retire_released_o   (retire_released),
+      .release_fire_o      (release_fire),
+      .entry_valid_o       (entry_valid),
+      .entry_line_o        (entry_line),
+      .entry_set_o         (entry_set),
+      .entry_way_valid_o   (entry_way_valid),
+      .entry_way_o         (entry_way),
+      .entry_op_o          (entry_op),
+      .entry_src_o         (entry_src),
+      .entry_txn_o         (entry_txn),
+      .prev_valid_o        (prev_valid),
+      .bi_head_o           (bi_head_onehot),
+      .chain_wake_o        (chain_wake),
+      .wait_event_o        (wait_event),
+      .wants_lookup_i      (wants_lookup),
+      .lookup_apply_o      (lookup_apply),
+      .lookup_line_o       (region_line_o[1]),
+      .lookup_hit_i        (region_hit_i[1]),
+      .lookup_hit_o        (lookup_hit),
+      .mem_done_idx_i      (IdxW'(mem_done_i.home_txn)),
+      .mem_done_line_o     (mem_done_line_o)
+  );
 
-  for (genvar bi = 0; bi < BiN; bi++) begin : g_bi_cam
-    assign bi_match[bi] = bi_valid_i[bi] && bi_line_i[bi] == alloc_line;
-    assign bi_done_onehot[bi] = bi_done_valid_i && bi_done_idx_i == BiW'(bi);
-  end
-
-  // A tail that retires or a BI entry that completes in this cycle would never
-  // wake the newcomer, so the newcomer starts awake instead.
-  assign tail_match = cam_match & tail_q;
-  assign bi_tail_match = bi_match & bi_tail_q;
-  assign alloc_behind_entry = (tail_match & ~retire_onehot) != '0;
-  assign alloc_behind_bi = (bi_tail_match & ~bi_done_onehot) != '0;
-  assign alloc_awake = !alloc_behind_entry && !alloc_behind_bi;
-
-  assign alloc_region_hit = region_hit_i[0] || bi_match != '0;
+  assign alloc_region_hit = region_hit_i[0] || alloc_bi_hit;
   assign alloc_read = is_atomic(alloc_op)
       || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read;
@@ -309,7 +294,7 @@ module dhn_poc #(
   ) u_io (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .alloc_open_i      (spare_valid_q && !bi_new_valid_i),
+      .alloc_open_i      (spare_valid && !bi_new_valid_i),
       .agent_valid_i     (alloc_valid_i),
       .agent_flit_i      (alloc_flit_i),
       .agent_ready_o     (alloc_ready_o),
@@ -328,9 +313,9 @@ module dhn_poc #(
       .alloc_txn_o       (alloc_txn),
       .alloc_buf_line_o  (alloc_io_buf),
       .region_line_o     (region_line_o[0]),
-      .entry_op_i        (entry_op_q),
-      .entry_src_i       (entry_src_q),
-      .entry_txn_i       (entry_txn_q),
+      .entry_op_i        (entry_op),
+      .entry_src_i       (entry_src),
+      .entry_txn_i       (entry_txn),
       .entry_err_i       (err),
       .entry_strobed_i   (strobed),
       .entry_hold_i      (io_hold),
@@ -380,240 +365,14 @@ module dhn_poc #(
 
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
-      region_late_idx_q <= spare_idx_q;
+      region_late_idx_q <= spare_idx;
       region_late_hit_q <= alloc_region_hit;
     end
   end
 
   assign region_late_onehot = decode(region_late_valid_q, region_late_idx_q);
 
-  // BI insertion at the head of its chain
-  logic [N-1:0] bi_head_onehot;
-  logic bi_head_found;
-
-  assign bi_head_onehot = bi_new_valid_i ? (cam_match & ~prev_valid_q) : '0;
-  assign bi_head_found  = bi_head_onehot != '0;
-
-  // Retirement and wake-up
-
-  logic retire_valid;
-  logic [N-1:0] retire_sched_onehot;
-  logic [N-1:0] chain_wake;
-  logic [N-1:0] wait_event;
-  logic retired_q;
-  logic [SetW-1:0] retired_set_q;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_retire (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (done),
-      .take_i      (retire_valid),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (retire_valid),
-      .idx_o       (retire_idx),
-      .onehot_o    (retire_sched_onehot)
-  );
-
-  assign retire_fire   = retire_valid;
-  assign retire_onehot = retire_sched_onehot;
-
-  // Early release. An entry that waits only for its CompAck is handed back to
-  // the ingress, so the PCrdGrant and the resend overlap the CompAck. The agent
-  // pool stops at its share of the entries in dhn_poc_io, so an admission that
-  // arrives first waits for that CompAck and the reserved I/O entries stay
-  // free. The CompAck never waits on REQ, so the wait is bounded.
-  logic [N-1:0] released_q;
-  logic release_valid;
-  logic [IdxW-1:0] release_idx;
-  logic [N-1:0] release_sched_onehot;
-  logic release_ok;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_release (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (ack_wait & ~released_q),
-      .take_i      (release_valid && (release_fire || !release_ok)),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (release_valid),
-      .idx_o       (release_idx),
-      .onehot_o    (release_sched_onehot)
-  );
-
-  // One agent_freed_o pulse a cycle, so a release waits out a plain retirement
-  assign retire_released = released_q[retire_idx];
-  assign release_ok = ack_wait[release_idx] && !released_q[release_idx];
-  assign release_fire = release_valid && release_ok && !(retire_fire && !retire_released);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      released_q <= '0;
-    end else begin
-      released_q <= (released_q & ~retire_onehot & ~alloc_onehot)
-          | (release_fire ? release_sched_onehot : '0);
-    end
-  end
-
-  always_comb begin
-    chain_wake = '0;
-    if (retire_fire && next_valid_q[retire_idx]) begin
-      chain_wake[next_idx_q[retire_idx]] = 1'b1;
-    end
-    for (int unsigned bi = 0; bi < BiN; bi++) begin
-      if (bi_done_onehot[bi] && bi_next_valid_q[bi]) begin
-        chain_wake[bi_next_idx_q[bi]] = 1'b1;
-      end
-    end
-  end
-
-  // Sleepers on a full tracker or an excluded set try again after any BI
-  // completion or a retirement in their set, seen a cycle later.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retired_q     <= 1'b0;
-      retired_set_q <= '0;
-    end else begin
-      retired_q     <= retire_fire;
-      retired_set_q <= entry_set_q[retire_idx];
-    end
-  end
-
-  for (genvar entry = 0; entry < N; entry++) begin : g_wait_event
-    assign wait_event[entry] = bi_done_valid_i
-        || (retired_q && entry_set_q[entry] == retired_set_q);
-  end
-
-  // Entry and chain storage
-
-  logic [N-1:0] result_onehot;
-  logic result_proceed;
-
-  assign result_onehot  = decode(result_valid_i, IdxW'(result_i.poc_idx));
-  assign result_proceed = result_valid_i && result_i.outcome == OutProceed;
-
-  for (genvar entry = 0; entry < N; entry++) begin : g_store
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_valid_q[entry]     <= 1'b0;
-        entry_way_valid_q[entry] <= 1'b0;
-        prev_valid_q[entry]      <= 1'b0;
-        next_valid_q[entry]      <= 1'b0;
-        tail_q[entry]            <= 1'b0;
-      end else if (retire_onehot[entry]) begin
-        entry_valid_q[entry]     <= 1'b0;
-        entry_way_valid_q[entry] <= 1'b0;
-        prev_valid_q[entry]      <= 1'b0;
-        next_valid_q[entry]      <= 1'b0;
-        tail_q[entry]            <= 1'b0;
-      end else if (alloc_onehot[entry]) begin
-        entry_valid_q[entry]     <= 1'b1;
-        entry_way_valid_q[entry] <= 1'b0;
-        prev_valid_q[entry]      <= !alloc_awake;
-        next_valid_q[entry]      <= 1'b0;
-        tail_q[entry]            <= 1'b1;
-      end else begin
-        // Chain links
-        if (alloc_fire && tail_match[entry]) begin
-          next_valid_q[entry] <= 1'b1;
-          tail_q[entry]       <= 1'b0;
-        end
-        if (chain_wake[entry]) begin
-          prev_valid_q[entry] <= 1'b0;
-        end
-        if (bi_head_onehot[entry]) begin
-          prev_valid_q[entry] <= 1'b1;
-        end
-
-        // Way recorded by a pass that leaves the line in the directory. A
-        // broadcast pass changes nothing, and its rewrite pass records the way.
-        if (result_proceed && result_onehot[entry]) begin
-          entry_way_valid_q[entry] <= !result_i.entry_freed && !result_i.broadcast
-              && (result_i.dir_hit || allocates(entry_op_q[entry]));
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (alloc_onehot[entry]) begin
-        entry_line_q[entry] <= alloc_line;
-        entry_set_q[entry]  <= alloc_set;
-        entry_op_q[entry]   <= alloc_op;
-        entry_src_q[entry]  <= alloc_src;
-        entry_txn_q[entry]  <= alloc_txn;
-      end
-      if (alloc_fire && tail_match[entry]) begin
-        next_idx_q[entry] <= spare_idx_q;
-      end
-      if (result_proceed && result_onehot[entry]) begin
-        entry_way_q[entry] <= result_i.way;
-      end
-    end
-  end
-
-  for (genvar bi = 0; bi < BiN; bi++) begin : g_bi_chain
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bi_next_valid_q[bi] <= 1'b0;
-        bi_tail_q[bi]       <= 1'b0;
-      end else if (bi_new_valid_i && bi_new_idx_i == BiW'(bi)) begin
-        bi_next_valid_q[bi] <= bi_head_found;
-        bi_tail_q[bi]       <= !bi_head_found;
-      end else if (bi_done_onehot[bi]) begin
-        bi_next_valid_q[bi] <= 1'b0;
-        bi_tail_q[bi]       <= 1'b0;
-      end else if (alloc_fire && bi_tail_match[bi]) begin
-        bi_next_valid_q[bi] <= 1'b1;
-        bi_tail_q[bi]       <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (bi_new_valid_i && bi_new_idx_i == BiW'(bi)) begin
-        bi_next_idx_q[bi] <= encode(bi_head_onehot);
-      end else if (alloc_fire && bi_tail_match[bi]) begin
-        bi_next_idx_q[bi] <= spare_idx_q;
-      end
-    end
-  end
-
   // Schedulers
-
-  // Region lookup for entries that slept or replayed
-  logic lookup_valid;
-  logic [IdxW-1:0] lookup_idx;
-  logic [N-1:0] lookup_onehot;
-  logic lookup_bi_match;
-  logic [N-1:0] lookup_apply;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_lookup (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_lookup),
-      .take_i      (lookup_valid),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (lookup_valid),
-      .idx_o       (lookup_idx),
-      .onehot_o    (lookup_onehot)
-  );
-
-  assign region_line_o[1] = entry_line_q[lookup_idx];
-
-  always_comb begin
-    lookup_bi_match = 1'b0;
-    for (int unsigned bi = 0; bi < BiN; bi++) begin
-      lookup_bi_match = lookup_bi_match || (bi_valid_i[bi] && bi_line_i[bi] == region_line_o[1]);
-    end
-  end
-
-  assign lookup_apply = lookup_onehot & wants_lookup;
 
   // Buffer reservation, the allocation stage first
   logic bufsel_valid;
@@ -642,96 +401,29 @@ module dhn_poc #(
       .onehot_o    (bufsel_onehot)
   );
 
-  // Buffer release
-  logic bufrel_valid;
-  logic [IdxW-1:0] bufrel_idx;
-  logic [N-1:0] bufrel_onehot;
-  logic [N-1:0] buf_free_apply;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_buf_free (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_buf_free),
-      .take_i      (bufrel_valid),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (bufrel_valid),
-      .idx_o       (bufrel_idx),
-      .onehot_o    (bufrel_onehot)
-  );
-
-  assign buf_free_apply   = bufrel_onehot & wants_buf_free;
-  assign buf_free_valid_o = buf_free_apply != '0;
-  assign buf_free_idx_o   = buf_idx[bufrel_idx];
-
-  // Memory jobs. The F5 bypass drives the output only while the scheduler
-  // presents nothing, and a bypass that is not taken is held in the
-  // scheduler's register. The allocation fast path loads that register too.
-  logic memsel_valid;
-  logic [IdxW-1:0] memsel_idx;
-  logic [N-1:0] memsel_onehot;
-  logic memsel_free;
-  logic mem_bypass;
+  // Memory jobs, buffer release, snoop jobs and Comp or WbGrant responses
   logic [IdxW-1:0] result_idx;
-  logic mem_fast;
-  logic mem_load;
-  logic [IdxW-1:0] mem_load_idx;
+  logic result_bypass;
   logic [N-1:0] mem_take;
-
-  assign result_idx = IdxW'(result_i.poc_idx);
-  assign mem_bypass = !memsel_valid && result_proceed && !result_i.snoop_valid
-      && bypass_ok[result_idx] && (result_i.grant == GrantAtomic
-      || (result_i.grant inside {GrantCompData, GrantIo} && !result_i.mem_write));
-  assign mem_fast = region_late_fast_q && !region_late_hit_q;
-  assign mem_load = (mem_bypass && !mem_job_ready_i) || (mem_fast && memsel_free);
-  assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? result_idx : region_late_idx_q;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_mem (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_mem),
-      .take_i      (memsel_valid && mem_job_ready_i),
-      .load_valid_i(mem_load),
-      .load_idx_i  (mem_load_idx),
-      .valid_o     (memsel_valid),
-      .idx_o       (memsel_idx),
-      .onehot_o    (memsel_onehot)
-  );
-
-  assign memsel_free = !memsel_valid || mem_job_ready_i;
-  assign mem_out_idx = memsel_valid ? memsel_idx : result_idx;
-  assign mem_job_valid_o = memsel_valid || mem_bypass;
-  assign mem_take = mem_job_ready_i ? (memsel_valid ? memsel_onehot : decode(
-      mem_bypass, result_idx
-  )) : '0;
-
-  always_comb begin
-    mem_job_o = '0;
-    mem_job_o.home_txn = home_txn(mem_out_idx);
-    mem_job_o.write = memsel_valid && mem_write[memsel_idx];
-    mem_job_o.line = entry_line_q[mem_out_idx];
-    mem_job_o.buf_line = buf_idx[mem_out_idx];
-    mem_job_o.strb = io_mem_strb;
-  end
-
-  // Snoop jobs and Comp or WbGrant responses
+  logic [N-1:0] buf_free_apply;
   logic [N-1:0] snoop_take;
   logic [N-1:0] rsp_take;
+
+  assign result_idx = IdxW'(result_i.poc_idx);
+  assign result_bypass = result_proceed && !result_i.snoop_valid && (result_i.grant == GrantAtomic
+      || (result_i.grant inside {GrantCompData, GrantIo} && !result_i.mem_write));
 
   dhn_poc_out #(
       .CFG        (CFG),
       .rsp_flit_t (rsp_flit_t),
-      .snoop_job_t(snoop_job_t)
+      .snoop_job_t(snoop_job_t),
+      .mem_job_t  (mem_job_t)
   ) u_out (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .entry_line_i     (entry_line_q),
-      .entry_src_i      (entry_src_q),
-      .entry_txn_i      (entry_txn_q),
+      .entry_line_i     (entry_line),
+      .entry_src_i      (entry_src),
+      .entry_txn_i      (entry_txn),
       .snoop_op_i       (snoop_op),
       .holders_i        (holders),
       .buf_valid_i      (buf_valid),
@@ -739,6 +431,23 @@ module dhn_poc #(
       .rsp_op_i         (rsp_op),
       .grant_state_i    (grant_state),
       .err_i            (err),
+      .wants_mem_i      (wants_mem),
+      .mem_write_i      (mem_write),
+      .bypass_ok_i      (bypass_ok),
+      .bypass_valid_i   (result_bypass),
+      .bypass_idx_i     (result_idx),
+      .fast_valid_i     (region_late_fast_q && !region_late_hit_q),
+      .fast_idx_i       (region_late_idx_q),
+      .mem_strb_i       (io_mem_strb),
+      .mem_idx_o        (mem_out_idx),
+      .mem_take_o       (mem_take),
+      .mem_job_valid_o  (mem_job_valid_o),
+      .mem_job_o        (mem_job_o),
+      .mem_job_ready_i  (mem_job_ready_i),
+      .wants_buf_free_i (wants_buf_free),
+      .buf_free_apply_o (buf_free_apply),
+      .buf_free_valid_o (buf_free_valid_o),
+      .buf_free_idx_o   (buf_free_idx_o),
       .wants_snoop_i    (wants_snoop),
       .snoop_take_o     (snoop_take),
       .snoop_job_valid_o(snoop_job_valid_o),
@@ -761,8 +470,8 @@ module dhn_poc #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .wants_dat_i    (wants_dat),
-      .src_i          (entry_src_q),
-      .txn_i          (entry_txn_q),
+      .src_i          (entry_src),
+      .txn_i          (entry_txn),
       .buf_idx_i      (buf_idx),
       .grant_state_i  (grant_state),
       .err_i          (err),
@@ -781,10 +490,10 @@ module dhn_poc #(
     always_comb begin
       entry_pipe_op[entry] = '0;
       entry_pipe_op[entry].poc_idx = PocIdxW'(entry);
-      entry_pipe_op[entry].op = entry_op_q[entry];
+      entry_pipe_op[entry].op = entry_op[entry];
       entry_pipe_op[entry].pass = pass[entry];
-      entry_pipe_op[entry].line = entry_line_q[entry];
-      entry_pipe_op[entry].requester = entry_src_q[entry];
+      entry_pipe_op[entry].line = entry_line[entry];
+      entry_pipe_op[entry].requester = entry_src[entry];
       entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_hit_q
           : region_hit[entry];
       entry_pipe_op[entry].holders = MaxAgents'(holders[entry]);
@@ -801,12 +510,12 @@ module dhn_poc #(
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .wants_issue_i    (wants_issue),
-      .entry_set_i      (entry_set_q),
+      .entry_set_i      (entry_set),
       .entry_op_i       (entry_pipe_op),
-      .entry_way_valid_i(entry_way_valid_q),
-      .entry_way_i      (entry_way_q),
+      .entry_way_valid_i(entry_way_valid),
+      .entry_way_i      (entry_way),
       .alloc_valid_i    (alloc_fire),
-      .alloc_idx_i      (spare_idx_q),
+      .alloc_idx_i      (spare_idx),
       .alloc_set_i      (alloc_set),
       .bank_ready_i     (bank_ready_i),
       .lock_valid_i     (lock_valid_i),
@@ -833,12 +542,12 @@ module dhn_poc #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_valid_i(alloc_fire),
-      .alloc_idx_i  (spare_idx_q),
+      .alloc_idx_i  (spare_idx),
       .alloc_flit_i (alloc_flit_i),
       .wants_i      (wants_alu),
-      .op_i         (entry_op_q),
-      .src_i        (entry_src_q),
-      .txn_i        (entry_txn_q),
+      .op_i         (entry_op),
+      .src_i        (entry_src),
+      .txn_i        (entry_txn),
       .buf_idx_i    (buf_idx),
       .err_i        (err),
       .take_o       (alu_take),
@@ -871,7 +580,7 @@ module dhn_poc #(
     ) u_entry (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
-        .op_i              (entry_op_q[entry]),
+        .op_i              (entry_op[entry]),
         .alloc_i           (alloc_onehot[entry]),
         .alloc_awake_i     (alloc_awake),
         .alloc_op_i        (alloc_op),
@@ -881,12 +590,12 @@ module dhn_poc #(
         .alloc_buf_idx_i   (alloc_io ? alloc_io_buf : buf_rsv_idx_i),
         .wake_i            (chain_wake[entry]),
         .wait_event_i      (wait_event[entry]),
-        .has_prev_i        (prev_valid_q[entry] || bi_head_onehot[entry]),
+        .has_prev_i        (prev_valid[entry] || bi_head_onehot[entry]),
         .awake_o           (awake[entry]),
         .waiting_o         (waiting[entry]),
         .wants_lookup_o    (wants_lookup[entry]),
         .lookup_i          (lookup_apply[entry]),
-        .lookup_hit_i      (region_hit_i[1] || lookup_bi_match),
+        .lookup_hit_i      (lookup_hit),
         .wants_issue_o     (wants_issue[entry]),
         .issue_i           (issue_onehot[entry]),
         .pass_o            (pass[entry]),
@@ -936,8 +645,7 @@ module dhn_poc #(
     );
   end
 
-  assign wb_query_buf_o  = buf_idx[wb_query_idx_i];
-  assign mem_done_line_o = entry_line_q[mem_done_i.home_txn[IdxW-1:0]];
+  assign wb_query_buf_o = buf_idx[wb_query_idx_i];
 
   // Fields the entries do not use
   logic unused_inputs;
@@ -953,40 +661,21 @@ module dhn_poc #(
     || alloc_op inside {ReqWriteBackFull, ReqEvict, ReqIoRead, ReqIoWriteFull, ReqIoWritePart}
     || is_atomic(alloc_op));
 
-  // Chains
-  a_alloc_spare_free: assert property (alloc_fire |-> !entry_valid_q[spare_idx_q]);
+  // Region result and chains
   a_region_late_awake: assert property (region_late_valid_q |-> awake[region_late_idx_q]
     && !retire_onehot[region_late_idx_q]);
   a_region_late_no_bi: assert property (region_late_valid_q && !region_late_hit_q
-    |-> !(bi_new_valid_i && bi_new_line_i == entry_line_q[region_late_idx_q]));
-  a_one_tail: assert property ($onehot0(tail_match));
-  a_one_bi_match: assert property ($onehot0(bi_match));
-  a_tail_or_bi_tail: assert property (alloc_fire |-> !(tail_match != '0 && bi_tail_match != '0));
-  a_bi_head_unique: assert property ($onehot0(bi_head_onehot));
-  a_bi_head_unrecorded: assert property ((bi_head_onehot & (entry_way_valid_q | retire_onehot))
+    |-> !(bi_new_valid_i && bi_new_line_i == entry_line[region_late_idx_q]));
+  a_sleeper_has_cause: assert property ((entry_valid & ~awake & ~prev_valid & ~waiting)
     == '0);
-  a_bi_new_not_done: assert property (bi_new_valid_i && bi_done_valid_i |-> bi_new_idx_i != bi_done_idx_i);
-  a_wake_valid: assert property ((chain_wake & ~entry_valid_q) == '0);
-  a_sleeper_has_cause: assert property ((entry_valid_q & ~awake & ~prev_valid_q & ~waiting)
-    == '0);
-
-  // Retirement
-  a_retire_valid: assert property (retire_fire |-> entry_valid_q[retire_idx]);
-  a_free_consistent: assert property ((free_q & entry_valid_q) == '0);
-  a_release_agent: assert property (release_fire |-> allocates(entry_op_q[release_idx]));
-  a_released_valid: assert property ((released_q & ~entry_valid_q) == '0);
-  a_released_ack_only: assert property ((released_q & ~ack_wait & ~done) == '0);
 
   // Handshakes
-  a_mem_stable: assert property (mem_job_valid_o && !mem_job_ready_i
-    |=> mem_job_valid_o && $stable(mem_job_o));
-  a_mem_still_wanted: assert property (memsel_valid |-> wants_mem[memsel_idx]);
-  a_result_valid_entry: assert property (result_valid_i |-> entry_valid_q[result_idx]);
-  a_compack_valid_entry: assert property (compack_valid_i |-> entry_valid_q[compack_idx_i]);
+  a_result_valid_entry: assert property (result_valid_i |-> entry_valid[result_idx]);
+  a_compack_valid_entry: assert property (compack_valid_i |-> entry_valid[compack_idx_i]);
   a_alu_done_entry: assert property (alu_done_valid_i
-    |-> entry_valid_q[IdxW'(alu_done_txn_i)]);
+    |-> entry_valid[IdxW'(alu_done_txn_i)]);
   a_alu_sent_entry: assert property (alu_sent_valid_i
-    |-> entry_valid_q[IdxW'(alu_sent_txn_i)]);
+    |-> entry_valid[IdxW'(alu_sent_txn_i)]);
   // verilog_format: on
 
   // No snoop or memory job beside a BI entry of its line

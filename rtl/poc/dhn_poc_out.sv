@@ -1,9 +1,10 @@
-// Snoop jobs and the Comp and WbGrant responses of the POC entries, each
-// picked round-robin from a registered winner.
+// Memory jobs, buffer releases, snoop jobs and the Comp and WbGrant responses
+// of the POC entries, each picked round-robin from a registered winner.
 module dhn_poc_out #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type rsp_flit_t = dhn_pkg::rsp_flit_t,
     parameter type snoop_job_t = dhn_pkg::snoop_job_t,
+    parameter type mem_job_t = dhn_pkg::mem_job_t,
     localparam int unsigned N = CFG.PocEntries,
     localparam int unsigned IdxW = dhn_pkg::clog2_min1(CFG.PocEntries),
     localparam int unsigned Agents = CFG.NumAgents
@@ -23,6 +24,27 @@ module dhn_poc_out #(
     input dhn_pkg::line_state_e [N-1:0]                        grant_state_i,
     input dhn_pkg::resp_err_e   [N-1:0]                        err_i,
 
+    // Memory master, with the F5 bypass and the allocation fast path
+    input  logic     [                 N-1:0] wants_mem_i,
+    input  logic     [                 N-1:0] mem_write_i,
+    input  logic     [                 N-1:0] bypass_ok_i,
+    input  logic                              bypass_valid_i,
+    input  logic     [              IdxW-1:0] bypass_idx_i,
+    input  logic                              fast_valid_i,
+    input  logic     [              IdxW-1:0] fast_idx_i,
+    input  logic     [dhn_pkg::LineBytes-1:0] mem_strb_i,
+    output logic     [              IdxW-1:0] mem_idx_o,
+    output logic     [                 N-1:0] mem_take_o,
+    output logic                              mem_job_valid_o,
+    output mem_job_t                          mem_job_o,
+    input  logic                              mem_job_ready_i,
+
+    // Data buffer release
+    input  logic [               N-1:0] wants_buf_free_i,
+    output logic [               N-1:0] buf_free_apply_o,
+    output logic                        buf_free_valid_o,
+    output logic [dhn_pkg::BufIdxW-1:0] buf_free_idx_o,
+
     // Snoop engine
     input  logic       [N-1:0] wants_snoop_i,
     output logic       [N-1:0] snoop_take_o,
@@ -39,6 +61,74 @@ module dhn_poc_out #(
 );
 
   import dhn_pkg::*;
+
+  // Memory jobs. The F5 bypass drives the output only while the scheduler
+  // presents nothing, and a bypass that is not taken is held in the
+  // scheduler's register. The allocation fast path loads that register too.
+  logic memsel_valid;
+  logic [IdxW-1:0] memsel_idx;
+  logic [N-1:0] memsel_onehot;
+  logic memsel_free;
+  logic mem_bypass;
+  logic mem_load;
+  logic [IdxW-1:0] mem_load_idx;
+
+  assign mem_bypass = !memsel_valid && bypass_valid_i && bypass_ok_i[bypass_idx_i];
+  assign mem_load = (mem_bypass && !mem_job_ready_i) || (fast_valid_i && memsel_free);
+  assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? bypass_idx_i : fast_idx_i;
+
+  dhn_poc_sched #(
+      .N(N)
+  ) u_mem (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (wants_mem_i),
+      .take_i      (memsel_valid && mem_job_ready_i),
+      .load_valid_i(mem_load),
+      .load_idx_i  (mem_load_idx),
+      .valid_o     (memsel_valid),
+      .idx_o       (memsel_idx),
+      .onehot_o    (memsel_onehot)
+  );
+
+  assign memsel_free = !memsel_valid || mem_job_ready_i;
+  assign mem_idx_o = memsel_valid ? memsel_idx : bypass_idx_i;
+  assign mem_job_valid_o = memsel_valid || mem_bypass;
+
+  assign mem_take_o = !mem_job_ready_i ? '0 : memsel_valid ? memsel_onehot
+      : mem_bypass ? N'(1) << bypass_idx_i : '0;
+
+  always_comb begin
+    mem_job_o = '0;
+    mem_job_o.home_txn = HomeTxnW'(mem_idx_o);
+    mem_job_o.write = memsel_valid && mem_write_i[memsel_idx];
+    mem_job_o.line = entry_line_i[mem_idx_o];
+    mem_job_o.buf_line = buf_idx_i[mem_idx_o];
+    mem_job_o.strb = mem_strb_i;
+  end
+
+  // Buffer release
+  logic bufrel_valid;
+  logic [IdxW-1:0] bufrel_idx;
+  logic [N-1:0] bufrel_onehot;
+
+  dhn_poc_sched #(
+      .N(N)
+  ) u_buf_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (wants_buf_free_i),
+      .take_i      (bufrel_valid),
+      .load_valid_i(1'b0),
+      .load_idx_i  ('0),
+      .valid_o     (bufrel_valid),
+      .idx_o       (bufrel_idx),
+      .onehot_o    (bufrel_onehot)
+  );
+
+  assign buf_free_apply_o = bufrel_onehot & wants_buf_free_i;
+  assign buf_free_valid_o = buf_free_apply_o != '0;
+  assign buf_free_idx_o   = buf_idx_i[bufrel_idx];
 
   // Snoop jobs
   logic snpsel_valid;
@@ -111,6 +201,9 @@ module dhn_poc_out #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
+  a_mem_stable: assert property (mem_job_valid_o && !mem_job_ready_i
+    |=> mem_job_valid_o && $stable(mem_job_o));
+  a_mem_still_wanted: assert property (memsel_valid |-> wants_mem_i[memsel_idx]);
   a_snoop_stable: assert property (snoop_job_valid_o && !snoop_job_ready_i
     |=> snoop_job_valid_o && $stable(snoop_job_o));
   a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i

@@ -6,4 +6,5 @@ rtl/poc/dhn_poc_respond.sv
 rtl/poc/dhn_poc_entry.sv
 rtl/poc/dhn_poc_io.sv
 rtl/poc/dhn_poc_out.sv
+rtl/poc/dhn_poc_store.sv
 rtl/poc/dhn_poc.sv

@@ -1059,8 +1059,9 @@ module tb_dhn_poc #(
   task automatic observe();
     if (trace) begin
       if (alloc_valid && alloc_ready) begin
-        $display("%0d alloc e%0d line %0h awake %0d tailhit %b bi %b", cycle, u_poc.spare_idx_q,
-                 alloc_flit.addr[PaW-1:9], u_poc.alloc_awake, u_poc.tail_match, u_poc.bi_match);
+        $display("%0d alloc e%0d line %0h awake %0d tailhit %b bi %b", cycle,
+                 u_poc.u_store.spare_idx_q, alloc_flit.addr[PaW-1:9], u_poc.alloc_awake,
+                 u_poc.u_store.tail_match, u_poc.u_store.bi_match);
       end
       if (op_valid && op_ready) $display("%0d issue e%0d line %0h", cycle, op.poc_idx, op.line);
       if (result_valid)
@@ -1147,7 +1148,7 @@ module tb_dhn_poc #(
     if (alloc_valid && alloc_ready) begin
       int a = int'(alloc_flit.src);
       int t = busy_txn_by_tag(a, int'(alloc_flit.txn));
-      int e = int'(u_poc.spare_idx_q);
+      int e = int'(u_poc.u_store.spare_idx_q);
       check(t >= 0, "allocation of an unknown request");
       if (t >= 0) begin
         check(!alloc_flit.allow_retry || !txns[t].retried, "retried request allocated as new");
@@ -1214,7 +1215,7 @@ module tb_dhn_poc #(
     // Buffer reservations and releases
     if (buf_rsv_req && buf_rsv_gnt) begin
       int line_idx = int'(buf_rsv_idx);
-      int e = u_poc.alloc_buf_req ? int'(u_poc.spare_idx_q) : int'(u_poc.bufsel_idx);
+      int e = u_poc.alloc_buf_req ? int'(u_poc.u_store.spare_idx_q) : int'(u_poc.bufsel_idx);
       int t = entry_txn[e];
       if (u_poc.alloc_buf_req) t = busy_txn_by_tag(int'(alloc_flit.src), int'(alloc_flit.txn));
       check(buf_owner[line_idx] == -1, "reservation of a line in use");
@@ -1757,7 +1758,7 @@ module tb_dhn_poc #(
     int held_lines = 0;
     for (int i = 0; i < BufN; i++) if (buf_owner[i] != -1) held_lines++;
     check(held_lines == 0, $sformatf("%s: %0d buffer lines still held", what, held_lines));
-    check(u_poc.entry_valid_q == '0, $sformatf("%s: entries still valid", what));
+    check(u_poc.u_store.entry_valid_q == '0, $sformatf("%s: entries still valid", what));
     check(int'(u_ingress.avail_q) == AgentEntries, $sformatf(
           "%s: ingress counts %0d free", what, u_ingress.avail_q));
     for (int a = 0; a < Agents; a++) begin
