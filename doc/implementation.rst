@@ -221,13 +221,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +584
      - ``bi_valid_i`` to ``bi_alloc_o`` (17)
    * - ``dhn_poc``
-     - 153,115
-     - 10,749
+     - 153,406
+     - 10,751
      - 3
-     - 19,324
-     - +193
-     - +680
-     - ``bi_new_valid_i`` to ``buf_rsv_req_o`` (17)
+     - 19,330
+     - +214
+     - +651
+     - ``result_i`` to ``mem_job_o`` (19)
    * - ``dhn_ingress``
      - 1,969
      - 395
@@ -332,13 +332,13 @@ Measured by ``make synth`` on ``DhnPtrCfg``:
      - +592
      - ``bi_valid_i`` to ``bi_alloc_o`` (18)
    * - ``dhn_poc``
-     - 177,163
-     - 13,821
+     - 176,624
+     - 13,823
      - 3
-     - 22,324
-     - +189
-     - +634
-     - ``result_i`` to ``mem_job_o`` (19)
+     - 22,454
+     - +217
+     - +650
+     - ``bi_new_valid_i`` to ``buf_rsv_req_o`` (17)
    * - ``dhn_ingress``
      - 5,521
      - 876
@@ -401,21 +401,27 @@ with the compare in F5, and ``bi_line_i`` itself has +980 ps.
 The split of F4 and F5 holds at synthesis. The region filter's covering
 choice (``choice_o``, +485 ps) meets the pipeline's ``choice_i`` with at
 least +772 ps, and the commit path from the pipeline through the filter and
-back has at least +907 ps. The F0 pick leaves the POC about 1,010 ps after
-the clock (``op_o``, 20 levels) and meets the pipeline's ``op_i`` with at
-least +584 ps.
+back has at least +907 ps. The F0 pick leaves the POC about 1,016 ps after
+the clock (``op_o``, 19 levels) and meets the pipeline's ``op_i`` with at
+least +577 ps.
 
-The thinnest path between units is the allocation-cycle region match. Its
-result now goes into a POC register, which raised ``region_hit_i`` from
-+971 to +1,080 ps, but the I/O admission put the 2:1 choice of the request
-in front of ``region_line_o``, which fell from +774 to +585 ps. The bound is
-now 585 + 399 + 1,080 - 2,086 = -22 ps before wires, with the region
-filter's figure from its last run. By its logic the path is shorter than
-that. The worst path to ``region_line_o`` is three gates of the choice
-followed by a chain of five buffers (about 290 ps), which abc built for the
-64 CAM compares that share the allocation line, so the output port sits at
-the far end of a fan-out chain that placement will rebuild as a tree. This
-path must be checked again when the slice is timed whole or laid out.
+The thinnest path between units is the region match, in which a line leaves
+the POC on ``region_line_o``, passes the region filter's lookup and comes
+back on ``region_hit_i`` in the same cycle. The POC has two such ports, one
+for the allocation line and one for the line of an entry that slept. The
+allocation line used to leave through the same 2:1 choice of the request
+that feeds the CAM, the entry registers and the BI compares, so abc put
+``region_line_o`` at the end of a chain of five buffers (about 290 ps) and
+the bound was 585 + 399 + 1,080 - 2,086 = -22 ps before wires.
+``dhn_poc_io`` now keeps its own copy of the source choice for the region
+port. The copy is two flops, stored inverted because Yosys merges flops
+that have equal inputs. ``make synth-dhn_poc`` now gives +780 ps on
+``region_line_o`` and +1,130 ps on ``region_hit_i`` in Full-map, so both
+ports have at least 780 + 399 + 1,130 - 2,086 = +223 ps before wires. In
+Pointer the figures are +786 and +1,085 ps, for at least +184 ps. The worst
+bit of ``region_line_o`` is now on the second port, where the lookup
+scheduler's index selects one of the 64 entry lines. These paths must still
+be checked when the slice is timed whole or laid out.
 
 Layout
 ======
@@ -466,10 +472,12 @@ builds, after the write data copies, the folded partial tag, the F4 BI
 compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
 ``dhn_poc``, ``dhn_victim_bi`` and ``dhn_pm`` rows of both builds come from
 ``make synth-dhn_poc``, ``make synth-dhn_victim_bi`` and
-``make synth-dhn_pm`` on the present RTL (the POC with the I/O admission and
-the registered region result, the tracker with the new victim count, and
-power and maintenance with the walks). The other Full-map rows predate those
-changes. The other Pointer rows were run with
+``make synth-dhn_pm`` on the present RTL (the POC with the region port's own
+source choice and the entry table in ``dhn_poc_store``, the tracker with the
+new victim count, and power and maintenance with the walks). The
+``dhn_region_filter`` rows of both builds come from a new
+``make synth-dhn_region_filter``, which gave the same figures as before.
+The other Full-map rows predate those changes. The other Pointer rows were run with
 ``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. The slice top level
 has not been synthesized. ``make pnr`` has been run on
 ``dhn_victim_bi`` only. ``dhn_poc`` and ``dhn_region_filter`` do not shrink

@@ -62,7 +62,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Drain test timing | `top_full_drain_traffic`, `top_ptr_drain_traffic` | The test requires at least one quiet point, where it checks the invariants, to fall inside the drain. The Pointer run ends with no quiet point inside the drain, and the Full-map run failed the same way on this landing's tree before the final merge and passed on the final one. The drain itself completes and every check that ran passed. |
 | The 64-agent Pointer mix is not in `make test` | none (`make measure`, test `top_ptr64_mix`) | Its build is one 32 MB C++ file that took over half an hour at `-Os` and was stopped, so the test runs with the long measurements in `make measure` and has not been run to its end. Splitting the generated C++ or building it with less optimization has not been tried. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.359 in the full run before the final merge, with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.434. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
-| Timing of the allocation-cycle region match | none (`make synth-dhn_poc`) | `dhn_poc` meets timing alone in both builds, but the path from its `region_line_o` (+585 ps) through the region filter's lookup (+399 ps) to its `region_hit_i` (+1,080 ps) has a bound of -22 ps before wires. About 290 ps of it is a chain of five buffers that abc built for the 64 CAM compares on the allocation line, which placement rebuilds as a tree. The slice has not been timed whole or laid out, so the path is not settled. |
 | CI time is above its aims | none | Lint, test and elab take well over ten minutes on 8 cores, mostly in compiling the shipped-size and small top-level builds, and the whole of CI well over half an hour, mostly in mutant builds. See Building and testing. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 | No I/O read of a damaged entry at the top level | none | Finding M-4 of the protocol models is covered by the model run only. |
