@@ -57,7 +57,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 |---|---|---|
 | The tag-read runs at 32 and 16 registers have not been rerun since the invariant check was fixed | none (`make measure`, tests `measure_filter_r32`, `measure_filter_r16`) | With seed 24 each tag-read run failed one automatic quiet-point check, in the reset that follows the pages stream. The check ran while the init walk was still clearing the directory, so it read entries left from before the reset. It now waits for the first REQ credit after a reset, which the slice sends when the walk has ended, and `measure_filter_r64` passes with seven quiet-point checks. The 32- and 16-register runs have not been rerun. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.354 in the full run (`make measure`), with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.435. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
-| Timing of the allocation-cycle region match | none (`make synth-dhn_poc`) | `dhn_poc` meets timing alone in both builds, but the path from its `region_line_o` (+585 ps) through the region filter's lookup (+399 ps) to its `region_hit_i` (+1,080 ps) has a bound of -22 ps before wires. About 290 ps of it is a chain of five buffers that abc built for the 64 CAM compares on the allocation line, which placement rebuilds as a tree. The slice has not been timed whole or laid out, so the path is not settled. |
 | CI time is not known to meet its aims | none | The last run of `.ci/run`, before the build changes, took well over ten minutes for lint, test and elab and well over half an hour in all. A top-level build now takes about half the CPU time or less and spreads over the cores, but the whole of CI has not been timed since. See Building and testing. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 
