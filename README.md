@@ -39,7 +39,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles in both builds (ReadShared on S and on I, ReadUnique on I). Every atomic on I took 9 cycles in the last `make test` run | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, test `top_full_latency_atomic` |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | Missed. 0.354 lines a cycle with 16 requests per agent, 0.357 with 8, 0.439 with 4, and 0.435 with 16 when the agents' streams start on different sets. The short form gave 0.346 over 5,000 cycles with 16 requests per agent in the last `make test` run | `make measure`, tests `measure_bandwidth`, `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger`; `make test`, test `top_full_bandwidth_short` (a listed known issue) |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.4% as 4 KiB pages scattered at random. The short forms, with 3,072 lines per agent, gave 86.3%, 86.3% and 85.7% in the last `make test` run | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | At 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). The 32- and 16-register figures come from runs that failed an invariant check in a reset (Known issues) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | At 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). All three runs pass | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,079 snoops. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,622 of 140,602 snoops (14.0%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
@@ -55,9 +55,9 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| The tag-read runs at 32 and 16 registers have not been rerun since the invariant check was fixed | none (`make measure`, tests `measure_filter_r32`, `measure_filter_r16`) | With seed 24 each tag-read run failed one automatic quiet-point check, in the reset that follows the pages stream. The check ran while the init walk was still clearing the directory, so it read entries left from before the reset. It now waits for the first REQ credit after a reset, which the slice sends when the walk has ended, and `measure_filter_r64` passes with seven quiet-point checks. The 32- and 16-register runs have not been rerun. |
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.354 in the full run (`make measure`), with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.435. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
 | CI time is not known to meet its aims | none | The last run of `.ci/run`, before the build changes, took well over ten minutes for lint, test and elab and well over half an hour in all. A top-level build now takes about half the CPU time or less and spreads over the cores, but the whole of CI has not been timed since. See Building and testing. |
+| The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 
 ## Repository
@@ -73,7 +73,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, GNU make, Python 3, a C++ compiler and ccache, and for `make model` the Debian package rumur. The ASAP7 checks read the platform's Liberty files from the OpenROAD flow in `$FLOW_HOME`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, GNU make, Python 3, a C++ compiler and ccache, and for `make model` the Debian package rumur. The ASAP7 checks read the platform's Liberty files from the OpenROAD flow in `$FLOW_HOME`.
 
 ```
 make -j8 lint
