@@ -85,8 +85,8 @@ First review
      - The walks skip ways recorded by an active POC entry, as victim choice
        does, and come back to them after that entry completes.
      - Top-level tests ``walk_grant`` (a flush and a drain meeting held
-       CompAcks), ``flush_traffic``, ``drain`` and ``drain_traffic``
-       (pass, ``drain_traffic`` listed while its timing settles).
+       CompAcks), ``flush_traffic``, ``drain`` and ``drain_traffic`` in
+       both builds (pass).
    * - DR-7
      - Way 15 is drained, powered off and re-enabled without being
        initialized. A narrow double-bit error makes the set be rebuilt from
@@ -115,8 +115,8 @@ First review
        figures for all three workloads at 16, 32 and 64 registers. With the
        partial tag folded from every tag bit, ``measure_filter_r64`` avoids
        85.2%, 85.2% and 84.4% on private streaming in its three placements
-       (target met), but the run fails an invariant check in the reset after
-       the pages stream. The short forms in ``make test`` (``tags_contiguous``,
+       (target met), and the 32- and 16-register runs pass as well. The
+       short forms in ``make test`` (``tags_contiguous``,
        ``tags_apart``, ``tags_pages``) avoided 86.3%, 86.3% and 85.7%.
    * - DR-9
      - F0 held a pick over 64 entries, a 64:1 mux of the line and a
@@ -126,8 +126,10 @@ First review
        only picks and checks the set interlock.
      - ``make synth`` per unit at full size. The region lookup round trip in
        the allocation cycle left about 58 ps before wires, so its result is
-       now registered and applied a cycle later. Not synthesized again since,
-       and layout not yet run.
+       now registered and applied a cycle later, and the region filter gets
+       its own copy of the allocation choice. The round trip is now bounded
+       at +223 ps (Full-map) and +184 ps (Pointer) before wires. Layout has
+       not been run.
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
