@@ -44,9 +44,9 @@ First review
        as a hit. A victim's count is decremented only when its BI entry
        completes.
      - Top-level tests ``victim_rs``, ``victim_atomic`` and
-       ``victim_ioread`` (all pass). The mixes with I/O traffic report an
-       I/O write beside a BI of its line, which the README lists as a fault
-       of the reference model.
+       ``victim_ioread`` (all pass). ``io_write_bi`` sends I/O writes at a
+       line around its BI in both builds, with the owner dirty and clean
+       (pass).
    * - DR-3
      - A holds X in M and sends WriteBackFull. An I/O read of X goes first
        with SnpOnce, and A returns the data and drops it as stale. The

@@ -580,7 +580,7 @@ previous tree and from the new one, and so did the region filter's unit
 test. Simulation time stayed within the scatter of the shared machine.
 
 The builds below were compiled from a clean build folder, with
-``VERILATOR_JOBS`` as given, on the 8-core machine while other people's
+``VERILATOR_JOBS`` as given, on the 8-core machine while other
 builds were running (at times two of ours side by side), so the wall-clock
 times are loose and the CPU times are the firmer figure. The figures
 before the change come from the tree just before it.
