@@ -45,7 +45,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.5% of line points and 99.2% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), and all five cover points hit | `make coverage` (the passing top-level tests of both small builds and six unit tests, from the test step of `.ci/run`) |
 
-The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. The models are unchanged, and they were not run again after the far atomics, the I/O ports and the walks were built.
+The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. The models are unchanged and their ten runs passed again on this tree.
 
 Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. Layout (`make pnr`) has been run for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners. The other units have not been laid out.
 
