@@ -24,8 +24,86 @@ Addresses and cycles
 Physical addresses (PA) are 48 bits and lines are 64 bytes. The mesh
 interleaves lines over the eight slices on PA[8:6], so a slice works on the
 39-bit slice-local line number PA[47:9] (``dhn_pkg::LineW``). Every address
-the slice drives is rebuilt as ``{line, slice_id_i, 6'b0}``. The set index is
-line[11:0] (PA[20:9]) and the filter bank is set[1:0].
+the slice drives is rebuilt as ``{line, slice_id_i, 6'b0}``.
+
+The tag is line[38:12] (PA[47:21]). The set index is line[11:0] (PA[20:9])
+XOR a 12-bit hash of the tag, and the filter bank is set[1:0] of the hashed
+index. Tag bit *i* flips the set bits given by bits [31:20] of the low 32 bits
+of (*i* + 1) x 0x9E3779B1 (``dhn_pkg::set_hash``). The hash is linear, so the
+line comes back from the tag and the hashed set by the same XOR
+(``dhn_pkg::line_of``). For example, line 0x1000 (tag 1, PA[20:9] zero) is in
+set 0x3C6. Without the hash, buffers a multiple of 2 MiB apart would put the
+same position of every stream into one set. Because the low tag bits flip high
+set bits too, 16 streams with buffers 4 MiB apart fill the sets about evenly.
+The table gives the mask for each tag bit at 4,096 sets.
+
+.. list-table:: Set hash masks at 4,096 sets
+   :header-rows: 1
+   :widths: 20 20
+
+   * - Tag bit
+     - Set bits flipped
+   * - 0
+     - 9E3
+   * - 1
+     - 3C6
+   * - 2
+     - DAA
+   * - 3
+     - 78D
+   * - 4
+     - 171
+   * - 5
+     - B54
+   * - 6
+     - 538
+   * - 7
+     - F1B
+   * - 8
+     - 8FF
+   * - 9
+     - 2E2
+   * - 10
+     - CC6
+   * - 11
+     - 6A9
+   * - 12
+     - 08D
+   * - 13
+     - A70
+   * - 14
+     - 454
+   * - 15
+     - E37
+   * - 16
+     - 81A
+   * - 17
+     - 1FE
+   * - 18
+     - BE1
+   * - 19
+     - 5C5
+   * - 20
+     - FA8
+   * - 21
+     - 98C
+   * - 22
+     - 36F
+   * - 23
+     - D53
+   * - 24
+     - 736
+   * - 25
+     - 11A
+   * - 26
+     - AFD
+
+A configuration with fewer sets uses the same rule with its own widths: the
+tag is line[38:SetW] and tag bit *i* flips the set bits given by bits
+[31:32-SetW] of (*i* + 1) x 0x9E3779B1. At 16 sets, for example, tag bit 0
+flips set bits 0x9. The partial tag of the narrow array (see `Filter
+ECC`_) folds the tag without the hash, so two lines of one set share a
+partial tag no more often than chance.
 
 We count cycles after a reset as follows. Edge E1 is the first rising edge of
 ``clk_i`` at which ``rst_ni`` is sampled high, and cycle *k* is the clock

@@ -200,6 +200,45 @@ package dhn_pkg;
     return LineW - $clog2(cfg.NumSets);
   endfunction
 
+  // Set hash. Tag bit i flips the set bits given by the top set_w bits of the
+  // low word of (i + 1) * 32'h9E3779B1, so low tag bits also flip high set
+  // bits and streams whose buffers sit a multiple of 2 MiB apart spread over
+  // every set. The map is linear and independent of the partial-tag fold,
+  // and the line comes back from tag and set by the same XOR.
+  localparam int unsigned MaxSetW = 12;
+  localparam logic [31:0] SetHashMultiplier = 32'h9E37_79B1;
+
+  function automatic logic [MaxSetW-1:0] set_hash_mask(int unsigned set_bits, int unsigned tag_bit);
+    logic [31:0] product;
+    product = (tag_bit + 1) * SetHashMultiplier;
+    return MaxSetW'(product >> (32 - set_bits));
+  endfunction
+
+  function automatic logic [MaxSetW-1:0] set_hash(dhn_cfg_t cfg, logic [LineW-1:0] line);
+    logic [MaxSetW-1:0] hash;
+    hash = '0;
+    for (int unsigned i = 0; i < LineW - set_w(cfg); i++) begin
+      if (line[set_w(cfg)+i]) hash ^= set_hash_mask(set_w(cfg), i);
+    end
+    return hash;
+  endfunction
+
+  // Hashed set index of a line, and the line back from its tag and set
+  function automatic logic [MaxSetW-1:0] set_of(dhn_cfg_t cfg, logic [LineW-1:0] line);
+    logic [MaxSetW-1:0] plain;
+    plain = MaxSetW'(line & LineW'((1 << set_w(cfg)) - 1));
+    return plain ^ set_hash(cfg, line);
+  endfunction
+
+  function automatic logic [LineW-1:0] line_of(dhn_cfg_t cfg, logic [LineW-1:0] tag_line,
+                                                logic [MaxSetW-1:0] set);
+    logic [LineW-1:0] line;
+    logic [MaxSetW-1:0] plain;
+    plain = set ^ set_hash(cfg, tag_line);
+    line = tag_line & ~LineW'((1 << set_w(cfg)) - 1);
+    return line | LineW'(plain & MaxSetW'((1 << set_w(cfg)) - 1));
+  endfunction
+
   function automatic int unsigned bank_w(dhn_cfg_t cfg);
     return $clog2(cfg.NumBanks);
   endfunction
