@@ -32,7 +32,7 @@ index. Tag bit *i* flips the set bits given by bits [31:20] of the low 32 bits
 of (*i* + 1) x 0x9E3779B1 (``dhn_pkg::set_hash``). The hash is linear, so the
 line comes back from the tag and the hashed set by the same XOR
 (``dhn_pkg::line_of``). For example, line 0x1000 (tag 1, PA[20:9] zero) is in
-set 0x3C6. Without the hash, buffers a multiple of 2 MiB apart would put the
+set 0x9E3. Without the hash, buffers a multiple of 2 MiB apart would put the
 same position of every stream into one set. Because the low tag bits flip high
 set bits too, 16 streams with buffers 4 MiB apart fill the sets about evenly.
 The table gives the mask for each tag bit at 4,096 sets.
