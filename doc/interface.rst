@@ -403,6 +403,8 @@ both builds. In Full-map only agents 0 to 15 exist.
      - 7
      - Home transaction. 0 to 63 is a POC entry, 64 to 71 a back-invalidation
        entry (``BiTxnBase`` plus its index). The answer carries it back.
+       Grants may also carry 72 to 103, a CompAck table slot
+       (``CompAckTxnBase`` plus its index, see `Retry and credit grants`_).
    * - ``op``
      - 3
      - ``snp_op_e``, see `Snoops`_.
@@ -1037,28 +1039,30 @@ finds no entry and is served as state I, or as a region miss.
 Retry and credit grants
 =======================
 
-The slice has ``PocEntries`` (64) transaction entries. ``IoReservedEntries``
-(2) of them belong to the I/O ports, one each, so agent requests hold at most
-62 entries at once. The ingress takes one REQ flit a cycle. An I/O port uses
-its own entry for its first line request in flight and takes each further
-one from the agents' 62, only while at least two of those stay free and
-unreserved beyond the RetryAcks still owed a PCrdGrant. An entry whose
-request waits only for its CompAck already counts as free in these rules,
-and a request or line request that is given it waits inside the slice until
-that CompAck arrives.
+The ingress takes one REQ flit a cycle into a request queue of
+``ReqQueueDepth`` (128) slots ahead of the transaction entries. Requests leave
+the queue for free entries in the order they were accepted, and an empty
+queue is bypassed, so an idle slice gives a request its entry in the cycle
+after its flit. The slice has ``PocEntries`` (64) transaction entries, of
+which ``IoReservedEntries`` (2) belong to the I/O ports, one each, so agent
+requests hold at most 62 entries at once. An I/O port uses its own entry for
+its first line request in flight and takes each further one from the
+agents' 62, only while at least two of those stay free.
 
-A request with ``allow_retry`` = 1 gets an entry only if, after taking it, at
-least as many entries stay free and unreserved as there are RetryAcks still
-owed a PCrdGrant. Otherwise it gets RetryAck and
-nothing else happens to it. Every RetryAck is followed, sooner or later, by
-exactly one PCrdGrant to the same agent, and each PCrdGrant reserves one
-entry for that agent. When an entry is free and not reserved, the next grant
-goes to the first agent after the one granted last, in increasing agent
-number and wrapping around, that is owed a grant.
+A request with ``allow_retry`` = 1 is taken into the queue only if, after
+taking it, at least as many queue slots stay free and unreserved as there are
+RetryAcks still owed a PCrdGrant. Otherwise it gets RetryAck and nothing else
+happens to it. Every RetryAck is followed, sooner or later, by exactly one
+PCrdGrant to the same agent, and each PCrdGrant reserves one queue slot for
+that agent. When a slot is free and not reserved, the next grant goes to the
+first agent after the one granted last, in increasing agent number and
+wrapping around, that is owed a grant. With 16 agents that each keep at most
+8 requests outstanding, Evicts included, the queue and the agents' entries
+hold every request, so Full-map answers no RetryAck.
 
 An agent must answer every PCrdGrant by resending one of its retried requests
 with ``allow_retry`` = 0, and may send ``allow_retry`` = 0 only in that case.
-Such a request always gets the reserved entry. A retried request takes its
+Such a request always gets the reserved slot. A retried request takes its
 place in the line order when its resend is accepted, not when it was first
 sent.
 
@@ -1066,6 +1070,18 @@ The slice sends RetryAck before the PCrdGrant that answers it, but the mesh
 does not keep RSP flits in order, so an agent can see a PCrdGrant before its
 RetryAck. It must count such a grant and use it for the next request that is
 retried.
+
+An entry whose request has sent its last CompData or Comp and waits only for
+the CompAck is handed to a CompAck table of ``CompAckSlots`` (32) slots and
+freed. The table keeps the line's order, so a later request of the line is
+served only after that CompAck has arrived, exactly as if the entry had
+stayed. The grant then carries ``home_txn`` = 72 plus the table slot, and
+``home_txn`` = the entry's index when the table was full as the grant left,
+in which case the entry itself waits for the CompAck. A forwarded CompData
+carries the snoop's ``home_txn``, and its entry also waits for the CompAck
+itself. An agent only returns
+the ``home_txn`` it was given, so the table is seen at the ports only as a
+``home_txn`` above 71 and as fewer RetryAcks.
 
 Where requests meet
 ===================
@@ -1078,17 +1094,18 @@ Where requests meet
      - Outcome
    * - Same line, agent requests
      - Served in the order of their accepted REQ flits on ``req_valid_i``
-       (a RetryAck'd flit has no place until its resend).
+       (a RetryAck'd flit has no place until its resend). A request that
+       waits in the request queue already has its place.
    * - Same line, I/O and agent requests
      - Served one at a time in the order they enter the slice's queue, which
-       the ports do not show. An accepted REQ flit can wait in the ingress
-       for an entry's CompAck, and an I/O burst for its buffer line or its
+       the ports do not show. An accepted REQ flit can wait in the request
+       queue for a free entry, and an I/O burst for its buffer line or its
        last W beat, while the other goes ahead. The order between an I/O
        burst and an agent request of one line is therefore free whenever
        both have been accepted and neither has been served, and the result
        is that of one of the two orders. Agent requests keep their own order
-       around the burst. For example, a credited resend that waits for a
-       CompAck can be served after an I/O read whose AR came later.
+       around the burst. For example, a request that waits in the request
+       queue can be served after an I/O read whose AR came later.
    * - Same line, back-invalidation
      - A BI entry goes ahead of every request of its line that has not yet
        been looked up. It never runs beside a request that has been looked up

@@ -31,8 +31,11 @@ package dhn_pkg;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
 
-  // Home transaction ids: POC entries first, then back-invalidation entries
+  // Home transaction ids: POC entries, back-invalidation entries, then the
+  // CompAck table's slots
   localparam int unsigned BiTxnBase = 64;
+  localparam int unsigned CompAckTxnBase = 72;
+  localparam int unsigned MaxCompAckSlots = 32;
 
   // Configuration
   typedef struct packed {
@@ -43,6 +46,8 @@ package dhn_pkg;
     int unsigned NumBanks;
     int unsigned NumRegions;
     int unsigned PocEntries;
+    int unsigned ReqQueueDepth;
+    int unsigned CompAckSlots;
     int unsigned IoReservedEntries;
     int unsigned BiEntries;
     int unsigned BufLines;
@@ -68,6 +73,8 @@ package dhn_pkg;
       NumBanks: 4,
       NumRegions: 64,
       PocEntries: 64,
+      ReqQueueDepth: 128,
+      CompAckSlots: 32,
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,
@@ -93,6 +100,8 @@ package dhn_pkg;
       NumBanks: 4,
       NumRegions: 64,
       PocEntries: 64,
+      ReqQueueDepth: 128,
+      CompAckSlots: 32,
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,
@@ -119,6 +128,8 @@ package dhn_pkg;
       NumBanks: 4,
       NumRegions: 64,
       PocEntries: 64,
+      ReqQueueDepth: 128,
+      CompAckSlots: 32,
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,
@@ -145,6 +156,8 @@ package dhn_pkg;
       NumBanks: 4,
       NumRegions: 8,
       PocEntries: 16,
+      ReqQueueDepth: 4,
+      CompAckSlots: 4,
       IoReservedEntries: 2,
       BiEntries: 4,
       BufLines: 16,
@@ -170,6 +183,8 @@ package dhn_pkg;
       NumBanks: 4,
       NumRegions: 8,
       PocEntries: 16,
+      ReqQueueDepth: 4,
+      CompAckSlots: 4,
       IoReservedEntries: 2,
       BiEntries: 4,
       BufLines: 16,
