@@ -403,8 +403,6 @@ both builds. In Full-map only agents 0 to 15 exist.
      - 7
      - Home transaction. 0 to 63 is a POC entry, 64 to 71 a back-invalidation
        entry (``BiTxnBase`` plus its index). The answer carries it back.
-       Grants may also carry 72 to 103, a CompAck table slot
-       (``CompAckTxnBase`` plus its index, see `Retry and credit grants`_).
    * - ``op``
      - 3
      - ``snp_op_e``, see `Snoops`_.
@@ -761,11 +759,11 @@ Responses
      - RSP
      - 1
      - 0
-     - One entry is reserved for this agent.
+     - One request queue slot is reserved for this agent.
    * - ``RspComp``
      - RSP
      - 2
-     - POC entry
+     - POC entry or CompAck slot
      - Completion without data. ``state`` is ``StUC`` or ``StUD`` for
        CleanUnique and MakeUnique, ``StI`` for Evict and for a stale
        WriteBackFull.
@@ -789,7 +787,7 @@ Responses
    * - ``DatCompData``
      - DAT
      - 0
-     - POC entry, or the snoop's when forwarded
+     - POC entry or CompAck slot, or the snoop's when forwarded
      - Line data with the granted state, two flits.
    * - ``DatSnpRespData``
      - DAT
