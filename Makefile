@@ -96,7 +96,7 @@ SIM_FLAGS += --output-split-cfuncs $(SIM_SPLIT)
 EXTRA_SIM_FLAGS ?=
 SIM_FLAGS += $(EXTRA_SIM_FLAGS)
 
-.PHONY: help lint lint-common lint-asap7 elab elab-common elab-asap7 test model clean \
+.PHONY: help lint lint-common lint-asap7 elab elab-common elab-asap7 test regress model clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) \
   $(addprefix test-,$(TESTS)) $(addprefix sim-,$(SIM_BUILDS))
 
@@ -109,6 +109,7 @@ help:
 	@echo "make formal  SymbiYosys proofs of the common library"
 	@echo "make coverage  line, branch and cover-point coverage of the tests"
 	@echo "make measure  target measurements at the shipped sizes"
+	@echo "make regress  random top-level tests on 20 seeds, outside CI"
 	@echo "make synth  ASAP7 synthesis and slow-corner timing, unit by unit"
 	@echo "make pnr    ASAP7 layout of each unit at 512 sets, outside CI"
 	@echo "make clean  remove $(BUILD_DIR)/"
@@ -235,6 +236,39 @@ test: $(addprefix test-,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)))
 	done; \
 	if [[ $$((passed + failed)) -eq 0 ]]; then echo "no tests found"; failed=1; fi; \
 	echo "$$known known issues failing (README, Known issues)"; \
+	echo "$$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 ]]
+
+# Seed sweep, outside CI: every random top-level test on REGRESS_SEEDS seeds.
+# The seed plusarg comes ahead of each test's own, so it wins, and each run
+# reuses its test's build.
+REGRESS_SEEDS ?= 20
+REGRESS_TESTS ?= $(filter $(addprefix top_full_,mix mix_coherent reset_traffic reset_coherent reset_io \
+  io_order io_bursts io_bursts_queue accuracy flush drain flush_traffic drain_traffic clock_gates_units) \
+  $(addprefix top_ptr_,mix mix_coherent flush_traffic drain_traffic) top_ptr64_mix,$(TESTS))
+REGRESS_JOBS ?= $(shell nproc)
+
+regress: $(foreach t,$(REGRESS_TESTS),sim-$(call build_of,$(t)))
+	@mkdir -p $(BUILD_DIR)/regress
+	@{ $(foreach t,$(REGRESS_TESTS),for seed in $$(seq 1 $(REGRESS_SEEDS)); do \
+	  echo "$(t) $$seed $(call build_of,$(t))"; done;) } > $(BUILD_DIR)/regress/runs.txt
+	@$(foreach t,$(REGRESS_TESTS),echo '$($(t)_ARGS)' > $(BUILD_DIR)/regress/$(t).args;)
+	@run() { \
+	  test=$$1; seed=$$2; build=$$3; dir=$(abspath $(BUILD_DIR))/regress/$$test.$$seed; \
+	  mkdir -p $$dir; cd $$dir; \
+	  if [[ ! -f $(abspath $(BUILD_DIR))/$$build/build_ok ]]; then echo "FAIL $$test seed $$seed (build)"; \
+	  elif timeout 1800 $(abspath $(BUILD_DIR))/$$build/obj/sim +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      +seed=$$seed $$(cat $(abspath $(BUILD_DIR))/regress/$$test.args) < /dev/null > run.log 2>&1 \
+	    && grep -E '^[0-9]+ passed, [0-9]+ failed' run.log | tail -1 | grep -qE '^[1-9][0-9]* passed, 0 failed'; then \
+	    echo "PASS $$test seed $$seed"; \
+	  else echo "FAIL $$test seed $$seed (see $$dir/run.log)"; fi; }; \
+	export -f run; \
+	xargs -P $(REGRESS_JOBS) -L 1 bash -c 'run "$$@"' _ < $(BUILD_DIR)/regress/runs.txt \
+	  | tee $(BUILD_DIR)/regress/results.txt
+	@passed=$$(grep -c '^PASS' $(BUILD_DIR)/regress/results.txt || true); \
+	failed=$$(grep -c '^FAIL' $(BUILD_DIR)/regress/results.txt || true); \
+	total=$$(wc -l < $(BUILD_DIR)/regress/runs.txt); \
+	if [[ $$((passed + failed)) -ne $$total ]]; then echo "regress: $$total runs, $$((passed + failed)) results"; failed=$$((total - passed)); fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[[ $$failed -eq 0 ]]
 
