@@ -82,7 +82,10 @@ ifneq ($(filter -j%,$(MAKEFLAGS)),)
 SIM_MAKEFLAGS := $(filter-out -j $(VERILATOR_JOBS),$(SIM_MAKEFLAGS))
 SIM_FLAGS += --output-groups $(SIM_GROUPS)
 endif
+# An empty --MAKEFLAGS would take the next option as its value
+ifneq ($(strip $(SIM_MAKEFLAGS)),)
 SIM_FLAGS += --MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))"
+endif
 
 # Verilator writes a large always block as one C++ function, and the
 # compiler's time grows faster than the size of a function, so we split
