@@ -633,6 +633,7 @@ package dhn_pkg;
     req_op_e              op;
     pipe_pass_e           pass;
     logic [LineW-1:0]     line;
+    logic [MaxSetW-1:0]   set;          // set_of(line), kept from allocation
     logic [AgentIdW-1:0]  requester;
     logic                 region_hit;
     logic [MaxAgents-1:0] holders;
@@ -767,6 +768,7 @@ package dhn_pkg;
     logic                    first_pass;
     logic                    narrow_read;
     logic [WayIdxW:0]        wide_ways_read;
+    logic                    victim;
   } pipe_event_t;
 
 endpackage

@@ -213,7 +213,7 @@ module dhn_poc #(
   logic retire_released;
   logic release_fire;
 
-  assign alloc_set = alloc_line[SetW-1:0];
+  assign alloc_set = SetW'(dhn_pkg::set_of(CFG, alloc_line));
   assign result_onehot = decode(result_valid_i, IdxW'(result_i.poc_idx));
   assign result_proceed = result_valid_i && result_i.outcome == OutProceed;
 
@@ -493,6 +493,7 @@ module dhn_poc #(
       entry_pipe_op[entry].op = entry_op[entry];
       entry_pipe_op[entry].pass = pass[entry];
       entry_pipe_op[entry].line = entry_line[entry];
+      entry_pipe_op[entry].set = dhn_pkg::MaxSetW'(entry_set[entry]);
       entry_pipe_op[entry].requester = entry_src[entry];
       entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_hit_q
           : region_hit[entry];

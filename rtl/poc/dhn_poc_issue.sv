@@ -131,7 +131,7 @@ module dhn_poc_issue #(
       last_set_q   <= '0;
     end else begin
       last_valid_q <= fire;
-      last_set_q   <= op_o.line[SetW-1:0];
+      last_set_q   <= op_o.set[SetW-1:0];
     end
   end
 
@@ -163,9 +163,11 @@ module dhn_poc_issue #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  a_issue_unlocked: assert property (fire |-> !set_locked(op_o.line[SetW-1:0], lock_valid_i,
+  a_issue_unlocked: assert property (fire |-> !set_locked(op_o.set[SetW-1:0], lock_valid_i,
                                                            lock_set_i));
-  a_issue_new_set: assert property (fire && last_valid_q |-> op_o.line[SetW-1:0] != last_set_q);
+  a_issue_new_set: assert property (fire && last_valid_q |-> op_o.set[SetW-1:0] != last_set_q);
+  a_issue_hashed_set: assert property (op_valid_o
+      |-> op_o.set[SetW-1:0] == SetW'(dhn_pkg::set_of(CFG, op_o.line)));
   a_issue_index: assert property (op_valid_o |-> op_o.poc_idx == dhn_pkg::PocIdxW'(pick_idx));
   // verilog_format: on
 `endif

@@ -168,7 +168,7 @@ module dhn_poc_store #(
   logic alloc_behind_bi;
   logic alloc_awake;
 
-  assign alloc_set = alloc_line_i[SetW-1:0];
+  assign alloc_set = SetW'(dhn_pkg::set_of(CFG, alloc_line_i));
   assign cam_line = bi_new_valid_i ? bi_new_line_i : alloc_line_i;
   assign alloc_onehot = decode(alloc_fire_i, spare_idx_q);
 

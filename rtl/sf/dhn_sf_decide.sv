@@ -319,6 +319,6 @@ module dhn_sf_decide #(
 
   // Not needed for the decision
   logic unused_fields;
-  assign unused_fields = ^{op_i.poc_idx, op_i.line};
+  assign unused_fields = ^{op_i.poc_idx, op_i.line, op_i.set};
 
 endmodule

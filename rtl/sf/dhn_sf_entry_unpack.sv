@@ -16,13 +16,17 @@ module dhn_sf_entry_unpack #(
   localparam int unsigned CountW = dhn_sf_pkg::PointerCountW;
   localparam int unsigned FieldLsb = TagW + 3 + CountW;
 
+  // Line from the tag and the hashed set
+  logic [dhn_pkg::LineW-1:0] line;
+  assign line = dhn_pkg::line_of(CFG, {payload_i[TagW-1:0], SetW'(0)}, dhn_pkg::MaxSetW'(set_i));
+
   if (CFG.PointerDir) begin : g_pointer
     logic coarse;
     assign coarse = payload_i[TagW+2];
 
     always_comb begin
       entry_o = '0;
-      entry_o.line = {payload_i[TagW-1:0], set_i};
+      entry_o.line = line;
       entry_o.state = dhn_pkg::dir_state_e'(payload_i[TagW+:2]);
       entry_o.coarse = coarse;
       entry_o.count = payload_i[TagW+3+:CountW];
@@ -34,7 +38,7 @@ module dhn_sf_entry_unpack #(
   end else begin : g_full
     always_comb begin
       entry_o = '0;
-      entry_o.line = {payload_i[TagW-1:0], set_i};
+      entry_o.line = line;
       entry_o.state = dhn_pkg::dir_state_e'(payload_i[TagW+:2]);
       entry_o.presence[NumAgents-1:0] = payload_i[TagW+2+:NumAgents];
       entry_o.owner[AgentW-1:0] = payload_i[TagW+2+NumAgents+:AgentW];

@@ -252,7 +252,7 @@ module dhn_sf_pipe #(
   logic walk_fire;
   logic walk_turn_q;
 
-  assign op_set = op_i.line[SetW-1:0];
+  assign op_set = op_i.set[SetW-1:0];
   assign walk_set = walk_i.row[SetW-1:0];
   assign walk_writes_only = walk_i.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit};
 
@@ -503,6 +503,7 @@ module dhn_sf_pipe #(
     end
   end
 
+  a_issue_hashed_set: assert property (op_fire |-> op_set == SetW'(dhn_pkg::set_of(CFG, op_i.line)));
   a_issue_unlocked: assert property (op_fire |-> !op_set_locked);
   a_issue_bank_room: assert property (op_fire |-> 32'(inflight[bank_of(op_set)]) < QueueDepth);
   a_issue_not_last: assert property (op_fire && last_issue_valid_q |-> op_set != last_issue_set_q);

@@ -379,18 +379,35 @@ module dhn_sf_resolve #(
   assign vsel_entries_o = way_info;
   assign vsel_candidates_o = f5_wide_i.candidate;
 
-  // Back-invalidation of a victim or a walked entry
+  // Back-invalidation of a victim or a walked entry. We pick the way by the
+  // stage's walk flag rather than the late allocate decision, and rebuild the
+  // line once after the way mux, which keeps the set hash off the decision
+  // path and out of every way.
   logic [NumWays-1:0] moved_way;
+  logic [PayloadW-1:0] moved_payload;
+  entry_t moved_entry;
 
-  assign moved_way = use_victim ? victim_way : walk_way;
+  assign moved_way = f5_i.walk ? walk_way : victim_way;
   assign bi_alloc_valid_o = use_victim || walk_move;
 
+  always_comb begin
+    moved_payload = '0;
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      moved_payload |= moved_way[w] ? f5_wide_i.payload[w] : '0;
+    end
+  end
+
+  dhn_sf_entry_unpack #(
+      .CFG(CFG)
+  ) u_moved_unpack (
+      .payload_i(moved_payload),
+      .set_i    (f5_i.set),
+      .entry_o  (moved_entry)
+  );
 
   always_comb begin
     bi_alloc_o = '0;
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      if (moved_way[w]) bi_alloc_o.entry = way_info[w];
-    end
+    bi_alloc_o.entry = info_of(moved_entry);
     bi_alloc_o.way = way_index(moved_way);
   end
 
@@ -446,6 +463,7 @@ module dhn_sf_resolve #(
     pipe_event_o.first_pass = f5_i.op.pass == dhn_pkg::PassLookup;
     pipe_event_o.narrow_read = f5_i.narrow_read;
     pipe_event_o.wide_ways_read = (WayW + 1)'($countones(f5_narrow_i.read));
+    pipe_event_o.victim = use_victim;
   end
 
   always_comb begin
@@ -485,6 +503,7 @@ module dhn_sf_resolve #(
   a_victim_expected: assert property (use_victim |-> f5_wide_i.victim && second_q);
   a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_i.candidate != '0));
   a_victim_candidate: assert property (use_victim |-> (f5_wide_i.candidate & victim_way) != '0);
+  a_moved_entry: assert property (bi_alloc_valid_o |-> bi_alloc_o.entry == way_info[bi_alloc_o.way]);
   a_region_miss_no_hit: assert property (f5_request && !f5_i.op.region_hit |-> !clean_hit);
   a_walk_left_unmoved: assert property (walk_done_valid_o
       |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0

@@ -410,13 +410,29 @@ module tb_dhn_poc #(
   // ---------------------------------------------------------------------------
   // Helpers
 
+  // Hashed set: tag bit i flips the set bits given by the top SetW bits of
+  // the low word of (i + 1) x 0x9E3779B1
+  function automatic int set_hash(longint tag);
+    int hash = 0;
+    for (int i = 0; tag != 0; i++) begin
+      logic [31:0] product = 32'(i + 1) * 32'h9E3779B1;
+      if (tag % 2 != 0) hash ^= int'(product >> (32 - SetW));
+      tag = tag >> 1;
+    end
+    return hash;
+  endfunction
+
   function automatic int set_of(line_t line);
-    return int'(line[SetW-1:0]);
+    return int'(line[SetW-1:0]) ^ set_hash(longint'(line >> SetW));
+  endfunction
+
+  function automatic line_t line_at(int set, int tag);
+    return line_t'((longint'(tag) << SetW) | longint'(set ^ set_hash(longint'(tag))));
   endfunction
 
   function automatic line_t pool_line(int index);
     // A few tags per set, so chains, full sets and victims all occur
-    return line_t'((index / Sets) * Sets * 5 + (index % Sets) + 32'h100 * Sets);
+    return line_at(index % Sets, (index / Sets) * 5 + 'h100);
   endfunction
 
   function automatic bit in_bi(line_t line, output int index);
@@ -1171,6 +1187,8 @@ module tb_dhn_poc #(
       if (t >= 0) begin
         check(op.line == txns[t].line && op.op == txns[t].op && int'(op.requester) == txns[t].agent,
               "operation fields");
+        check(int'(op.set) == set_of(op.line), $sformatf(
+              "operation set %0h for line %0h", op.set, op.line));
         check(head_of_line(t), $sformatf("txn %0d issued while not first of its line", t));
         check(!txns[t].bi_sleep, $sformatf("txn %0d issued while asleep behind BI", t));
         if (!txns[t].issued_once) issue_cycle[t] = cycle;
@@ -2009,6 +2027,27 @@ module tb_dhn_poc #(
     $display("test retry: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
 
+  // Two agents' lines whose low bits differ but whose hashed sets agree must
+  // not be issued back to back
+  task automatic test_hashed_set();
+    line_t first_line = line_at(5, 'h300);
+    line_t second_line = line_at(5, 'h301);
+    int first;
+    int fail_before = failed;
+    check(first_line[SetW-1:0] != second_line[SetW-1:0], "the two lines differ in their low bits");
+    first = next_txn;
+    new_request(0, ReqReadShared, first_line);
+    new_request(1, ReqReadShared, second_line);
+    wait_idle(1000, "hashed set");
+    check(txns[first].retired && txns[first+1].retired, "both requests of one hashed set complete");
+    check(issue_cycle.exists(first) && issue_cycle.exists(first + 1)
+          && (issue_cycle[first+1] - issue_cycle[first] > 1
+              || issue_cycle[first] - issue_cycle[first+1] > 1),
+          "requests of one hashed set are not issued in consecutive cycles");
+    check_quiet("hashed set");
+    $display("test hashed set: %0s", failed == fail_before ? "ok" : "FAILED");
+  endtask
+
   // Owner writes back, completion on the write response
   task automatic test_writeback();
     line_t line = pool_line(9);
@@ -2211,6 +2250,7 @@ module tb_dhn_poc #(
     test_broadcast();
     test_atomic();
     test_retry();
+    test_hashed_set();
     test_reset();
     test_random();
 

@@ -233,8 +233,20 @@ module tb_dhn_sf_pipe #(
   int narrow_error[NumSets];
   int wide_error[NumSets][NumWays];
 
+  // Hashed set: tag bit i flips the set bits given by the top SetW bits of
+  // the low word of (i + 1) x 0x9E3779B1
+  function automatic int set_hash(longint tag);
+    int hash = 0;
+    for (int i = 0; tag != 0; i++) begin
+      logic [31:0] product = 32'(i + 1) * 32'h9E3779B1;
+      if (tag % 2 != 0) hash ^= int'(product >> (32 - SetW));
+      tag = tag >> 1;
+    end
+    return hash;
+  endfunction
+
   function automatic int set_of(longint line);
-    return int'(line % longint'(NumSets));
+    return int'(line % longint'(NumSets)) ^ set_hash(line >> SetW);
   endfunction
 
   // Partial tag: the tag folded by XOR into six bits
@@ -804,6 +816,7 @@ module tb_dhn_sf_pipe #(
       op.op <= o.kind;
       op.pass <= o.pass;
       op.line <= LineW'(o.line);
+      op.set <= MaxSetW'(set_of(o.line));
       op.requester <= AgentIdW'(o.requester);
       op.region_hit <= (o.pass == PassRewrite) || presenting_hit;
       op.holders <= o.holders;
@@ -1323,7 +1336,7 @@ module tb_dhn_sf_pipe #(
 
   // A line of a given set, with a chosen tag
   function automatic longint line_at(int set, int tag);
-    return (longint'(tag) << SetW) | longint'(set);
+    return (longint'(tag) << SetW) | longint'(set ^ set_hash(longint'(tag)));
   endfunction
 
   function automatic mentry_t entry_of(longint line);
@@ -1712,7 +1725,7 @@ module tb_dhn_sf_pipe #(
       last_issue_valid <= 1'b0;
     end else begin
       last_issue_valid <= (op_valid && op_ready) || (walk_valid && walk_ready);
-      last_issue_set   <= (op_valid && op_ready) ? op.line[SetW-1:0] : walk.row[SetW-1:0];
+      last_issue_set   <= (op_valid && op_ready) ? op.set[SetW-1:0] : walk.row[SetW-1:0];
       // Track each operation's stage to know the exclusion answer of its F4
       foreach (order[i]) begin
         if (ops[order[i]].status == OpInFlight) begin
@@ -1728,7 +1741,7 @@ module tb_dhn_sf_pipe #(
         ops[slot_owner[int'(op.poc_idx)]].excl_recorded = 1'b0;
         ops[slot_owner[int'(op.poc_idx)]].status = OpInFlight;
         ops[slot_owner[int'(op.poc_idx)]].region_hit = op.region_hit;
-        check(!set_locked(int'(op.line[SetW-1:0])), "issued into a locked set");
+        check(!set_locked(int'(op.set[SetW-1:0])), "issued into a locked set");
       end
       if (walk_done_valid) handle_walk_done();
       if (result_valid) prepare_result();
