@@ -308,6 +308,7 @@ module dhn_pm #(
       .low_wm_i   (low_wm),
       .high_wm_i  (high_wm),
       .min_ways_i (min_ways),
+      .victim_i   (pipe_event_i.victim),
       .clear_o    (auto_clear),
       .set_o      (auto_set)
   );

@@ -1,6 +1,7 @@
 // Automatic way control. While the ways are settled and no flush is in
 // progress, it drains the highest enabled way when occupancy falls below
-// LOW_WM entries per enabled way, and enables the lowest disabled way when it
+// LOW_WM entries per enabled way and no allocation has taken a victim for
+// VictimWindow cycles, and enables the lowest disabled way when occupancy
 // rises above HIGH_WM entries per enabled way. The two limits are registered
 // products, one cycle behind WAY_ENABLE, which is harmless because the ways
 // stay unsettled for many cycles after every change.
@@ -20,6 +21,7 @@ module dhn_pm_auto #(
     input logic [WmW-1:0] low_wm_i,
     input logic [WmW-1:0] high_wm_i,
     input logic [MinWaysW-1:0] min_ways_i,
+    input logic victim_i,
 
     output logic [NumWays-1:0] clear_o,
     output logic [NumWays-1:0] set_o
@@ -49,6 +51,26 @@ module dhn_pm_auto #(
     end
   end
 
+  // Victim-free window. It starts full after reset, since no allocation has
+  // taken a victim yet, so an idle slice drains as soon as it is settled.
+  localparam int unsigned WindowW = dhn_pm_pkg::VictimWindowW;
+  localparam logic [WindowW-1:0] WindowFull = WindowW'(dhn_pm_pkg::VictimWindow);
+
+  logic [WindowW-1:0] quiet_q;
+  logic quiet;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= WindowFull;
+    end else if (victim_i) begin
+      quiet_q <= '0;
+    end else if (quiet_q != WindowFull) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  assign quiet = quiet_q == WindowFull;
+
   // Decision
   logic below;
   logic above;
@@ -57,7 +79,7 @@ module dhn_pm_auto #(
 
   assign below = CompareW'(occupancy_i) < CompareW'(low_limit_q);
   assign above = CompareW'(occupancy_i) > CompareW'(high_limit_q);
-  assign shrink = auto_i && settled_i && below && MinWaysW'(enabled) > min_ways
+  assign shrink = auto_i && settled_i && below && quiet && MinWaysW'(enabled) > min_ways
       && enabled > CountW'(1);
   assign grow = auto_i && settled_i && !shrink && above && enabled < CountW'(NumWays);
 
@@ -88,6 +110,8 @@ module dhn_pm_auto #(
   a_clear_enabled: assert property ((clear_o & ~want_i) == '0);
   a_set_disabled: assert property ((set_o & want_i) == '0);
   a_keep_one: assert property (clear_o != '0 |-> $countones(want_i) > 1);
+  a_quiet_bound: assert property (quiet_q <= WindowFull);
+  a_no_drain_after_victim: assert property (victim_i |=> clear_o == '0);
   // verilog_format: on
 `endif
 

@@ -77,6 +77,10 @@ module dhn_pm_counters #(
   events_t events_d;
   events_t events_q;
 
+  // Victims feed the automatic way control only
+  logic unused_victim;
+  assign unused_victim = pipe_event_i.victim;
+
   always_comb begin
     events_d = '0;
     events_d.accept_valid = accept_valid_i;

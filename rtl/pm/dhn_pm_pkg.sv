@@ -55,6 +55,10 @@ package dhn_pm_pkg;
   localparam int unsigned RevisitW = 16;
   localparam int unsigned RevisitReset = 64;
 
+  // Cycles without a victim before the automatic controller may drain a way
+  localparam int unsigned VictimWindow = 4096;
+  localparam int unsigned VictimWindowW = $clog2(VictimWindow + 1);
+
   // Clock gates in CLOCK_GATE bit order: the ALU, I/O ports 0 and 1, whose
   // enables leave dhn_pm, and then the walk engine and the BI tracker, which
   // share one bit

@@ -428,6 +428,10 @@ module tb_dhn_pm #(
     expected_count[CntMemWrites] += longint'(mem_write);
   endfunction
 
+  // A victim taken by an allocation, raised for one cycle on request
+  bit victim_request = 1'b0;
+  int unsigned victim_cycle;
+
   // A BI allocation always follows a wake of the tracker's gate
   always @(negedge clk) begin
     logic woken;
@@ -460,6 +464,11 @@ module tb_dhn_pm #(
       model_events();
     end else begin
       idle_events();
+    end
+    if (victim_request) begin
+      pipe_event.victim = 1'b1;
+      victim_request = 1'b0;
+      victim_cycle = cycle;
     end
   end
 
@@ -1705,6 +1714,58 @@ module tb_dhn_pm #(
     read_expect(AddrOccupancy, 32'h0, "OCCUPANCY empty after the automatic test");
   endtask
 
+  // Automatic drains wait until no allocation has taken a victim for 4,096
+  // cycles. Victims 1,000 cycles apart hold every way on, and the first
+  // drain follows the window after the last one.
+  localparam int unsigned VictimWindow = 4096;
+
+  task automatic test_auto_victims();
+    int unsigned drain_cycle = 0;
+    bit drained_early = 1'b0;
+    clear_directory();
+    power_follows = 1'b1;
+    fill_entries(100, 16'h00FF);
+    apb_write(AddrLowWm, 32'd10);
+    apb_write(AddrHighWm, 32'hFFFF);
+    apb_write(AddrMinWays, 32'd12);
+    victim_request = 1'b1;
+    apb_write(AddrCtrl, 32'h4);
+    for (int i = 0; i < 12_000; i++) begin
+      if (i % 1000 == 999) victim_request = 1'b1;
+      @(negedge clk);
+      drained_early |= way_draining != '0 || way_enable != '1;
+    end
+    check(!drained_early, "no drain while victims come every 1,000 cycles");
+
+    // Last victim, then the window
+    victim_request = 1'b1;
+    @(negedge clk);
+    for (int i = 0; i < VictimWindow + 64 && drain_cycle == 0; i++) begin
+      @(negedge clk);
+      if (way_draining != '0) drain_cycle = cycle;
+    end
+    check(drain_cycle != 0, "a drain once the victims stop");
+    check(drain_cycle - victim_cycle > VictimWindow, $sformatf(
+          "first drain %0d cycles after the last victim, not before the window",
+          drain_cycle - victim_cycle
+          ));
+    check(drain_cycle - victim_cycle <= VictimWindow + 8, $sformatf(
+          "first drain %0d cycles after the last victim, within 8 of the window",
+          drain_cycle - victim_cycle
+          ));
+    check(way_draining == 16'h8000, "the highest way drains first");
+
+    apb_write(AddrCtrl, 32'h0);
+    apb_write(AddrLowWm, 32'h0);
+    apb_write(AddrMinWays, 32'h1);
+    apb_write(AddrWayEnable, 32'hFFFF);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows + DrainLimit,
+             "every way on after the victim test");
+    clear_directory();
+    cycles(4);
+    read_expect(AddrOccupancy, 32'h0, "OCCUPANCY empty after the victim test");
+  endtask
+
   // Walk engine and BI tracker gates, and the gated-cycle counters
   int unsigned bi_edges;
   always @(posedge bi_clk) bi_edges++;
@@ -1792,6 +1853,7 @@ module tb_dhn_pm #(
     test_power_good_missing();
     test_walk_order();
     test_auto();
+    test_auto_victims();
     test_carry();
     test_reset_mid_walk();
 
