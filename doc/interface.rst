@@ -1429,14 +1429,21 @@ In automatic mode (CTRL.AUTO_WAYS = 1) the controller acts whenever no walk
 is running or queued and every way is where WAY_ENABLE puts it, so no way is
 draining or waiting for power-good. A way held by a damaged entry counts as
 being where a clear bit puts it. Let E be the number of set bits of
-WAY_ENABLE and N the value of OCCUPANCY. If N < LOW_WM x E and E > MIN_WAYS,
-it clears the highest set bit of WAY_ENABLE. Otherwise, if N > HIGH_WM x E
+WAY_ENABLE and N the value of OCCUPANCY. If N < LOW_WM x E, E > MIN_WAYS,
+and no allocation has taken a victim in the last 4,096 cycles, it clears the
+highest set bit of WAY_ENABLE. Otherwise, if N > HIGH_WM x E
 and E < NumWays, it sets the lowest clear bit. Values of MIN_WAYS below 1 act as 1. LOW_WM and HIGH_WM are thus
 entries per enabled way, and software must keep LOW_WM below HIGH_WM. For
 example, with LOW_WM = 10, HIGH_WM = 20 and MIN_WAYS = 12, an occupancy of 100
 drains ways 15, 14, 13 and 12 one after the other. An occupancy of 241 then
 brings way 12 back, and the controller stays at 13 ways while N is between
 130 and 260.
+
+When an allocation takes a victim in cycle *k*, the controller clears no bit
+in cycles *k* + 1 to *k* + 4,096. After a reset the controller acts as if the
+last victim was more than 4,096 cycles ago. A victim does not stop a drain
+that has already begun, and it does not hold back the enabling of a way.
+Software that sets the ways directly is not affected.
 
 WAY_DRAINS counts ways whose power-off bit rose at the end of a drain, and
 WAY_ENABLES counts ways that were enabled again after their way init walk.

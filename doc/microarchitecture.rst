@@ -120,6 +120,24 @@ four banks. ``dhn_sf_pipe`` issues operations and walks, keeps the set
 interlock and holds the banks, ``dhn_sf_lookup`` covers F2 to F4, and
 ``dhn_sf_resolve`` covers F5 and F6.
 
+A line's set is its low 12 bits XOR a hash of its tag (``dhn_pkg::set_of``).
+The two low bits of the hashed set pick the bank and the rest pick the row,
+so line 0x1000 (tag 1, low bits zero) is in set 0x9E3, bank 3, row 0x278. The
+interface specification gives the bit map. Without the hash, buffers that sit
+a multiple of 2 MiB apart would put the same position of every stream into
+one set, and the interlock below would pass them one at a time. The POC
+hashes once, when it allocates an entry, and keeps the set beside the line.
+The hash is five XOR2 levels deep (set bit 8 takes 17 tag bits and its own
+line bit) and runs beside the CAM compare of the allocation cycle.
+The set then travels with the operation (``pipe_op_t.set``), so F0, the lock
+compares and the way-exclusion query never hash. The stored tag is the
+unhashed line[38:12], which leaves the tag compare and the partial-tag fold
+as they were. Only a line rebuilt from a stored tag and its set, which is a
+victim or walked entry on its way to the BI tracker, needs
+``dhn_pkg::line_of`` to undo the XOR. F5 picks the moved way's payload first
+and rebuilds that one line, so a single hash sits after the way mux instead
+of one per way.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 88
@@ -786,6 +804,15 @@ occupancy figure, and the products, one cycle behind WAY_ENABLE, are never
 used stale. The hysteresis comes only from the gap between the two
 watermarks. With LOW_WM = 10 and HIGH_WM = 20, a slice at 13 ways holds
 between 130 and 260 entries, drains a way below 130 and adds one above 260.
+
+Low occupancy does not mean the sets in use have room. Streams can fill every
+way of the sets they touch while most other sets are empty, and a drain then
+turns most allocations into victim choices. So the controller also needs
+4,096 cycles (``dhn_pm_pkg::VictimWindow``) without a victim before it drains.
+F5 reports each victim it moves in ``pipe_event_t.victim``, which clears a
+13-bit counter in ``dhn_pm_auto``, and the counter saturates at the window.
+It leaves reset full, because no allocation has taken a victim yet, so an
+idle slice drains as before. Adding ways is not held back by victims.
 
 Clock gates
 -----------
