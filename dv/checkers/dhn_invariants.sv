@@ -24,13 +24,14 @@ module dhn_invariants #(
     int region;
   } entry_t;
 
-  // Fields from the tag (bit 0) up to the region index
+  // Fields from the tag (bit 0) up to the region index. The entry keeps the
+  // unhashed tag, so the line comes back through the set hash.
   function automatic entry_t decode(int set, logic [127:0] word);
     entry_t entry;
     int position = 0;
     logic [23:0] sharers;
     int pointers;
-    entry.line = line_t'({word[position+:TagW], SetW'(set)});
+    entry.line = line_in_set(line_t'(word[position+:TagW]) << SetW, set, SetW);
     position += TagW;
     entry.state = dir_state_e'(word[position+:2]);
     position += 2;
@@ -131,7 +132,7 @@ module dhn_invariants #(
                            copies.valid));
       end
       if ($countones(copies.dirty) > 1) tb_error($sformatf("%s: line %0h dirty in %0h", when, line, copies.dirty));
-      if (int'(line[SetW-1:0]) == skip_set || damaged_sets.exists(int'(line[SetW-1:0]))) continue;
+      if (set_index(line, SetW) == skip_set || damaged_sets.exists(set_index(line, SetW))) continue;
       if (bi_lines.exists(line)) continue;
       if (!entries.exists(line)) begin
         tb_error($sformatf("%s: line %0h is held by agents %s and has no directory entry", when, line,

@@ -64,6 +64,36 @@ package dhn_tb_pkg;
     return line_t'(addr[PaW-1:LineOffW+SliceIdW]);
   endfunction
 
+  // Set index of a line with set_bits of set. The tag is the line above the
+  // set bits, and tag bit i flips the set bits given by the top set_bits of
+  // the low word of (i + 1) x 0x9E3779B1.
+  localparam logic [31:0] SetHashFactor = 32'h9E37_79B1;
+
+  function automatic int unsigned set_flips(int unsigned set_bits, int unsigned tag_bit);
+    logic [31:0] product = 32'(tag_bit + 1) * SetHashFactor;
+    return int'(product >> (32 - set_bits));
+  endfunction
+
+  function automatic int unsigned tag_hash(line_t line, int unsigned set_bits);
+    int unsigned flips = 0;
+    for (int unsigned tag_bit = 0; tag_bit < LineW - set_bits; tag_bit++) begin
+      if (line[set_bits+tag_bit]) flips ^= set_flips(set_bits, tag_bit);
+    end
+    return flips;
+  endfunction
+
+  function automatic int set_index(line_t line, int unsigned set_bits);
+    int unsigned low = int'(line & ((line_t'(1) << set_bits) - 1));
+    return int'(low ^ tag_hash(line, set_bits));
+  endfunction
+
+  // The line with the tag of tag_line that falls in the given set
+  function automatic line_t line_in_set(line_t tag_line, int set, int unsigned set_bits);
+    line_t low_mask = (line_t'(1) << set_bits) - 1;
+    line_t flips = line_t'(tag_hash(tag_line, set_bits));
+    return (tag_line & ~low_mask) | ((line_t'(set) ^ flips) & low_mask);
+  endfunction
+
   // Content of a line that was never written, a splitmix64 stream on its number
   function automatic logic [63:0] mix64(logic [63:0] value);
     logic [63:0] z;

@@ -63,7 +63,7 @@
     push_store_full(0, kept, 64'h1111);
     settle();
     apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
-    u_invariants.damaged_sets[int'(kept[SetW-1:0])] = 1'b1;
+    u_invariants.damaged_sets[line_set(kept)] = 1'b1;
     push_evict(0, kept);
     settle();
     load(1 % NumAgents, kept);
@@ -71,7 +71,7 @@
     store(1 % NumAgents, lost);
     fixed_mesh(6);
     apb_write_reg(RegEccInject, 32'h7);
-    u_invariants.damaged_sets[int'(lost[SetW-1:0])] = 1'b1;
+    u_invariants.damaged_sets[line_set(lost)] = 1'b1;
     push_read_unique(0, lost);
     cycles(2);
     push_evict(1 % NumAgents, lost);

@@ -378,15 +378,15 @@
     apb_write_reg(RegEccInject, 32'h7);
     load(owner, line);
     apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
-    u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
+    u_invariants.damaged_sets[line_set(line)] = 1'b1;
 
     io_read_line(0, line);
     settle();
     tb_check(ref_model::broadcasts > broadcasts, "an I/O read of the damaged entry was not broadcast");
     tb_check(dhn_tb_top.irq === 1'b1, "irq_o is low after an uncorrectable error");
     apb_read(RegEccLog, data);
-    tb_check(data[0] && data[1] && data[2] && data[31:16] == 16'(line[SetW-1:0]),
-             $sformatf("ECC_LOG %08h after an uncorrectable wide error in set %0d", data, line[SetW-1:0]));
+    tb_check(data[0] && data[1] && data[2] && data[31:16] == 16'(line_set(line)),
+             $sformatf("ECC_LOG %08h after an uncorrectable wide error in set %0d", data, line_set(line)));
     apb_read(RegEccUncorrCount, data);
     tb_check(data != 0, "ECC_UNCORR_COUNT is zero after an uncorrectable error");
     apb_read(RegIrqStatus, data);

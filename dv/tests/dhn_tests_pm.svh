@@ -458,11 +458,16 @@
   task automatic test_flush_traffic();
     int anchor_agent = NumAgents - 1;
     int unsigned half = CFG.NumSets / 2;
+    line_t traffic_base = (line_t'(1) << 28) + line_t'(CFG.NumSets);
+    bit reached[int];
     line_t anchors[$];
     bit held[line_t];
     int unsigned rounds = arg_int("rounds", 3);
 
-    for (int set = half; set < CFG.NumSets; set++) begin
+    // The traffic's lines share one tag, so they reach exactly half the sets
+    for (int unsigned index = 0; index < half; index++) reached[line_set(traffic_base + line_t'(index))] = 1'b1;
+    for (int set = 0; set < CFG.NumSets; set++) begin
+      if (reached.exists(set)) continue;
       for (int way = 0; way + 1 < CFG.NumWays; way++) begin
         line_t line = fresh(set);
         anchors.push_back(line);
@@ -471,7 +476,7 @@
       end
     end
     settle();
-    dhn_tb_top.start_traffic(arg_int("ops", 300), (line_t'(1) << 28) + line_t'(CFG.NumSets), half, 1'b0);
+    dhn_tb_top.start_traffic(arg_int("ops", 300), traffic_base, half, 1'b0);
     traffic[anchor_agent].enable = 1'b0;
     cycles(300);
     void'(flush_snapshot());

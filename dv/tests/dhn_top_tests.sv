@@ -113,6 +113,11 @@ module dhn_top_tests #(
     u_invariants.damaged_sets.delete();
   endtask
 
+  // Hashed set of a line in this build
+  function automatic int line_set(line_t line);
+    return set_index(line, SetW);
+  endfunction
+
   // Fresh lines, spread over the sets or in one chosen set
   int unsigned next_line[int];
 
@@ -120,12 +125,40 @@ module dhn_top_tests #(
     int chosen = (set >= 0) ? set : $urandom_range(CFG.NumSets - 1, 0);
     int unsigned index = next_line.exists(chosen) ? next_line[chosen] : 0;
     next_line[chosen] = index + 1;
-    return (line_t'(1) << 30) + (line_t'(index) << SetW) + line_t'(chosen);
+    return line_in_set((line_t'(1) << 30) + (line_t'(index) << SetW), chosen, SetW);
   endfunction
 
-  // Lines of one set that share their folded partial tag, for step below 64
+  // Lines of one set that share their folded partial tag, for step below 64.
+  // The fold is taken over the unhashed tag, so tag bits j and j + 6 flip
+  // together and the set bits are then put back to the line's own set.
   function automatic line_t alias_of(line_t line, int unsigned step);
-    return line ^ (line_t'((step << PartialTagW) | step) << SetW);
+    line_t tag_flips = line_t'((step << PartialTagW) | step) << SetW;
+    return line_in_set(line ^ tag_flips, line_set(line), SetW);
+  endfunction
+
+  // Set hash masks at 4,096 sets, two example lines, and the round trip
+  // through line_in_set in this build
+  localparam logic [11:0] SetFlipTable[27] = '{
+      12'h9E3, 12'h3C6, 12'hDAA, 12'h78D, 12'h171, 12'hB54, 12'h538, 12'hF1B, 12'h8FF,
+      12'h2E2, 12'hCC6, 12'h6A9, 12'h08D, 12'hA70, 12'h454, 12'hE37, 12'h81A, 12'h1FE,
+      12'hBE1, 12'h5C5, 12'hFA8, 12'h98C, 12'h36F, 12'hD53, 12'h736, 12'h11A, 12'hAFD
+  };
+
+  function automatic void check_set_hash();
+    int unsigned wrong = 0;
+    foreach (SetFlipTable[tag_bit]) wrong += (set_flips(12, tag_bit) != SetFlipTable[tag_bit]);
+    tb_check(wrong == 0, $sformatf("%0d set hash masks differ from the table at 4,096 sets", wrong));
+    tb_check(set_index(line_t'('h1000), 12) == 'h9E3 && set_flips(4, 0) == 'h9,
+             "the set hash misses its worked examples");
+    wrong = 0;
+    for (int trial = 0; trial < 64; trial++) begin
+      line_t line = {$urandom, $urandom} & ((line_t'(1) << LineW) - 1);
+      int set = $urandom_range(CFG.NumSets - 1, 0);
+      line_t placed = line_in_set(line, set, SetW);
+      wrong += (line_set(placed) != set || (placed >> SetW) != (line >> SetW));
+      wrong += (line_in_set(line, line_set(line), SetW) != line);
+    end
+    tb_check(wrong == 0, $sformatf("%0d lines placed through the set hash missed their set", wrong));
   endfunction
 
   function automatic longint row_count(string row);
@@ -447,16 +480,17 @@ module dhn_top_tests #(
   // is one bit away from a filler line and widens that line's register while
   // Z's register frees. Both are counted at the region filter's commit port.
   //
-  // The tags are chosen so that each widening has exactly one cheapest
-  // register. Z and the mates of its set are two bits apart, V is two bits
-  // from each of them and one from D, and the fillers sit in sets at least
-  // two bits away, so the tie-break by register index never decides.
+  // Z, V and the mates of their set differ in a few low tag bits, and D and
+  // W are one set bit away from V and from Z or a filler. The set hash adds
+  // set bits to each tag difference, so the other distances depend on the
+  // build and a widening can have more than one cheapest register.
   function automatic longint widen_hits(int variant);
     return (variant == 0) ? u_invariants.zero_and_widen_same : u_invariants.free_and_widen;
   endfunction
 
   function automatic line_t widen_line(int round, int unsigned tag, int set);
-    return (line_t'(1) << 29) + (line_t'(round) << (SetW + 6)) + (line_t'(tag) << SetW) + line_t'(set % CFG.NumSets);
+    return line_in_set((line_t'(1) << 29) + (line_t'(round) << (SetW + 6)) + (line_t'(tag) << SetW), set % CFG.NumSets,
+                       SetW);
   endfunction
 
   localparam int unsigned MateTags[3] = '{'b000011, 'b000101, 'b000110};
@@ -590,13 +624,13 @@ module dhn_top_tests #(
     apb_write_reg(RegEccInject, 32'h7);
     load(0, line);
     apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
-    u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
+    u_invariants.damaged_sets[line_set(line)] = 1'b1;
     load(1 % NumAgents, line);
     tb_check(ref_model::broadcasts > broadcasts, "a request on the damaged entry was not broadcast");
     tb_check(dhn_tb_top.irq === 1'b1, "irq_o is low after an uncorrectable error");
     apb_read(RegEccLog, data);
-    tb_check(data[0] && data[1] && data[2] && data[31:16] == 16'(line[SetW-1:0]),
-             $sformatf("ECC_LOG %08h after an uncorrectable wide error in set %0d", data, line[SetW-1:0]));
+    tb_check(data[0] && data[1] && data[2] && data[31:16] == 16'(line_set(line)),
+             $sformatf("ECC_LOG %08h after an uncorrectable wide error in set %0d", data, line_set(line)));
     apb_read(RegEccUncorrCount, data);
     tb_check(data != 0, "ECC_UNCORR_COUNT is zero after an uncorrectable error");
     apb_read(RegIrqStatus, data);
@@ -954,6 +988,7 @@ module dhn_top_tests #(
     req_op_e sweep = ReqEvict;
     known = 1'b1;
     max_errors_printed = arg_int("max_errors", 20);
+    check_set_hash();
     dhn_tb_top.wait_ready();
 
     // Every test runs in a fork of its own, which Verilator compiles as a
