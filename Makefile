@@ -30,6 +30,7 @@ ASAP7_SHAPES := \
   dhn_sram_1p:-GWidth=8:-GDepth=64 \
   dhn_sram_1r1w:-GWidth=256:-GDepth=64:-GMaskW=32 \
   dhn_sram_1r1w:-GWidth=136:-GDepth=64:-GMaskW=1 \
+  dhn_sram_1r1w:-GWidth=197:-GDepth=128:-GMaskW=1 \
   dhn_clock_gate
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fake*.lib) \

@@ -1073,13 +1073,16 @@ An entry whose request has sent its last CompData or Comp and waits only for
 the CompAck is handed to a CompAck table of ``CompAckSlots`` (32) slots and
 freed. The table keeps the line's order, so a later request of the line is
 served only after that CompAck has arrived, exactly as if the entry had
-stayed. The grant then carries ``home_txn`` = 72 plus the table slot, and
-``home_txn`` = the entry's index when the table was full as the grant left,
-in which case the entry itself waits for the CompAck. A forwarded CompData
+stayed. The grant then carries ``home_txn`` = 72 plus the table slot. When
+no slot is ready for it, the grant carries the entry's index instead, and the
+entry itself waits for the CompAck. One slot is kept ready for CompData and
+one for Comp, and a grant that waits to leave while no slot is ready keeps
+the entry's index even if a slot frees meanwhile. The testbench should
+therefore not predict which grants name a slot, but no two grants whose
+CompAck is still owed ever name the same slot or entry. A forwarded CompData
 carries the snoop's ``home_txn``, and its entry also waits for the CompAck
-itself. An agent only returns
-the ``home_txn`` it was given, so the table is seen at the ports only as a
-``home_txn`` above 71 and as fewer RetryAcks.
+itself. An agent only returns the ``home_txn`` it was given, so the table is
+seen at the ports only as a ``home_txn`` above 71 and as fewer RetryAcks.
 
 Where requests meet
 ===================
@@ -1945,11 +1948,13 @@ environment keeps the rules of this document. Let
 * Ls the longest time an agent takes from a SNP flit to the last flit of its
   answer reaching the slice,
 * Lc the longest time a requester takes from the last flit of a grant to its
-  CompAck or last WbData flit reaching the slice, and the longest delay of
-  any credit return,
+  CompAck or last WbData flit reaching the slice, the longest time an agent
+  takes from a PCrdGrant to its resend reaching the slice, and the longest
+  delay of any credit return,
 * k the number of requests and BI entries ahead of the request on its line
   when it is accepted. For an I/O burst, k also counts the earlier bursts of
   the same port that have not completed. For an agent request, k also counts
+  every request ahead of it in the request queue when it is accepted, and
   the I/O bursts of its line that are served before it although they were
   accepted after it (see `Where requests meet`_).
 
@@ -1962,7 +1967,13 @@ cycles::
 counted from its acceptance (the cycle of its accepted REQ flit, or of the AR or
 last W handshake of an I/O burst). For example, with Lm = 200, Ls = 60 and
 Lc = 20 in Full-map, a request with nothing ahead of it completes within
-10,396 cycles. A PCrdGrant follows its RetryAck within T for k = 62.
+10,396 cycles.
+
+A PCrdGrant follows its RetryAck within T for k = 2 j NumAgents, where j is
+the number of PCrdGrants owed to that agent when the RetryAck is sent, its
+own included. Grants go round-robin, so at most j NumAgents grants are sent
+up to and including this one, and each waits at most for one resend and for
+one queued request to be given an entry.
 
 Targets and their measurement
 =============================

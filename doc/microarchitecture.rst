@@ -24,8 +24,9 @@ Units
      - Job
    * - Request ingress
      - ``dhn_ingress``
-     - Takes one REQ flit a cycle, gives it a POC entry or a RetryAck, keeps
-       per-agent retry counts and hands out PCrdGrants round-robin.
+     - Takes one REQ flit a cycle into the 128-slot request queue or answers
+       RetryAck, feeds the POC from the queue in order, and hands out
+       PCrdGrants round-robin.
    * - Region filter
      - ``dhn_region_filter``
      - 64 registers of base, mask and 16-bit count. Two lookup ports, the
@@ -39,9 +40,9 @@ Units
      - Picks the victim in a full set and runs the 8-entry back-invalidation
        tracker, which the drain and flush walks also use.
    * - Point-of-coherence queue
-     - ``dhn_poc``, ``dhn_poc_store``
-     - 64 transaction entries, the line CAM, the per-line sleep chains and
-       the schedulers that feed the other units.
+     - ``dhn_poc``, ``dhn_poc_store``, ``dhn_poc_compack``
+     - 64 transaction entries, the line CAM, the per-line sleep chains, the
+       32-slot CompAck table and the schedulers that feed the other units.
    * - Snoop engine
      - ``dhn_snoop``, ``dhn_dat_in``
      - One SNP flit per target, response counting, and steering of snoop and
@@ -78,7 +79,9 @@ Life of a request
 =================
 
 Take a ReadShared from agent 3 for a line nobody holds. In cycle c0 the flit
-leaves the REQ link FIFO and the ingress gives it an entry. In c1 the POC
+leaves the REQ link FIFO and the ingress takes it into the request queue.
+The queue is empty, so the flit goes straight into the register that feeds
+the POC. In c1 the POC
 writes the entry and, in the same cycle, compares the line with every active
 POC entry (the CAM), with every BI entry, and with the region registers, and
 asks the buffer for a line. The region and BI result is registered at the
@@ -89,7 +92,9 @@ learns in c2 that the line is unheld. It sends its memory read job at once
 (AR request in c3, ARVALID in c4). It still goes through the pipeline once,
 to allocate its directory entry, and CompData leaves only after that entry
 is written and the data is in. An entry picked by F0 in c2 takes the
-registered result directly.
+registered result directly. CompData names a slot of the CompAck table, and
+once it has left, the entry retires into that slot and is free for the next
+request while agent 3's CompAck is still on its way.
 
 Had the line matched an active entry, the new entry would have gone to sleep
 at the tail of that line's chain. A chain is a linked list through the POC
@@ -451,20 +456,96 @@ same idea, because a port returns data in order and must be able to finish
 its oldest request.
 
 Of the 64 POC entries, one is kept for each I/O port and agents use at most
-62. A RetryAck'd agent is owed a PCrdGrant, and grants are handed out
-round-robin as entries free up. Each grant reserves its entry until the
-agent resends with ``allow_retry`` = 0.
+62. ``dhn_poc_io`` counts the agents' pool, and a port takes a further entry
+from it only while at least two of the 62 are free, so the request queue
+always gets the next entry that frees when the pool is nearly full.
 
-An entry is handed back to the ingress as soon as it waits only for its
-CompAck, not when it retires. The PCrdGrant and the resend then travel while
-the CompAck does, instead of after it, and an agent that reuses its request
-slot on CompData finds an entry free instead of getting RetryAck. The POC
-still allocates at most 62 entries to agents and to the lines a port takes
-from the agents' pool, so a request that arrives before the CompAck waits in
-the ingress's admission register for it, and a port's further line request
-waits in the POC. The reserved I/O entries stay free either way. RetryAcks
-queue in the ingress (four deep) apart from the REQ head, so a credited
-resend behind a retried request is not held up by the RSP link.
+Request queue
+=============
+
+Under overload a request waits in the ingress instead of being retried. A
+retry costs a RetryAck and a PCrdGrant on RSP-out and a resend on REQ-in, and
+a streamed line already needs a read and an Evict on REQ-in, so the links
+cannot carry many. The queue has ``ReqQueueDepth`` (128) slots, enough for
+16 agents with 8 requests each, so Full-map answers no RetryAck in normal
+operation.
+
+A slot is any of the three places a queued flit can be. The allocation
+register holds the oldest request and offers it to the POC, the read
+register of the queue RAM holds the next one, and the rest wait in the RAM
+(``dhn_sram_1r1w``, 128 x 197 bits, four ``fakeregfile_128x64`` on ASAP7).
+A flit that arrives while nothing older waits and the allocation register is
+free or being taken goes straight into that register. That bypass is what
+keeps the idle latencies of the budgets. Any other flit is written into the
+RAM, which is read as soon as its read register is empty or being emptied,
+so the queue moves one request a cycle once it is running. A flit accepted
+in c0 that goes into the RAM reaches the allocation stage in c3 at the
+earliest instead of c1, which only happens under load.
+
+The ingress keeps three counts: ``queue_used`` (slots holding a request),
+the slots reserved by PCrdGrants whose resend has not come, and the slots
+that are free and unreserved. A request with ``allow_retry`` = 1 is queued
+only while more slots are free and unreserved than RetryAcks are owed a
+grant, which is the interface's rule. Otherwise it gets RetryAck. RetryAcks
+wait in a four-deep queue apart from the REQ head, so a credited resend
+behind a retried request is not held up by the RSP link. A grant goes out
+when a slot is free and unreserved, round-robin over the agents that are
+owed one, and the resend then takes the reserved slot without any check.
+Grants take the RSP register ahead of RetryAcks, so a stream of retries
+cannot hold them off.
+
+The queue never looks at the line. The CAM, the region lookup and the BI
+compare stay at POC allocation, so a request that waits in the queue has its
+place in the line order from the cycle it was accepted, but is looked up
+against the state it finds when it leaves. The testbench reads
+``u_ingress.queue_used`` to report the queue's occupancy.
+
+CompAck table
+=============
+
+A read-type request is done once its CompData has gone out, except that its
+line must stay ordered until the CompAck comes back, so that a later snoop of
+the line cannot overtake the data. That wait is about 20 cycles and at the
+target about eight entries would sit through it. The CompAck table
+(``dhn_poc_compack``, ``CompAckSlots`` = 32) keeps the line's place instead,
+so the entry can be freed.
+
+The DAT and the RSP grant paths each hold one spare slot. A CompData, or a
+Comp that grants UC or UD, takes its path's spare as it leaves and carries
+``home_txn`` = 72 plus the slot. A spare that is taken is refilled from the
+free slots in the next cycle. A spare changes only while its path presents
+no job or the job is being taken, so a waiting flit keeps its ``home_txn``.
+When the path has no spare, the grant carries the entry index and the entry
+waits for its CompAck as before. Since each path holds its own spare, a
+CompData can find the table full while the RSP path still holds a free slot.
+
+Once the entry has nothing left but the CompAck, it retires through the
+normal retirement scheduler, but instead of waking the next entry of its
+chain it hands its place to the slot. The slot takes the entry's line, its
+recorded way, its next pointer and its tail flag. A newcomer that joins the
+chain in that same cycle is linked behind the slot. The slot's line is
+compared at allocation like the entries' and BI lines, so a later request of
+the line sleeps behind the slot, and its recorded way stays excluded from
+victim choice and from the walks, as the entry's was.
+
+The CompAck frees the slot and wakes the next entry of the chain, which then
+looks the region registers up again as any woken entry does. Sleepers that
+wait on an excluded set try again, as they do when an entry of their set
+retires. A CompAck can also reach a slot before its entry has retired, for
+example when the retirement scheduler is busy. The table then passes it on
+to the entry, which retires in the ordinary way. A CompAck in the very cycle
+the entry retires is handled the same way, and no hand-off takes place.
+
+A CompData that the owner forwards carries the snoop's ``home_txn``, so its
+CompAck comes to the entry, and the entry waits for it as before. Evict,
+WriteBackFull, atomics and I/O requests expect no CompAck and retire as soon
+as their last response has left. The early hand-back of an entry that waits
+only for its CompAck, which the ingress used before the queue, is gone. The
+queue does not count entries, and an entry that would have waited now
+retires into the table.
+
+The testbench reads ``u_poc.compack_used`` (slots bound to a grant, whether
+or not their entry has retired) for the occupancy figures.
 
 Snoop engine, memory and data
 =============================
@@ -612,10 +693,10 @@ ports. The allocation stage feeds the CAM and the region lookup, whose path
 has no room for an arbiter, so the choice is made a cycle ahead into a
 register. Only a request that is already waiting can be chosen, which means
 a port gets the stage at most every other cycle, and the ingress keeps it
-whenever no port is chosen. A port's first entry in use is its reserved one. Further entries
-come from the agents' pool through the ingress, and only while at least two
-entries stay free beyond the PCrdGrants owed, so a port never starves a
-retried agent and an agent never starves a port.
+whenever no port is chosen. A port's first entry in use is its reserved one.
+Further entries come from the agents' pool, only while at least two of its
+entries are free, so a port never takes the last entry from the request
+queue and an agent never starves a port.
 
 The entry already holds the port's buffer line, so a read that is awake and
 misses the region registers sends its memory read when the registered region
@@ -820,21 +901,27 @@ resource a request waits for is itself waiting on a request.
 
 * Snoop responses and snoop data are always sunk. Their buffer line is
   reserved before the snoop goes out, and SnpResp needs no space at all.
-* A full POC answers RetryAck and owes a PCrdGrant. Grants go round-robin
-  over agents with owed grants and each reserves an entry, so no agent
-  starves.
+* REQ flits are always sunk, into the request queue or answered with
+  RetryAck. A queued request waits only for a POC entry, and entries free
+  without waiting on REQ. A RetryAck owes a PCrdGrant, grants go
+  round-robin over the agents that are owed one, and each reserves a queue
+  slot for the resend, so no agent starves.
 * Memory reads issue only with a buffer line reserved, so the memory can
   always deliver its data.
 * The snoop engine has its own queue and SNP credits and never waits on REQ.
   Agents return SNP credits without waiting on their own requests.
-* A request admitted into an entry that still waits for its CompAck waits
-  for that CompAck, which comes on RSP-in and never waits on REQ.
+* CompAcks are always sunk, into their CompAck slot or their entry. A slot
+  waits only for its CompAck, which comes on RSP-in and never waits on REQ.
+  When the table is full the entry waits for the CompAck itself, which is
+  the same wait.
 
 A POC entry waits only on memory, snoop responses, egress credits, a BI
-entry, a buffer line or the entry ahead of it in its chain. Memory, agents
-and egress credits answer by rule. A BI entry waits only on snoop responses
-and memory. The chain is ordered by arrival with BI entries at its head, so
-it has no cycle. Buffer lines are the one pool that could close a loop, and
+entry, a buffer line or the entry or CompAck slot ahead of it in its chain.
+Memory, agents and egress credits answer by rule. A BI entry waits only on
+snoop responses and memory. The chain is ordered by arrival with BI entries
+at its head, so it has no cycle. A slot only ever takes the place of the
+entry it came from, and no BI entry is placed ahead of it, because its way
+is excluded from victim choice and from the walks. Buffer lines are the one pool that could close a loop, and
 the reservation rules above keep every holder able to finish: awake agent
 entries only, with a floor that leaves lines for BI entries, and in-order
 reservation for each I/O port with one line kept for its oldest request.
@@ -863,10 +950,11 @@ Budgets
        credit a cycle and withholds it on 10% of cycles. A withheld credit
        comes back later but its cycle is lost. 62 agent entries are the
        tighter limit: a line holds its entry for about 107 cycles of memory
-       read, about 9 of directory pass ahead of it (almost every line of a
-       stream hits a widened region register), and about 20 waiting for
-       CompAck, about 140 cycles in all, which gives 0.44. 54 agent buffer
-       lines held about 120 cycles give 0.45. The measured figures follow.
+       read and about 9 of directory pass ahead of it (almost every line of
+       a stream hits a widened region register). The 20 cycles of waiting
+       for CompAck move to the CompAck table, so about 116 cycles in all
+       give 0.53. 54 agent buffer lines held about 120 cycles give 0.45. The
+       measured figures follow.
    * - Stage logic
      - About 20 gate levels at the slow corner. A 64-way 39-bit CAM compare,
        the region match and one 64-bit add each fit a stage. A pick over 64
@@ -876,7 +964,9 @@ Budgets
 Read bandwidth as measured
 --------------------------
 
-These figures are means over the 20,000-cycle window of the bandwidth
+The figures below were measured before the request queue and the CompAck
+table, on the design that answered RetryAck at a full POC and handed entries
+back early. They have not been rerun since. These figures are means over the 20,000-cycle window of the bandwidth
 test, from the testbench's occupancy monitor, which reads the POC, ingress,
 buffer and link state through hierarchical references (``make measure``,
 tests ``measure_bandwidth_figures_16``, ``_8``, ``_4`` and ``_stagger``, on

@@ -5,6 +5,8 @@
 // tail of its line's chain or starts awake with its region result. Each entry
 // carries out its own F5 plan through one round-robin scheduler per output. A
 // finished entry retires, one a cycle, and wakes the next entry of its chain.
+// An entry that waits only for a CompAck retires into the CompAck table, which
+// keeps its line's hazard until the CompAck arrives.
 module dhn_poc #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type req_flit_t = dhn_pkg::req_flit_t,
@@ -36,15 +38,11 @@ module dhn_poc #(
     input  logic      alloc_valid_i,
     input  req_flit_t alloc_flit_i,
     output logic      alloc_ready_o,
-    output logic      agent_freed_o,
 
     // I/O ports: admission, entries shared with the agents, completions
     input logic [1:0] io_req_valid_i,
     input io_req_t [1:0] io_req_i,
     output logic [1:0] io_req_ready_o,
-    input logic io_room_i,
-    output logic io_take_o,
-    output logic io_return_o,
     output logic [1:0] io_accept_o,
     output logic [1:0] io_read_done_valid_o,
     output io_done_t [1:0] io_read_done_o,
@@ -111,12 +109,12 @@ module dhn_poc #(
     input  logic      rsp_ready_i,
 
     // From agents
-    input  logic            compack_valid_i,
-    input  logic [IdxW-1:0] compack_idx_i,
-    input  logic            wb_data_valid_i,
-    input  logic [IdxW-1:0] wb_data_idx_i,
-    input  logic [IdxW-1:0] wb_query_idx_i,
-    output logic [BufW-1:0] wb_query_buf_o,
+    input  logic                compack_valid_i,
+    input  logic [HomeTxnW-1:0] compack_home_txn_i,
+    input  logic                wb_data_valid_i,
+    input  logic [    IdxW-1:0] wb_data_idx_i,
+    input  logic [    IdxW-1:0] wb_query_idx_i,
+    output logic [    BufW-1:0] wb_query_buf_o,
 
     // Far-atomics ALU
     output logic                    alu_job_valid_o,
@@ -136,6 +134,9 @@ module dhn_poc #(
 
   localparam int unsigned Agents = CFG.NumAgents;
   localparam int unsigned WayW = WayIdxW;
+  localparam int unsigned SlotW = clog2_min1(CFG.CompAckSlots);
+  localparam int unsigned UsedW = $clog2(CFG.CompAckSlots + 1);
+  localparam int unsigned Ways = CFG.NumWays;
 
   function automatic logic [N-1:0] decode(logic valid, logic [IdxW-1:0] index);
     return valid ? (N'(1) << index) : '0;
@@ -169,7 +170,9 @@ module dhn_poc #(
   logic [N-1:0] wants_dat;
   logic [N-1:0] wants_rsp;
   logic [N-1:0] done;
-  logic [N-1:0] ack_wait;
+  logic [N-1:0] ack_pending;
+  logic [N-1:0] ack_slot_valid;
+  logic [N-1:0][SlotW-1:0] ack_slot;
   logic [N-1:0] mem_write;
   logic [N-1:0] bypass_ok;
   logic [N-1:0] buf_valid;
@@ -210,8 +213,19 @@ module dhn_poc #(
   logic retire_fire;
   logic [IdxW-1:0] retire_idx;
   logic [N-1:0] retire_onehot;
-  logic retire_released;
-  logic release_fire;
+  logic handoff;
+  logic handoff_next_valid;
+  logic [IdxW-1:0] handoff_next;
+  logic handoff_tail;
+  logic [LineW-1:0] retire_line;
+  logic retire_way_valid;
+  logic [WayW-1:0] retire_way;
+  logic alloc_behind_slot;
+  logic alloc_slot_match;
+  logic slot_wake_valid;
+  logic [IdxW-1:0] slot_wake_idx;
+  logic slot_freed_valid;
+  logic [SetW-1:0] slot_freed_set;
 
   assign alloc_set = alloc_line[SetW-1:0];
   assign result_onehot = decode(result_valid_i, IdxW'(result_i.poc_idx));
@@ -232,6 +246,7 @@ module dhn_poc #(
       .alloc_onehot_o      (alloc_onehot),
       .alloc_awake_o       (alloc_awake),
       .alloc_bi_hit_o      (alloc_bi_hit),
+      .alloc_behind_slot_i (alloc_behind_slot),
       .bi_valid_i          (bi_valid_i),
       .bi_line_i           (bi_line_i),
       .bi_new_valid_i      (bi_new_valid_i),
@@ -245,12 +260,20 @@ module dhn_poc #(
       .result_dir_hit_i    (result_i.dir_hit),
       .result_way_i        (result_i.way),
       .done_i              (done),
-      .ack_wait_i          (ack_wait),
       .retire_fire_o       (retire_fire),
       .retire_idx_o        (retire_idx),
       .retire_onehot_o     (retire_onehot),
-      .retire_released_o   (retire_released),
-      .release_fire_o      (release_fire),
+      .handoff_i           (handoff),
+      .handoff_next_valid_o(handoff_next_valid),
+      .handoff_next_o      (handoff_next),
+      .handoff_tail_o      (handoff_tail),
+      .retire_line_o       (retire_line),
+      .retire_way_valid_o  (retire_way_valid),
+      .retire_way_o        (retire_way),
+      .slot_wake_valid_i   (slot_wake_valid),
+      .slot_wake_idx_i     (slot_wake_idx),
+      .slot_freed_valid_i  (slot_freed_valid),
+      .slot_freed_set_i    (slot_freed_set),
       .entry_valid_o       (entry_valid),
       .entry_line_o        (entry_line),
       .entry_set_o         (entry_set),
@@ -273,8 +296,9 @@ module dhn_poc #(
   );
 
   assign alloc_region_hit = region_hit_i[0] || alloc_bi_hit;
-  assign alloc_read = is_atomic(alloc_op)
-      || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
+  assign alloc_read = is_atomic(
+      alloc_op
+  ) || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read;
   assign alloc_io_fast = alloc_fire && alloc_io && alloc_awake && alloc_op == ReqIoRead;
 
@@ -301,10 +325,6 @@ module dhn_poc #(
       .io_req_valid_i    (io_req_valid_i),
       .io_req_i          (io_req_i),
       .io_req_ready_o    (io_req_ready_o),
-      .io_room_i         (io_room_i),
-      .io_take_o         (io_take_o),
-      .io_return_o       (io_return_o),
-      .agent_freed_o     (agent_freed_o),
       .alloc_fire_o      (alloc_fire),
       .alloc_io_o        (alloc_io),
       .alloc_line_o      (alloc_line),
@@ -321,8 +341,6 @@ module dhn_poc #(
       .entry_hold_i      (io_hold),
       .retire_fire_i     (retire_fire),
       .retire_idx_i      (retire_idx),
-      .retire_released_i (retire_released),
-      .release_fire_i    (release_fire),
       .mem_done_valid_i  (mem_done_valid_i),
       .mem_done_i        (mem_done_i),
       .read_done_valid_o (io_read_done_valid_o),
@@ -401,6 +419,18 @@ module dhn_poc #(
       .onehot_o    (bufsel_onehot)
   );
 
+  // Spare CompAck slots of the two grant jobs
+  logic dat_slot_valid;
+  logic [SlotW-1:0] dat_slot;
+  logic dat_slot_waiting;
+  logic dat_slot_bind;
+  logic [IdxW-1:0] dat_slot_entry;
+  logic rsp_slot_valid;
+  logic [SlotW-1:0] rsp_slot;
+  logic rsp_slot_waiting;
+  logic rsp_slot_bind;
+  logic [IdxW-1:0] rsp_slot_entry;
+
   // Memory jobs, buffer release, snoop jobs and Comp or WbGrant responses
   logic [IdxW-1:0] result_idx;
   logic result_bypass;
@@ -457,7 +487,13 @@ module dhn_poc #(
       .rsp_take_o       (rsp_take),
       .rsp_valid_o      (rsp_valid_o),
       .rsp_flit_o       (rsp_flit_o),
-      .rsp_ready_i      (rsp_ready_i)
+      .rsp_ready_i      (rsp_ready_i),
+      .ack_pending_i    (ack_pending),
+      .slot_valid_i     (rsp_slot_valid),
+      .slot_i           (rsp_slot),
+      .slot_waiting_o   (rsp_slot_waiting),
+      .slot_bind_o      (rsp_slot_bind),
+      .slot_bind_entry_o(rsp_slot_entry)
   );
 
   // CompData
@@ -475,11 +511,80 @@ module dhn_poc #(
       .buf_idx_i      (buf_idx),
       .grant_state_i  (grant_state),
       .err_i          (err),
+      .ack_pending_i  (ack_pending),
+      .slot_valid_i   (dat_slot_valid),
+      .slot_i         (dat_slot),
+      .waiting_o      (dat_slot_waiting),
+      .bind_o         (dat_slot_bind),
+      .bind_entry_o   (dat_slot_entry),
       .dat_job_valid_o(dat_job_valid_o),
       .dat_job_o      (dat_job_o),
       .dat_job_ready_i(dat_job_ready_i),
       .dat_take_o     (dat_take)
   );
+
+  // CompAck table
+  logic compack_to_slot;
+  logic [SlotW-1:0] compack_slot;
+  logic slot_ack_valid;
+  logic [IdxW-1:0] slot_ack_idx;
+  logic [Ways-1:0] slot_excl_ways;
+  logic [Ways-1:0] entry_excl_ways;
+  // Sampled by the bandwidth monitor
+  // verilator lint_off UNUSEDSIGNAL
+  logic [UsedW-1:0] compack_used;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign compack_to_slot = compack_valid_i && 32'(compack_home_txn_i) >= CompAckTxnBase;
+  assign compack_slot = SlotW'(32'(compack_home_txn_i) - CompAckTxnBase);
+
+  // An entry that has nothing left but a CompAck retires into its slot,
+  // unless that CompAck arrives in the same cycle.
+  assign handoff = retire_fire && ack_pending[retire_idx] && ack_slot_valid[retire_idx]
+      && !(compack_to_slot && compack_slot == ack_slot[retire_idx]);
+
+  dhn_poc_compack #(
+      .CFG(CFG)
+  ) u_compack (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .dat_spare_valid_o   (dat_slot_valid),
+      .dat_spare_o         (dat_slot),
+      .dat_waiting_i       (dat_slot_waiting),
+      .dat_bind_i          (dat_slot_bind),
+      .dat_bind_entry_i    (dat_slot_entry),
+      .rsp_spare_valid_o   (rsp_slot_valid),
+      .rsp_spare_o         (rsp_slot),
+      .rsp_waiting_i       (rsp_slot_waiting),
+      .rsp_bind_i          (rsp_slot_bind),
+      .rsp_bind_entry_i    (rsp_slot_entry),
+      .handoff_i           (handoff),
+      .handoff_slot_i      (ack_slot[retire_idx]),
+      .handoff_line_i      (retire_line),
+      .handoff_way_valid_i (retire_way_valid),
+      .handoff_way_i       (retire_way),
+      .handoff_next_valid_i(handoff_next_valid),
+      .handoff_next_i      (handoff_next),
+      .handoff_tail_i      (handoff_tail),
+      .compack_valid_i     (compack_to_slot),
+      .compack_slot_i      (compack_slot),
+      .entry_ack_valid_o   (slot_ack_valid),
+      .entry_ack_idx_o     (slot_ack_idx),
+      .wake_valid_o        (slot_wake_valid),
+      .wake_idx_o          (slot_wake_idx),
+      .alloc_fire_i        (alloc_fire),
+      .alloc_line_i        (alloc_line),
+      .alloc_idx_i         (spare_idx),
+      .alloc_behind_o      (alloc_behind_slot),
+      .alloc_match_o       (alloc_slot_match),
+      .excl_set_i          (excl_set_i),
+      .excl_ways_o         (slot_excl_ways),
+      .freed_valid_o       (slot_freed_valid),
+      .freed_set_o         (slot_freed_set),
+      .used_o              (compack_used)
+  );
+
+  assign excl_ways_o = entry_excl_ways | slot_excl_ways;
 
   // Filter pipeline issue
 
@@ -525,7 +630,7 @@ module dhn_poc #(
       .op_ready_i       (op_ready_i),
       .issue_onehot_o   (issue_onehot),
       .excl_set_i       (excl_set_i),
-      .excl_ways_o      (excl_ways_o)
+      .excl_ways_o      (entry_excl_ways)
   );
 
   // Far-atomic jobs
@@ -569,7 +674,11 @@ module dhn_poc #(
 
   assign snoop_done_onehot = decode(snoop_done_valid_i, IdxW'(snoop_done_i.home_txn));
   assign mem_done_onehot = decode(mem_done_valid_i, IdxW'(mem_done_i.home_txn));
-  assign compack_onehot = decode(compack_valid_i, compack_idx_i);
+  assign compack_onehot = decode(
+      compack_valid_i && !compack_to_slot, IdxW'(compack_home_txn_i)
+  ) | decode(
+      slot_ack_valid, slot_ack_idx
+  );
   assign wb_data_onehot = decode(wb_data_valid_i, wb_data_idx_i);
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry
@@ -578,70 +687,75 @@ module dhn_poc #(
         .pipe_result_t(pipe_result_t),
         .snoop_done_t (snoop_done_t)
     ) u_entry (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .op_i              (entry_op[entry]),
-        .alloc_i           (alloc_onehot[entry]),
-        .alloc_awake_i     (alloc_awake),
-        .alloc_op_i        (alloc_op),
-        .alloc_region_i    (region_late_onehot[entry]),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .op_i(entry_op[entry]),
+        .alloc_i(alloc_onehot[entry]),
+        .alloc_awake_i(alloc_awake),
+        .alloc_op_i(alloc_op),
+        .alloc_region_i(region_late_onehot[entry]),
         .alloc_region_hit_i(region_late_hit_q),
-        .alloc_buf_i       ((alloc_buf_req && buf_rsv_gnt_i) || alloc_io),
-        .alloc_buf_idx_i   (alloc_io ? alloc_io_buf : buf_rsv_idx_i),
-        .wake_i            (chain_wake[entry]),
-        .wait_event_i      (wait_event[entry]),
-        .has_prev_i        (prev_valid[entry] || bi_head_onehot[entry]),
-        .awake_o           (awake[entry]),
-        .waiting_o         (waiting[entry]),
-        .wants_lookup_o    (wants_lookup[entry]),
-        .lookup_i          (lookup_apply[entry]),
-        .lookup_hit_i      (lookup_hit),
-        .wants_issue_o     (wants_issue[entry]),
-        .issue_i           (issue_onehot[entry]),
-        .pass_o            (pass[entry]),
-        .region_hit_o      (region_hit[entry]),
-        .holders_o         (holders[entry]),
-        .owner_valid_o     (owner_valid[entry]),
-        .owner_o           (owner[entry]),
-        .result_i          (result_onehot[entry]),
-        .result_data_i     (result_i),
-        .wants_buf_o       (wants_buf[entry]),
-        .buf_gnt_i         (buf_gnt[entry]),
-        .buf_gnt_idx_i     (buf_rsv_idx_i),
-        .buf_valid_o       (buf_valid[entry]),
-        .buf_idx_o         (buf_idx[entry]),
-        .wants_buf_free_o  (wants_buf_free[entry]),
-        .buf_free_i        (buf_free_apply[entry]),
-        .wants_snoop_o     (wants_snoop[entry]),
-        .snoop_op_o        (snoop_op[entry]),
-        .snoop_take_i      (snoop_take[entry]),
-        .snoop_done_i      (snoop_done_onehot[entry]),
-        .snoop_done_data_i (snoop_done_i),
-        .wants_mem_o       (wants_mem[entry]),
-        .mem_write_o       (mem_write[entry]),
-        .bypass_ok_o       (bypass_ok[entry]),
-        .mem_take_i        (mem_take[entry]),
-        .mem_done_i        (mem_done_onehot[entry]),
-        .mem_err_i         (mem_done_i.err),
-        .wants_dat_o       (wants_dat[entry]),
-        .dat_take_i        (dat_take[entry]),
-        .wants_rsp_o       (wants_rsp[entry]),
-        .rsp_op_o          (rsp_op[entry]),
-        .rsp_take_i        (rsp_take[entry]),
-        .grant_state_o     (grant_state[entry]),
-        .err_o             (err[entry]),
-        .compack_i         (compack_onehot[entry]),
-        .wb_data_i         (wb_data_onehot[entry]),
-        .wants_alu_o       (wants_alu[entry]),
-        .alu_take_i        (alu_take[entry]),
-        .alu_done_i        (alu_done_onehot[entry]),
-        .alu_sent_i        (alu_sent_onehot[entry]),
-        .strobed_o         (strobed[entry]),
-        .io_hold_o         (io_hold[entry]),
-        .io_release_i      (io_release[entry]),
-        .ack_wait_o        (ack_wait[entry]),
-        .done_o            (done[entry]),
-        .retire_i          (retire_onehot[entry])
+        .alloc_buf_i((alloc_buf_req && buf_rsv_gnt_i) || alloc_io),
+        .alloc_buf_idx_i(alloc_io ? alloc_io_buf : buf_rsv_idx_i),
+        .wake_i(chain_wake[entry]),
+        .wait_event_i(wait_event[entry]),
+        .has_prev_i(prev_valid[entry] || bi_head_onehot[entry]),
+        .awake_o(awake[entry]),
+        .waiting_o(waiting[entry]),
+        .wants_lookup_o(wants_lookup[entry]),
+        .lookup_i(lookup_apply[entry]),
+        .lookup_hit_i(lookup_hit),
+        .wants_issue_o(wants_issue[entry]),
+        .issue_i(issue_onehot[entry]),
+        .pass_o(pass[entry]),
+        .region_hit_o(region_hit[entry]),
+        .holders_o(holders[entry]),
+        .owner_valid_o(owner_valid[entry]),
+        .owner_o(owner[entry]),
+        .result_i(result_onehot[entry]),
+        .result_data_i(result_i),
+        .wants_buf_o(wants_buf[entry]),
+        .buf_gnt_i(buf_gnt[entry]),
+        .buf_gnt_idx_i(buf_rsv_idx_i),
+        .buf_valid_o(buf_valid[entry]),
+        .buf_idx_o(buf_idx[entry]),
+        .wants_buf_free_o(wants_buf_free[entry]),
+        .buf_free_i(buf_free_apply[entry]),
+        .wants_snoop_o(wants_snoop[entry]),
+        .snoop_op_o(snoop_op[entry]),
+        .snoop_take_i(snoop_take[entry]),
+        .snoop_done_i(snoop_done_onehot[entry]),
+        .snoop_done_data_i(snoop_done_i),
+        .wants_mem_o(wants_mem[entry]),
+        .mem_write_o(mem_write[entry]),
+        .bypass_ok_o(bypass_ok[entry]),
+        .mem_take_i(mem_take[entry]),
+        .mem_done_i(mem_done_onehot[entry]),
+        .mem_err_i(mem_done_i.err),
+        .wants_dat_o(wants_dat[entry]),
+        .dat_take_i(dat_take[entry]),
+        .wants_rsp_o(wants_rsp[entry]),
+        .rsp_op_o(rsp_op[entry]),
+        .rsp_take_i(rsp_take[entry]),
+        .grant_state_o(grant_state[entry]),
+        .err_o(err[entry]),
+        .compack_i(compack_onehot[entry]),
+        .ack_bind_i        ((dat_slot_bind && dat_slot_entry == IdxW'(entry))
+            || (rsp_slot_bind && rsp_slot_entry == IdxW'(entry))),
+        .ack_bind_slot_i((dat_slot_bind && dat_slot_entry == IdxW'(entry)) ? dat_slot : rsp_slot),
+        .ack_pending_o(ack_pending[entry]),
+        .ack_slot_valid_o(ack_slot_valid[entry]),
+        .ack_slot_o(ack_slot[entry]),
+        .wb_data_i(wb_data_onehot[entry]),
+        .wants_alu_o(wants_alu[entry]),
+        .alu_take_i(alu_take[entry]),
+        .alu_done_i(alu_done_onehot[entry]),
+        .alu_sent_i(alu_sent_onehot[entry]),
+        .strobed_o(strobed[entry]),
+        .io_hold_o(io_hold[entry]),
+        .io_release_i(io_release[entry]),
+        .done_o(done[entry]),
+        .retire_i(retire_onehot[entry])
     );
   end
 
@@ -671,7 +785,16 @@ module dhn_poc #(
 
   // Handshakes
   a_result_valid_entry: assert property (result_valid_i |-> entry_valid[result_idx]);
-  a_compack_valid_entry: assert property (compack_valid_i |-> entry_valid[compack_idx_i]);
+  a_compack_valid_entry: assert property (compack_valid_i && !compack_to_slot
+    |-> entry_valid[IdxW'(compack_home_txn_i)]);
+  a_compack_in_range: assert property (compack_valid_i |-> 32'(compack_home_txn_i) < N
+    || (32'(compack_home_txn_i) >= CompAckTxnBase
+        && 32'(compack_home_txn_i) < CompAckTxnBase + CFG.CompAckSlots));
+  a_slot_ack_entry: assert property (slot_ack_valid |-> entry_valid[slot_ack_idx]
+    && ack_slot_valid[slot_ack_idx]);
+  a_no_bi_beside_slot: assert property (alloc_fire |-> !(alloc_slot_match && alloc_bi_hit));
+  a_dat_bind_one: assert property (!(dat_slot_bind && rsp_slot_bind
+    && dat_slot_entry == rsp_slot_entry));
   a_alu_done_entry: assert property (alu_done_valid_i
     |-> entry_valid[IdxW'(alu_done_txn_i)]);
   a_alu_sent_entry: assert property (alu_sent_valid_i

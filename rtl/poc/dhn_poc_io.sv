@@ -3,8 +3,8 @@
 //
 // One request a cycle enters the allocation stage, chosen round-robin among
 // the ingress and the two ports. A port's first entry in use is its reserved
-// one, and every further entry is taken from the agents' pool through the
-// ingress, which gives it back when the entry retires. Reads report to their
+// one, and every further entry is taken from the agents' pool, only while at
+// least two of its entries are free. Reads report to their
 // port when they retire, writes when their memory write has its B response,
 // and a write entry retires only after its port releases it in AW order.
 module dhn_poc_io #(
@@ -33,12 +33,6 @@ module dhn_poc_io #(
     input  io_req_t   [Ports-1:0] io_req_i,
     output logic      [Ports-1:0] io_req_ready_o,
 
-    // Entries shared with the agents
-    input  logic io_room_i,
-    output logic io_take_o,
-    output logic io_return_o,
-    output logic agent_freed_o,
-
     // The request that is allocated
     output logic                                     alloc_fire_o,
     output logic                                     alloc_io_o,
@@ -60,8 +54,6 @@ module dhn_poc_io #(
     // Retirement and memory completions
     input  logic                  retire_fire_i,
     input  logic      [ IdxW-1:0] retire_idx_i,
-    input  logic                  retire_released_i,
-    input  logic                  release_fire_i,
     input  logic                  mem_done_valid_i,
     input  mem_done_t             mem_done_i,
     output logic      [Ports-1:0] read_done_valid_o,
@@ -100,11 +92,13 @@ module dhn_poc_io #(
   logic [Ports-1:0] reserved_busy_q;
   logic [Ports-1:0][CountW-1:0] shared_q;
 
-  // Entries of the shared pool in use, by agents or borrowed by a port. An
-  // entry released early still counts, so the pool can fall behind the ingress.
+  // Entries of the shared pool in use, by agents or borrowed by a port
   logic [CountW-1:0] pool_used_q;
   logic [CountW-1:0] pool_used_d;
   logic pool_room_q;
+  logic io_room_q;
+  logic io_take;
+  logic io_return;
 
   // Source choice. The allocation stage feeds the CAM and the region lookup,
   // which leave no room for an arbiter in front, so the source of each cycle
@@ -122,7 +116,7 @@ module dhn_poc_io #(
   assign waiting[0] = agent_valid_i && !agent_ready_o;
   for (genvar port = 0; port < Ports; port++) begin : g_waiting
     assign waiting[1+port] = io_req_valid_i[port] && !io_req_ready_o[port]
-        && (!reserved_busy_q[port] || (io_room_i && pool_room_q));
+        && (!reserved_busy_q[port] || io_room_q);
   end
 
   dhn_rr_arb #(
@@ -151,7 +145,7 @@ module dhn_poc_io #(
   end
 
   // A chosen port without an entry for it lets the cycle pass
-  assign port_room = (chosen_q & reserved_busy_q) == '0 || (io_room_i && pool_room_q);
+  assign port_room = (chosen_q & reserved_busy_q) == '0 || io_room_q;
   assign io_pick = (alloc_open_i && port_room) ? chosen_q : '0;
   assign io_req_ready_o = io_pick;
   assign agent_ready_o = alloc_open_i && chosen_q == '0 && pool_room_q;
@@ -191,7 +185,6 @@ module dhn_poc_io #(
 
   assign retire_io = retire_fire_i && is_io(entry_op_i[retire_idx_i]);
   assign retire_agent = retire_fire_i && !retire_io;
-  assign agent_freed_o = (retire_agent && !retire_released_i) || release_fire_i;
 
   for (genvar port = 0; port < Ports; port++) begin : g_count
     assign retire_port[port] = retire_io && entry_src_i[retire_idx_i] == AgentIdW'(port);
@@ -210,20 +203,22 @@ module dhn_poc_io #(
     end
   end
 
-  assign io_take_o   = |(io_pick & reserved_busy_q);
-  assign io_return_o = |returns;
+  assign io_take = |(io_pick & reserved_busy_q);
+  assign io_return = |returns;
 
   // Shared pool
-  assign pool_used_d = pool_used_q + CountW'(agent_ready_o && agent_valid_i) + CountW'(io_take_o)
-      - CountW'(retire_agent) - CountW'(io_return_o);
+  assign pool_used_d = pool_used_q + CountW'(agent_ready_o && agent_valid_i) + CountW'(io_take)
+      - CountW'(retire_agent) - CountW'(io_return);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pool_used_q <= '0;
       pool_room_q <= 1'b1;
+      io_room_q   <= AgentEntries >= 2;
     end else begin
       pool_used_q <= pool_used_d;
       pool_room_q <= 32'(pool_used_d) < AgentEntries;
+      io_room_q   <= 32'(pool_used_d) + 2 <= AgentEntries;
     end
   end
 
@@ -278,9 +273,8 @@ module dhn_poc_io #(
   a_chosen_valid: assert property ((chosen_q & ~io_req_valid_i) == '0);
   a_io_fields: assert property (alloc_fire_o && alloc_io_o |-> is_io(alloc_op_o));
   a_agent_fields: assert property (agent_ready_o && agent_valid_i |-> !is_io(alloc_op_o));
-  a_take_has_room: assert property (io_take_o |-> io_room_i && pool_room_q);
+  a_take_has_room: assert property (io_take |-> io_room_q && pool_room_q);
   a_pool_bound: assert property (32'(pool_used_q) <= AgentEntries);
-  a_one_freed: assert property (release_fire_i |-> !(retire_agent && !retire_released_i));
   for (genvar port = 0; port < Ports; port++) begin : g_checks
     a_retire_counted: assert property (retire_port[port] |-> reserved_busy_q[port]
       || shared_q[port] != '0);

@@ -7,7 +7,8 @@ module dhn_poc_out #(
     parameter type mem_job_t = dhn_pkg::mem_job_t,
     localparam int unsigned N = CFG.PocEntries,
     localparam int unsigned IdxW = dhn_pkg::clog2_min1(CFG.PocEntries),
-    localparam int unsigned Agents = CFG.NumAgents
+    localparam int unsigned Agents = CFG.NumAgents,
+    localparam int unsigned SlotW = dhn_pkg::clog2_min1(CFG.CompAckSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,12 +53,18 @@ module dhn_poc_out #(
     output snoop_job_t         snoop_job_o,
     input  logic               snoop_job_ready_i,
 
-    // Comp and WbGrant
-    input  logic      [N-1:0] wants_rsp_i,
-    output logic      [N-1:0] rsp_take_o,
-    output logic              rsp_valid_o,
-    output rsp_flit_t         rsp_flit_o,
-    input  logic              rsp_ready_i
+    // Comp and WbGrant, with the CompAck slot of a Comp that grants UC or UD
+    input  logic      [    N-1:0] wants_rsp_i,
+    output logic      [    N-1:0] rsp_take_o,
+    output logic                  rsp_valid_o,
+    output rsp_flit_t             rsp_flit_o,
+    input  logic                  rsp_ready_i,
+    input  logic      [    N-1:0] ack_pending_i,
+    input  logic                  slot_valid_i,
+    input  logic      [SlotW-1:0] slot_i,
+    output logic                  slot_waiting_o,
+    output logic                  slot_bind_o,
+    output logic      [ IdxW-1:0] slot_bind_entry_o
 );
 
   import dhn_pkg::*;
@@ -186,12 +193,20 @@ module dhn_poc_out #(
   assign rsp_valid_o = rspsel_valid;
   assign rsp_take_o  = rsp_ready_i ? rspsel_onehot : '0;
 
+  logic use_slot;
+
+  assign use_slot = slot_valid_i && ack_pending_i[rspsel_idx] && rsp_op_i[rspsel_idx] == RspComp;
+  assign slot_waiting_o = rspsel_valid && !rsp_ready_i;
+  assign slot_bind_o = rspsel_valid && rsp_ready_i && use_slot;
+  assign slot_bind_entry_o = rspsel_idx;
+
   always_comb begin
     rsp_flit_o = '0;
     rsp_flit_o.node = entry_src_i[rspsel_idx];
     rsp_flit_o.op = rsp_op_i[rspsel_idx];
     rsp_flit_o.txn = entry_txn_i[rspsel_idx];
-    rsp_flit_o.home_txn = HomeTxnW'(rspsel_idx);
+    rsp_flit_o.home_txn = use_slot ? HomeTxnW'(CompAckTxnBase + 32'(slot_i))
+        : HomeTxnW'(rspsel_idx);
     rsp_flit_o.state = (rsp_op_i[rspsel_idx] == RspComp) ? grant_state_i[rspsel_idx] : StI;
     rsp_flit_o.err = err_i[rspsel_idx];
   end

@@ -4,8 +4,9 @@
 // A newcomer is compared with every entry and every back-invalidation (BI)
 // entry, and joins the tail of its line's chain or starts awake. A BI entry
 // joins through the same CAM at the head of its chain. One finished entry
-// retires a cycle, frees its slot and wakes the next entry of its chain, and an
-// entry that slept reads its line out again for the region lookup.
+// retires a cycle, frees its slot and wakes the next entry of its chain, unless
+// it hands its place in the chain to the CompAck table. An entry that slept
+// reads its line out again for the region lookup.
 module dhn_poc_store #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned N = CFG.PocEntries,
@@ -30,6 +31,7 @@ module dhn_poc_store #(
     output logic             [                N-1:0] alloc_onehot_o,
     output logic                                     alloc_awake_o,
     output logic                                     alloc_bi_hit_o,
+    input  logic                                     alloc_behind_slot_i,
 
     // Back-invalidation tracker
     input logic [  BiN-1:0] bi_valid_i,
@@ -47,14 +49,25 @@ module dhn_poc_store #(
     input logic            result_dir_hit_i,
     input logic [WayW-1:0] result_way_i,
 
-    // Retirement and early release
-    input  logic [   N-1:0] done_i,
-    input  logic [   N-1:0] ack_wait_i,
-    output logic            retire_fire_o,
-    output logic [IdxW-1:0] retire_idx_o,
-    output logic [   N-1:0] retire_onehot_o,
-    output logic            retire_released_o,
-    output logic            release_fire_o,
+    // Retirement, and the chain place of an entry that retires into the
+    // CompAck table
+    input  logic [    N-1:0] done_i,
+    output logic             retire_fire_o,
+    output logic [ IdxW-1:0] retire_idx_o,
+    output logic [    N-1:0] retire_onehot_o,
+    input  logic             handoff_i,
+    output logic             handoff_next_valid_o,
+    output logic [ IdxW-1:0] handoff_next_o,
+    output logic             handoff_tail_o,
+    output logic [LineW-1:0] retire_line_o,
+    output logic             retire_way_valid_o,
+    output logic [ WayW-1:0] retire_way_o,
+
+    // CompAck table events
+    input logic            slot_wake_valid_i,
+    input logic [IdxW-1:0] slot_wake_idx_i,
+    input logic            slot_freed_valid_i,
+    input logic [SetW-1:0] slot_freed_set_i,
 
     // Entry fields and chain state
     output logic             [N-1:0]                        entry_valid_o,
@@ -182,12 +195,16 @@ module dhn_poc_store #(
   end
 
   // A tail that retires or a BI entry that completes in this cycle would never
-  // wake the newcomer, so the newcomer starts awake instead.
+  // wake the newcomer, so the newcomer starts awake instead. A tail that
+  // retires into the CompAck table passes the newcomer on to its slot.
+  logic [N-1:0] plain_retire;
+
+  assign plain_retire = handoff_i ? '0 : retire_onehot;
   assign tail_match = cam_match & tail_q;
   assign bi_tail_match = bi_match & bi_tail_q;
-  assign alloc_behind_entry = (tail_match & ~retire_onehot) != '0;
+  assign alloc_behind_entry = (tail_match & ~plain_retire) != '0;
   assign alloc_behind_bi = (bi_tail_match & ~bi_done_onehot) != '0;
-  assign alloc_awake = !alloc_behind_entry && !alloc_behind_bi;
+  assign alloc_awake = !alloc_behind_entry && !alloc_behind_bi && !alloc_behind_slot_i;
 
   assign alloc_onehot_o = alloc_onehot;
   assign alloc_awake_o = alloc_awake;
@@ -202,7 +219,6 @@ module dhn_poc_store #(
 
   // Retirement
   logic retire_valid;
-  logic retire_released;
 
   dhn_poc_sched #(
       .N(N)
@@ -220,51 +236,20 @@ module dhn_poc_store #(
 
   assign retire_fire = retire_valid;
 
-  // Early release. An entry that waits only for its CompAck is handed back to
-  // the ingress, so the PCrdGrant and the resend overlap the CompAck. The agent
-  // pool stops at its share of the entries in dhn_poc_io, so an admission that
-  // arrives first waits for that CompAck and the reserved I/O entries stay
-  // free. The CompAck never waits on REQ, so the wait is bounded.
-  logic [N-1:0] released_q;
-  logic release_valid;
-  logic [IdxW-1:0] release_idx;
-  logic [N-1:0] release_sched_onehot;
-  logic release_ok;
-  logic release_fire;
-
-  dhn_poc_sched #(
-      .N(N)
-  ) u_release (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (ack_wait_i & ~released_q),
-      .take_i      (release_valid && (release_fire || !release_ok)),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (release_valid),
-      .idx_o       (release_idx),
-      .onehot_o    (release_sched_onehot)
-  );
-
-  // One agent_freed_o pulse a cycle, so a release waits out a plain retirement
-  assign retire_released = released_q[retire_idx];
-  assign release_ok = ack_wait_i[release_idx] && !released_q[release_idx];
-  assign release_fire = release_valid && release_ok && !(retire_fire && !retire_released);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      released_q <= '0;
-    end else begin
-      released_q <= (released_q & ~retire_onehot & ~alloc_onehot)
-          | (release_fire ? release_sched_onehot : '0);
-    end
-  end
-
   assign retire_fire_o = retire_fire;
   assign retire_idx_o = retire_idx;
   assign retire_onehot_o = retire_onehot;
-  assign retire_released_o = retire_released;
-  assign release_fire_o = release_fire;
+
+  // Chain place handed to the CompAck table, with a newcomer of this cycle
+  logic retire_tail_match;
+
+  assign retire_tail_match = alloc_fire_i && tail_match[retire_idx];
+  assign handoff_next_valid_o = next_valid_q[retire_idx] || retire_tail_match;
+  assign handoff_next_o = retire_tail_match ? spare_idx_q : next_idx_q[retire_idx];
+  assign handoff_tail_o = tail_q[retire_idx] && !retire_tail_match;
+  assign retire_line_o = entry_line_q[retire_idx];
+  assign retire_way_valid_o = entry_way_valid_q[retire_idx];
+  assign retire_way_o = entry_way_q[retire_idx];
 
   // Wake-up
   logic [N-1:0] chain_wake;
@@ -273,8 +258,11 @@ module dhn_poc_store #(
 
   always_comb begin
     chain_wake = '0;
-    if (retire_fire && next_valid_q[retire_idx]) begin
+    if (retire_fire && !handoff_i && next_valid_q[retire_idx]) begin
       chain_wake[next_idx_q[retire_idx]] = 1'b1;
+    end
+    if (slot_wake_valid_i) begin
+      chain_wake[slot_wake_idx_i] = 1'b1;
     end
     for (int unsigned bi = 0; bi < BiN; bi++) begin
       if (bi_done_onehot[bi] && bi_next_valid_q[bi]) begin
@@ -284,7 +272,8 @@ module dhn_poc_store #(
   end
 
   // Sleepers on a full tracker or an excluded set try again after any BI
-  // completion or a retirement in their set, seen a cycle later.
+  // completion, or a retirement or freed CompAck slot in their set, seen a
+  // cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retired_q     <= 1'b0;
@@ -297,7 +286,8 @@ module dhn_poc_store #(
 
   for (genvar entry = 0; entry < N; entry++) begin : g_wait_event
     assign wait_event_o[entry] = bi_done_valid_i
-        || (retired_q && entry_set_q[entry] == retired_set_q);
+        || (retired_q && entry_set_q[entry] == retired_set_q)
+        || (slot_freed_valid_i && entry_set_q[entry] == slot_freed_set_i);
   end
 
   assign chain_wake_o = chain_wake;
@@ -453,9 +443,9 @@ module dhn_poc_store #(
   // Retirement
   a_retire_valid: assert property (retire_fire |-> entry_valid_q[retire_idx]);
   a_free_consistent: assert property ((free_q & entry_valid_q) == '0);
-  a_release_agent: assert property (release_fire |-> allocates(entry_op_q[release_idx]));
-  a_released_valid: assert property ((released_q & ~entry_valid_q) == '0);
-  a_released_ack_only: assert property ((released_q & ~ack_wait_i & ~done_i) == '0);
+  a_handoff_retires: assert property (handoff_i |-> retire_fire && allocates(entry_op_q[retire_idx]));
+  a_handoff_tail_alone: assert property (alloc_fire_i |-> !(alloc_behind_slot_i
+    && (alloc_behind_entry || alloc_behind_bi)));
   // verilog_format: on
 `endif
 

@@ -7,4 +7,5 @@ rtl/poc/dhn_poc_entry.sv
 rtl/poc/dhn_poc_io.sv
 rtl/poc/dhn_poc_out.sv
 rtl/poc/dhn_poc_store.sv
+rtl/poc/dhn_poc_compack.sv
 rtl/poc/dhn_poc.sv

@@ -157,10 +157,6 @@ module dhn_slice #(
   logic      alloc_valid;
   logic      alloc_ready;
   req_flit_t alloc_flit;
-  logic      agent_freed;
-  logic      io_room;
-  logic      io_take;
-  logic      io_return;
 
   dhn_ingress #(
       .CFG       (CFG),
@@ -177,11 +173,7 @@ module dhn_slice #(
       .rsp_ready_i  (ingress_rsp_ready),
       .alloc_valid_o(alloc_valid),
       .alloc_flit_o (alloc_flit),
-      .alloc_ready_i(alloc_ready),
-      .agent_freed_i(agent_freed),
-      .io_room_o    (io_room),
-      .io_take_i    (io_take),
-      .io_return_i  (io_return)
+      .alloc_ready_i(alloc_ready)
   );
 
   // Region registers
@@ -767,13 +759,9 @@ module dhn_slice #(
       .alloc_valid_i        (alloc_valid),
       .alloc_flit_i         (alloc_flit),
       .alloc_ready_o        (alloc_ready),
-      .agent_freed_o        (agent_freed),
       .io_req_valid_i       (io_line_valid),
       .io_req_i             (io_line),
       .io_req_ready_o       (io_line_ready),
-      .io_room_i            (io_room),
-      .io_take_o            (io_take),
-      .io_return_o          (io_return),
       .io_accept_o          (io_accept),
       .io_read_done_valid_o (io_read_done_valid),
       .io_read_done_o       (io_read_done),
@@ -825,7 +813,7 @@ module dhn_slice #(
       .rsp_flit_o           (poc_rsp),
       .rsp_ready_i          (poc_rsp_ready),
       .compack_valid_i      (compack_valid),
-      .compack_idx_i        (rsp_in_pop.home_txn[EntryIdxW-1:0]),
+      .compack_home_txn_i   (rsp_in_pop.home_txn),
       .wb_data_valid_i      (wb_data_valid),
       .wb_data_idx_i        (wb_data_idx),
       .wb_query_idx_i       (wb_query_idx),

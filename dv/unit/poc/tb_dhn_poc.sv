@@ -19,6 +19,8 @@ module tb_dhn_poc #(
   localparam int unsigned NumLocks = 6 + CFG.NumBanks * CFG.WriteQueueDepth;
   localparam int unsigned QueueLocks = CFG.NumBanks * CFG.WriteQueueDepth;
   localparam int unsigned AgentEntries = CFG.PocEntries - CFG.IoReservedEntries;
+  localparam int unsigned QueueDepth = CFG.ReqQueueDepth;
+  localparam int unsigned Slots = CFG.CompAckSlots;
   localparam int unsigned PipeDepth = 5;
   localparam int unsigned TxnTimeout = 20000;
 
@@ -63,6 +65,9 @@ module tb_dhn_poc #(
     bit grant_sent;
     bit ack_exp;
     bit ack_seen;
+    int home_txn;
+    bit in_slot;
+    bit expect_retry;
     bit wb_data_sent;
     int mem_reads;
     int mem_writes;
@@ -138,7 +143,6 @@ module tb_dhn_poc #(
   logic alloc_valid;
   req_flit_t alloc_flit;
   logic alloc_ready;
-  logic agent_freed;
 
   logic [1:0] io_req_valid;
   io_line_req_t [1:0] io_req;
@@ -192,7 +196,7 @@ module tb_dhn_poc #(
   logic [HomeTxnW-1:0] alu_sent_txn;
   logic alu_work;
   logic compack_valid;
-  logic [IdxW-1:0] compack_idx;
+  logic [HomeTxnW-1:0] compack_home_txn;
   logic wb_data_valid;
   logic [IdxW-1:0] wb_data_idx;
   logic [IdxW-1:0] wb_query_idx;
@@ -211,11 +215,7 @@ module tb_dhn_poc #(
       .rsp_ready_i  (ing_rsp_ready),
       .alloc_valid_o(alloc_valid),
       .alloc_flit_o (alloc_flit),
-      .alloc_ready_i(alloc_ready),
-      .agent_freed_i(agent_freed),
-      .io_room_o    (),
-      .io_take_i    (1'b0),
-      .io_return_i  (1'b0)
+      .alloc_ready_i(alloc_ready)
   );
 
   dhn_poc #(
@@ -226,13 +226,9 @@ module tb_dhn_poc #(
       .alloc_valid_i     (alloc_valid),
       .alloc_flit_i      (alloc_flit),
       .alloc_ready_o     (alloc_ready),
-      .agent_freed_o     (agent_freed),
       .io_req_valid_i    (io_req_valid),
       .io_req_i          (io_req),
       .io_req_ready_o    (io_req_ready),
-      .io_room_i         (1'b0),
-      .io_take_o         (),
-      .io_return_o       (),
       .io_accept_o       (),
       .io_read_done_valid_o(),
       .io_read_done_o    (),
@@ -285,7 +281,7 @@ module tb_dhn_poc #(
       .rsp_flit_o        (rsp_flit),
       .rsp_ready_i       (rsp_ready),
       .compack_valid_i   (compack_valid),
-      .compack_idx_i     (compack_idx),
+      .compack_home_txn_i(compack_home_txn),
       .wb_data_valid_i   (wb_data_valid),
       .wb_data_idx_i     (wb_data_idx),
       .wb_query_idx_i    (wb_query_idx),
@@ -368,6 +364,10 @@ module tb_dhn_poc #(
 
   event_t events[$];
   int compack_q[$];
+  int compack_driven = -1;
+  int slot_txn[int];
+  int queued_txns[$];
+  int retry_owed_total = 0;
   int wb_q[$];
   int alu_done_q[$];
   int alu_sent_q[$];
@@ -386,6 +386,7 @@ module tb_dhn_poc #(
   int atomic_pct = 0;
   int max_outstanding = 4;
   bit hold_pipe = 0;
+  bit hold_acks = 0;
   int buf_other_max = 4;
   bit quiet_timing = 0;
   bit damaged_valid = 0;
@@ -400,6 +401,10 @@ module tb_dhn_poc #(
   int unsigned n_bypass = 0;
   int unsigned n_chain_sleep = 0;
   int unsigned n_bi_new = 0;
+  int unsigned n_slot_grant = 0;
+  int unsigned n_entry_grant = 0;
+  int unsigned n_slot_handoff = 0;
+  int unsigned n_queue_wait = 0;
 
   // Latency probes
   longint accept_cycle[int];
@@ -495,6 +500,8 @@ module tb_dhn_poc #(
     x.grant = GrantNone;
     x.grant_state = StI;
     {x.grant_sent, x.ack_exp, x.ack_seen, x.wb_data_sent} = '0;
+    x.home_txn = -1;
+    {x.in_slot, x.expect_retry} = '0;
     x.mem_reads = 0;
     x.mem_writes = 0;
     x.mem_writes_done = 0;
@@ -676,13 +683,38 @@ module tb_dhn_poc #(
     way = victim;
   endtask
 
+  // Entries and CompAck slots both keep their recorded way
   function automatic logic [Ways-1:0] expected_exclusion(int set);
     logic [Ways-1:0] ways = '0;
     foreach (entry_txn[e]) begin
       int t = entry_txn[e];
       if (t >= 0 && txns[t].way_recorded && set_of(txns[t].line) == set) ways[txns[t].way] = 1'b1;
     end
+    foreach (slot_txn[slot]) begin
+      int t = slot_txn[slot];
+      if (txns[t].in_slot && txns[t].way_recorded && set_of(txns[t].line) == set) begin
+        ways[txns[t].way] = 1'b1;
+      end
+    end
     return ways;
+  endfunction
+
+  // The grant's home_txn names the entry, or a CompAck slot that no other
+  // grant holds
+  function automatic void grant_home_txn(int t, int home_txn, bit acked, string what);
+    int slot = home_txn - int'(CompAckTxnBase);
+    if (home_txn == txns[t].entry) begin
+      n_entry_grant += acked;
+    end else begin
+      check(acked && slot >= 0 && slot < int'(Slots), $sformatf(
+            "%s for txn %0d carries home_txn %0d (entry %0d)", what, t, home_txn, txns[t].entry));
+      check(!slot_txn.exists(slot), $sformatf(
+            "%s for txn %0d reuses CompAck slot %0d of txn %0d", what, t, slot,
+            slot_txn.exists(slot) ? slot_txn[slot] : -1));
+      slot_txn[slot] = t;
+      n_slot_grant++;
+    end
+    txns[t].home_txn = home_txn;
   endfunction
 
   task automatic decide(pipe_t p, output pipe_result_t r);
@@ -1080,9 +1112,11 @@ module tb_dhn_poc #(
         int t = entry_txn[e];
         check(t >= 0, "retirement of an empty entry");
         if (t >= 0) begin
+          bit to_slot = txns[t].ack_exp && !txns[t].ack_seen
+              && txns[t].home_txn >= int'(CompAckTxnBase);
           check(head_of_line(t), $sformatf("txn %0d retired out of line order", t));
           check(
-              txns[t].decided && (!txns[t].ack_exp || txns[t].ack_seen)
+              txns[t].decided && (!txns[t].ack_exp || txns[t].ack_seen || to_slot)
                 && (!txns[t].snoop_exp || txns[t].snoop_done)
                 && txns[t].mem_writes == txns[t].mem_writes_done
                 && (txns[t].grant != GrantWbGrant || txns[t].mem_writes_done == 1)
@@ -1091,10 +1125,16 @@ module tb_dhn_poc #(
               $sformatf("txn %0d retired before it was complete", t));
           check(!txn_buf.exists(t), $sformatf("txn %0d retired holding a buffer line", t));
           txns[t].retired = 1'b1;
-          void'(line_queue[txns[t].line].pop_front());
           entry_txn[e] = -1;
-          if (txns[t].ack_exp || txns[t].grant == GrantWbGrant || is_atomic(txns[t].op)) begin
-            finish_agent(t);
+          if (to_slot) begin
+            // The line stays ordered behind the slot until the CompAck
+            txns[t].in_slot = 1'b1;
+            n_slot_handoff++;
+          end else begin
+            void'(line_queue[txns[t].line].pop_front());
+            if (txns[t].ack_exp || txns[t].grant == GrantWbGrant || is_atomic(txns[t].op)) begin
+              finish_agent(t);
+            end
           end
           retired_set.push_back(set_of(txns[t].line));
           retired_way.push_back(txns[t].way_recorded ? txns[t].way : -1);
@@ -1103,11 +1143,41 @@ module tb_dhn_poc #(
       end
     end
 
-    // REQ accepted by the ingress
+    // CompAck to a slot whose entry has retired
+    if (compack_valid && compack_driven >= 0) begin
+      int t = compack_driven;
+      if (txns[t].home_txn >= int'(CompAckTxnBase)) begin
+        slot_txn.delete(txns[t].home_txn - int'(CompAckTxnBase));
+      end
+      if (txns[t].in_slot) begin
+        check(head_of_line(t), $sformatf("txn %0d left its slot out of line order", t));
+        void'(line_queue[txns[t].line].pop_front());
+        txns[t].in_slot = 1'b0;
+        finish_agent(t);
+        retired_set.push_back(set_of(txns[t].line));
+        retired_way.push_back(txns[t].way_recorded ? txns[t].way : -1);
+        retired_at.push_back(cycle);
+      end
+    end
+
+    // REQ accepted by the ingress. A request that allows retry is queued only
+    // while more slots are free than retried requests wait for their resend.
     if (req_valid && req_ready) begin
       int t = req_txn_q.pop_front();
-      void'(req_q.pop_front());
+      req_flit_t f = req_q.pop_front();
       accept_cycle[t] = cycle;
+      if (f.allow_retry) begin
+        txns[t].expect_retry = int'(QueueDepth) - queued_txns.size() <= retry_owed_total;
+      end else begin
+        txns[t].expect_retry = 1'b0;
+        retry_owed_total--;
+      end
+      if (txns[t].expect_retry) begin
+        retry_owed_total++;
+      end else begin
+        if (queued_txns.size() > 0) n_queue_wait++;
+        queued_txns.push_back(t);
+      end
     end
 
     // Ingress responses
@@ -1116,8 +1186,8 @@ module tb_dhn_poc #(
       case (ing_rsp_flit.op)
         RspRetryAck: begin
           int t = busy_txn_by_tag(a, int'(ing_rsp_flit.txn));
-          check(t >= 0 && !txns[t].retried && !txns[t].resent,
-                "RetryAck for an unknown or resent request");
+          check(t >= 0 && !txns[t].retried && !txns[t].resent && txns[t].expect_retry,
+                "RetryAck for an unknown, resent or queued request");
           check(ing_rsp_flit.err == RespOkay, $sformatf(
                 "RetryAck to agent %0d carries err %s", a, ing_rsp_flit.err.name()));
           if (t >= 0) begin
@@ -1154,7 +1224,11 @@ module tb_dhn_poc #(
         check(!alloc_flit.allow_retry || !txns[t].retried, "retried request allocated as new");
         check(alloc_flit == request_flit(t, alloc_flit.allow_retry), $sformatf(
               "txn %0d allocated with altered flit fields", t));
+        check(queued_txns.size() > 0 && queued_txns[0] == t, $sformatf(
+              "txn %0d left the request queue out of order", t));
+        if (queued_txns.size() > 0 && queued_txns[0] == t) void'(queued_txns.pop_front());
         txns[t].accepted = 1'b1;
+        txns[t].expect_retry = 1'b0;
         txns[t].entry = e;
         check(entry_txn[e] < 0, "allocation into a busy entry");
         entry_txn[e] = t;
@@ -1358,12 +1432,13 @@ module tb_dhn_poc #(
 
     // Data responses
     if (dat_job_valid && dat_job_ready) begin
-      int e = int'(dat_job.home_txn);
-      int t = entry_txn[e];
+      int t = busy_txn_by_tag(int'(dat_job.tgt), int'(dat_job.txn));
       int line_idx = int'(dat_job.buf_line);
       line_state_e want;
-      check(t >= 0 && txns[t].home_data && !txns[t].grant_sent, "CompData not in the plan");
+      check(t >= 0 && txns[t].home_data && !txns[t].grant_sent && !txns[t].retired,
+            "CompData not in the plan");
       if (t >= 0) begin
+        grant_home_txn(t, int'(dat_job.home_txn), txns[t].ack_exp, "CompData");
         want = txns[t].grant_state;
         if (txns[t].dirty && want == StUC) want = StUD;
         check(
@@ -1395,10 +1470,12 @@ module tb_dhn_poc #(
 
     // Comp and WbGrant
     if (rsp_valid && rsp_ready) begin
-      int e = int'(rsp_flit.home_txn);
-      int t = entry_txn[e];
-      check(t >= 0 && !txns[t].grant_sent && txns[t].decided, "response not in the plan");
+      int t = busy_txn_by_tag(int'(rsp_flit.node), int'(rsp_flit.txn));
+      check(t >= 0 && !txns[t].grant_sent && txns[t].decided && !txns[t].retired,
+            "response not in the plan");
       if (t >= 0) begin
+        grant_home_txn(t, int'(rsp_flit.home_txn),
+                       txns[t].ack_exp && rsp_flit.op == RspComp, rsp_flit.op.name());
         check(int'(rsp_flit.node) == txns[t].agent && int'(rsp_flit.txn) == txns[t].tag,
               "response fields");
         check(rsp_flit.err == RespOkay, $sformatf(
@@ -1629,11 +1706,13 @@ module tb_dhn_poc #(
     end
 
     // CompAck and writeback data, one a cycle each
-    if (compack_q.size() > 0 && $urandom_range(99) < ready_pct) begin
+    compack_driven = -1;
+    if (compack_q.size() > 0 && $urandom_range(99) < ready_pct && !hold_acks) begin
       int t = compack_q.pop_front();
       txns[t].ack_seen = 1'b1;
+      compack_driven = t;
       compack_valid <= 1'b1;
-      compack_idx   <= IdxW'(txns[t].entry);
+      compack_home_txn <= HomeTxnW'(txns[t].home_txn >= 0 ? txns[t].home_txn : txns[t].entry);
     end else begin
       compack_valid <= 1'b0;
     end
@@ -1745,7 +1824,7 @@ module tb_dhn_poc #(
     int waited = 0;
     while (waited < limit) begin
       bit idle = req_q.size() == 0;
-      foreach (txns[t]) if (!txns[t].retired) idle = 0;
+      foreach (txns[t]) if (!txns[t].retired || txns[t].in_slot) idle = 0;
       if (idle) break;
       wait_cycles(1);
       waited++;
@@ -1759,8 +1838,11 @@ module tb_dhn_poc #(
     for (int i = 0; i < BufN; i++) if (buf_owner[i] != -1) held_lines++;
     check(held_lines == 0, $sformatf("%s: %0d buffer lines still held", what, held_lines));
     check(u_poc.u_store.entry_valid_q == '0, $sformatf("%s: entries still valid", what));
-    check(int'(u_ingress.avail_q) == AgentEntries, $sformatf(
-          "%s: ingress counts %0d free", what, u_ingress.avail_q));
+    check(int'(u_ingress.avail_q) == QueueDepth && u_ingress.queue_used == '0, $sformatf(
+          "%s: request queue counts %0d free and %0d used", what, u_ingress.avail_q,
+          u_ingress.queue_used));
+    check(u_poc.compack_used == '0 && slot_txn.size() == 0, $sformatf(
+          "%s: %0d CompAck slots still used", what, u_poc.compack_used));
     for (int a = 0; a < Agents; a++) begin
       check(tb_pending[a] == 0 && credits[a] == 0 && outstanding[a] == 0, $sformatf(
             "%s: agent %0d left pending %0d credits %0d outstanding %0d",
@@ -1991,18 +2073,24 @@ module tb_dhn_poc #(
     $display("test atomic: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
 
-  // Full tracker: retries, grants and resends
+  // Full entries and a full request queue: retries, grants and resends
   task automatic test_retry();
     int fail_before = failed;
     int retries = 0;
+    int first = next_txn;
     hold_pipe = 1;
     cover_pct = 20;
-    for (int i = 0; i < AgentEntries + 3 * Agents; i++) begin
+    for (int i = 0; i < AgentEntries + QueueDepth + 3 * Agents; i++) begin
       new_request(i % Agents, ReqReadShared, pool_line(100 + i));
     end
-    wait_cycles(200);
+    wait_cycles(300);
     foreach (txns[t]) if (txns[t].retried) retries++;
     check(retries == 3 * Agents, $sformatf("retries %0d, expected %0d", retries, 3 * Agents));
+    check(int'(u_ingress.queue_used) == QueueDepth, $sformatf(
+          "request queue holds %0d, expected %0d", u_ingress.queue_used, QueueDepth));
+    for (int t = first; t < first + int'(AgentEntries + QueueDepth); t++) begin
+      check(!txns[t].retried && !txns[t].resent, $sformatf("txn %0d retried with room", t));
+    end
     hold_pipe = 0;
     wait_idle(5000, "retry");
     check_quiet("retry");
@@ -2043,6 +2131,11 @@ module tb_dhn_poc #(
     bi_new_q.delete();
     events.delete();
     compack_q.delete();
+    compack_driven = -1;
+    slot_txn.delete();
+    queued_txns.delete();
+    retry_owed_total = 0;
+    hold_acks = 0;
     wb_q.delete();
     alu_done_q.delete();
     alu_sent_q.delete();
@@ -2125,6 +2218,7 @@ module tb_dhn_poc #(
     int count_before = next_txn;
     for (int k = 0; k < 4; k++) n_outcome[k] = 0;
     {n_retry, n_grant, n_fwd_fallback, n_early_read, n_bypass, n_chain_sleep, n_bi_new} = '0;
+    {n_slot_grant, n_entry_grant, n_slot_handoff, n_queue_wait} = '0;
     cover_pct = 20;
     replay_pct = 3;
     walk_pct = 1;
@@ -2148,6 +2242,72 @@ module tb_dhn_poc #(
              n_chain_sleep, n_bi_new);
     $display("  %0d reads before F5, %0d F5 bypass reads, %0d forwarding fallbacks", n_early_read,
              n_bypass, n_fwd_fallback);
+    $display("  %0d grants with a CompAck slot, %0d with the entry, %0d entries retired into a slot",
+             n_slot_grant, n_entry_grant, n_slot_handoff);
+    $display("  %0d requests queued behind others", n_queue_wait);
+    check(n_slot_handoff > 0 && n_queue_wait > 0 && (Full || n_entry_grant > 0),
+          "random traffic did not use the CompAck table, fill it and queue requests");
+  endtask
+
+  // CompAck table: a request meets its line in the table and sleeps until the
+  // CompAck, grants beyond the table's slots wait in their entries, and an
+  // Evict frees its entry without any CompAck.
+  task automatic test_compack();
+    int fail_before = failed;
+    int first;
+    int sleeper;
+    int evict;
+    int waiting = 0;
+    line_t line = pool_line(200);
+    cover_pct = 0;
+    replay_pct = 0;
+    quiet_timing = 1;
+    hold_acks = 1;
+
+    // Hit
+    first = next_txn;
+    new_request(0, ReqReadShared, line);
+    wait_cycles(300);
+    check(txns[first].grant_sent && txns[first].retired && txns[first].in_slot, $sformatf(
+          "txn %0d did not retire into a CompAck slot", first));
+    sleeper = next_txn;
+    new_request(1, ReqReadUnique, line);
+    wait_cycles(200);
+    check(txns[sleeper].accepted && !txns[sleeper].issued_once, $sformatf(
+          "txn %0d was looked up before the CompAck of its line", sleeper));
+
+    // Full
+    first = next_txn;
+    for (int i = 0; i < int'(Slots) + 2; i++) begin
+      new_request((2 + i) % Agents, ReqReadShared, pool_line(210 + i));
+    end
+    evict = next_txn;
+    set_line(pool_line(250), DirS, onehot_agent(3), -1);
+    new_request(3, ReqEvict, pool_line(250));
+    wait_cycles(400);
+    for (int t = first; t < evict; t++) begin
+      check(txns[t].grant_sent, $sformatf("txn %0d has no grant", t));
+      if (txns[t].home_txn < int'(CompAckTxnBase)) begin
+        waiting++;
+        check(!txns[t].retired, $sformatf("txn %0d retired before its CompAck", t));
+      end
+    end
+    // One slot stays ready for each grant path, so the RSP path's spare is
+    // never used by CompData.
+    check(int'(u_poc.compack_used) + int'(u_poc.rsp_slot_valid) + int'(u_poc.dat_slot_valid)
+          == Slots, $sformatf("%0d CompAck slots used with the table full", u_poc.compack_used));
+    check(waiting == int'(Slots) + 3 - int'(u_poc.compack_used), $sformatf(
+          "%0d grants named their entry with %0d slots used", waiting, u_poc.compack_used));
+    check(txns[evict].retired, "Evict waits for a CompAck");
+
+    hold_acks = 0;
+    wait_idle(3000, "compack");
+    check(txns[sleeper].retired, "sleeper did not complete after the CompAck");
+    quiet_timing = 0;
+    cover_pct = 20;
+    replay_pct = 3;
+    check_quiet("compack");
+    $display("test compack: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
 
   initial begin
@@ -2191,7 +2351,7 @@ module tb_dhn_poc #(
     rsp_ready = 0;
     ing_rsp_ready = 0;
     compack_valid = 0;
-    compack_idx = '0;
+    compack_home_txn = '0;
     wb_data_valid = 0;
     wb_data_idx = '0;
     wb_query_idx = '0;
@@ -2210,6 +2370,7 @@ module tb_dhn_poc #(
     test_writeback();
     test_broadcast();
     test_atomic();
+    test_compack();
     test_retry();
     test_reset();
     test_random();

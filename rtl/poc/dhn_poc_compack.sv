@@ -1,0 +1,289 @@
+// CompAck table: slots that keep a line's hazard after its POC entry is freed.
+//
+// The DAT and RSP grant jobs each hold a spare slot, and a grant that needs a
+// CompAck takes it when it leaves, with home_txn = CompAckTxnBase + slot. Once
+// the entry has nothing left but the CompAck it retires into its slot, which
+// then holds the line, its recorded way and the entry's place in the line's
+// chain. The CompAck frees the slot and wakes the next entry of the chain, or,
+// if the entry has not retired yet, goes on to the entry.
+module dhn_poc_compack #(
+    parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
+    localparam int unsigned Slots = CFG.CompAckSlots,
+    localparam int unsigned SlotW = dhn_pkg::clog2_min1(CFG.CompAckSlots),
+    localparam int unsigned UsedW = $clog2(CFG.CompAckSlots + 1),
+    localparam int unsigned IdxW = dhn_pkg::clog2_min1(CFG.PocEntries),
+    localparam int unsigned SetW = dhn_pkg::set_w(CFG),
+    localparam int unsigned Ways = CFG.NumWays,
+    localparam int unsigned LineW = dhn_pkg::LineW,
+    localparam int unsigned WayW = dhn_pkg::WayIdxW
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Spare slots of the two grant jobs. A spare changes only while its job
+    // is not waiting, so a presented job keeps its home_txn.
+    output logic             dat_spare_valid_o,
+    output logic [SlotW-1:0] dat_spare_o,
+    input  logic             dat_waiting_i,
+    input  logic             dat_bind_i,
+    input  logic [ IdxW-1:0] dat_bind_entry_i,
+    output logic             rsp_spare_valid_o,
+    output logic [SlotW-1:0] rsp_spare_o,
+    input  logic             rsp_waiting_i,
+    input  logic             rsp_bind_i,
+    input  logic [ IdxW-1:0] rsp_bind_entry_i,
+
+    // Entry retiring into its slot
+    input logic             handoff_i,
+    input logic [SlotW-1:0] handoff_slot_i,
+    input logic [LineW-1:0] handoff_line_i,
+    input logic             handoff_way_valid_i,
+    input logic [ WayW-1:0] handoff_way_i,
+    input logic             handoff_next_valid_i,
+    input logic [ IdxW-1:0] handoff_next_i,
+    input logic             handoff_tail_i,
+
+    // CompAck to a slot
+    input  logic             compack_valid_i,
+    input  logic [SlotW-1:0] compack_slot_i,
+    output logic             entry_ack_valid_o,
+    output logic [ IdxW-1:0] entry_ack_idx_o,
+    output logic             wake_valid_o,
+    output logic [ IdxW-1:0] wake_idx_o,
+
+    // Newcomer in the allocation stage
+    input  logic             alloc_fire_i,
+    input  logic [LineW-1:0] alloc_line_i,
+    input  logic [ IdxW-1:0] alloc_idx_i,
+    output logic             alloc_behind_o,
+    output logic             alloc_match_o,
+
+    // Lines that must not become victims or be walked, and their release
+    input  logic [SetW-1:0] excl_set_i,
+    output logic [Ways-1:0] excl_ways_o,
+    output logic            freed_valid_o,
+    output logic [SetW-1:0] freed_set_o,
+
+    output logic [UsedW-1:0] used_o
+);
+
+  import dhn_pkg::*;
+
+  function automatic logic [Slots-1:0] first_set(logic [Slots-1:0] bits);
+    logic [Slots-1:0] below;
+    below = bits;
+    for (int unsigned distance = 1; distance < Slots; distance *= 2) begin
+      below = below | (below << distance);
+    end
+    return bits & ~(below << 1);
+  endfunction
+
+  function automatic logic [SlotW-1:0] encode(logic [Slots-1:0] onehot);
+    logic [SlotW-1:0] index;
+    index = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (onehot[slot]) index = index | SlotW'(slot);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [Slots-1:0] decode(logic valid, logic [SlotW-1:0] index);
+    return valid ? (Slots'(1) << index) : '0;
+  endfunction
+
+  // Slot state. A slot is free, a spare, bound to an entry whose grant took
+  // it, or active once that entry has retired into it.
+  logic [Slots-1:0] free_q;
+  logic [Slots-1:0] bound_q;
+  logic [Slots-1:0] active_q;
+  logic [Slots-1:0][IdxW-1:0] entry_q;
+  logic [Slots-1:0][LineW-1:0] line_q;
+  logic [Slots-1:0] way_valid_q;
+  logic [Slots-1:0][WayW-1:0] way_q;
+  logic [Slots-1:0] next_valid_q;
+  logic [Slots-1:0][IdxW-1:0] next_q;
+  logic [Slots-1:0] tail_q;
+  logic [UsedW-1:0] used_q;
+
+  // Spares
+  logic dat_spare_valid_q;
+  logic [SlotW-1:0] dat_spare_q;
+  logic rsp_spare_valid_q;
+  logic [SlotW-1:0] rsp_spare_q;
+  logic dat_reload;
+  logic rsp_reload;
+  logic [Slots-1:0] dat_pick;
+  logic [Slots-1:0] rsp_pick;
+
+  assign dat_reload = dat_bind_i || (!dat_spare_valid_q && !dat_waiting_i);
+  assign rsp_reload = rsp_bind_i || (!rsp_spare_valid_q && !rsp_waiting_i);
+  assign dat_pick   = dat_reload ? first_set(free_q) : '0;
+  assign rsp_pick   = rsp_reload ? first_set(free_q & ~dat_pick) : '0;
+
+  // CompAck
+  logic [Slots-1:0] ack_onehot;
+  logic ack_active;
+
+  assign ack_onehot = decode(compack_valid_i, compack_slot_i);
+  assign ack_active = compack_valid_i && active_q[compack_slot_i];
+  assign entry_ack_valid_o = compack_valid_i && !active_q[compack_slot_i];
+  assign entry_ack_idx_o = entry_q[compack_slot_i];
+  assign wake_valid_o = ack_active && next_valid_q[compack_slot_i];
+  assign wake_idx_o = next_q[compack_slot_i];
+
+  // Newcomer CAM. A tail slot whose CompAck arrives now never wakes the
+  // newcomer, so the newcomer starts awake.
+  logic [Slots-1:0] line_match;
+  logic [Slots-1:0] tail_match;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_cam
+    assign line_match[slot] = active_q[slot] && line_q[slot] == alloc_line_i;
+  end
+
+  assign tail_match = line_match & tail_q;
+  assign alloc_behind_o = (tail_match & ~ack_onehot) != '0;
+  assign alloc_match_o = line_match != '0;
+
+  // Slot storage
+  logic [Slots-1:0] handoff_onehot;
+  logic [Slots-1:0] dat_bind_onehot;
+  logic [Slots-1:0] rsp_bind_onehot;
+
+  assign handoff_onehot  = decode(handoff_i, handoff_slot_i);
+  assign dat_bind_onehot = decode(dat_bind_i, dat_spare_q);
+  assign rsp_bind_onehot = decode(rsp_bind_i, rsp_spare_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      dat_spare_valid_q <= 1'b0;
+      dat_spare_q <= '0;
+      rsp_spare_valid_q <= 1'b0;
+      rsp_spare_q <= '0;
+      used_q <= '0;
+    end else begin
+      free_q <= (free_q & ~dat_pick & ~rsp_pick) | ack_onehot;
+      if (dat_reload) begin
+        dat_spare_valid_q <= dat_pick != '0;
+        dat_spare_q <= encode(dat_pick);
+      end
+      if (rsp_reload) begin
+        rsp_spare_valid_q <= rsp_pick != '0;
+        rsp_spare_q <= encode(rsp_pick);
+      end
+      used_q <= used_q + UsedW'(dat_bind_i) + UsedW'(rsp_bind_i) - UsedW'(compack_valid_i);
+    end
+  end
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bound_q[slot] <= 1'b0;
+        active_q[slot] <= 1'b0;
+        way_valid_q[slot] <= 1'b0;
+        next_valid_q[slot] <= 1'b0;
+        tail_q[slot] <= 1'b0;
+      end else if (ack_onehot[slot]) begin
+        bound_q[slot] <= 1'b0;
+        active_q[slot] <= 1'b0;
+        way_valid_q[slot] <= 1'b0;
+        next_valid_q[slot] <= 1'b0;
+        tail_q[slot] <= 1'b0;
+      end else if (dat_bind_onehot[slot] || rsp_bind_onehot[slot]) begin
+        bound_q[slot] <= 1'b1;
+      end else if (handoff_onehot[slot]) begin
+        active_q[slot] <= 1'b1;
+        way_valid_q[slot] <= handoff_way_valid_i;
+        next_valid_q[slot] <= handoff_next_valid_i;
+        tail_q[slot] <= handoff_tail_i;
+      end else if (alloc_fire_i && tail_match[slot]) begin
+        next_valid_q[slot] <= 1'b1;
+        tail_q[slot] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (dat_bind_onehot[slot]) begin
+        entry_q[slot] <= dat_bind_entry_i;
+      end else if (rsp_bind_onehot[slot]) begin
+        entry_q[slot] <= rsp_bind_entry_i;
+      end
+      if (handoff_onehot[slot]) begin
+        line_q[slot] <= handoff_line_i;
+        way_q[slot]  <= handoff_way_i;
+        next_q[slot] <= handoff_next_i;
+      end else if (alloc_fire_i && tail_match[slot]) begin
+        next_q[slot] <= alloc_idx_i;
+      end
+    end
+  end
+
+  assign dat_spare_valid_o = dat_spare_valid_q;
+  assign dat_spare_o = dat_spare_q;
+  assign rsp_spare_valid_o = rsp_spare_valid_q;
+  assign rsp_spare_o = rsp_spare_q;
+  assign used_o = used_q;
+
+  // Ways held by active slots of the queried set, answered a cycle later
+  logic [Ways-1:0] excl_ways_d;
+
+  always_comb begin
+    excl_ways_d = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (active_q[slot] && way_valid_q[slot] && line_q[slot][SetW-1:0] == excl_set_i
+            && way_q[slot] == WayW'(way)) begin
+          excl_ways_d[way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A freed slot lifts its way's exclusion, so sleepers of its set try again
+  logic freed_valid_q;
+  logic [SetW-1:0] freed_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excl_ways_o   <= '0;
+      freed_valid_q <= 1'b0;
+      freed_set_q   <= '0;
+    end else begin
+      excl_ways_o   <= excl_ways_d;
+      freed_valid_q <= ack_active;
+      freed_set_q   <= line_q[compack_slot_i][SetW-1:0];
+    end
+  end
+
+  assign freed_valid_o = freed_valid_q;
+  assign freed_set_o   = freed_set_q;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  default clocking @(posedge clk_i); endclocking
+  default disable iff (!rst_ni);
+
+  logic [Slots-1:0] spares;
+  assign spares = decode(dat_spare_valid_q, dat_spare_q) | decode(rsp_spare_valid_q, rsp_spare_q);
+
+  a_spares_differ: assert property (dat_spare_valid_q && rsp_spare_valid_q
+    |-> dat_spare_q != rsp_spare_q);
+  a_states_disjoint: assert property ((free_q & (spares | bound_q)) == '0
+    && (spares & bound_q) == '0);
+  a_active_bound: assert property ((active_q & ~bound_q) == '0);
+  a_used_count: assert property (32'(used_q) == 32'($countones(bound_q)));
+  a_bind_spare: assert property (dat_bind_i |-> dat_spare_valid_q);
+  a_rsp_bind_spare: assert property (rsp_bind_i |-> rsp_spare_valid_q);
+  a_compack_bound: assert property (compack_valid_i |-> bound_q[compack_slot_i]);
+  a_handoff_bound: assert property (handoff_i |-> bound_q[handoff_slot_i]
+    && !active_q[handoff_slot_i] && !ack_onehot[handoff_slot_i]);
+  a_one_tail: assert property ($onehot0(tail_match));
+  a_one_line: assert property ($onehot0(line_match));
+  a_dat_spare_stable: assert property (dat_spare_valid_q && !dat_bind_i |=> dat_spare_valid_q
+    && $stable(dat_spare_q));
+  a_rsp_spare_stable: assert property (rsp_spare_valid_q && !rsp_bind_i |=> rsp_spare_valid_q
+    && $stable(rsp_spare_q));
+  // verilog_format: on
+`endif
+
+endmodule

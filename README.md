@@ -23,11 +23,11 @@ Everything below is in both builds and is exercised by `make test`, except where
 - The coherent main path end to end: ReadShared, ReadUnique, CleanUnique, MakeUnique, WriteBackFull and Evict in every directory state, with direct forwarding from a lone owner, snoop multicast and response collection, and dirty writeback.
 - Far atomics (AtomicAdd, Swap, CompareSwap, signed and unsigned Min and Max, on 32 and 64 bits), run at home in the request's own POC entry after every holder is invalidated, in a four-stage ALU that takes one job a cycle behind its own clock gate. The old value returns in one AtomicData flit and the whole line is written back. A failed memory read returns the value read with its error and writes nothing.
 - Two I/O-coherent AXI4 slave ports with INCR and WRAP bursts within a line at every size, unaligned starts and byte strobes, SLVERR and DECERR refusals with no access, exclusive accesses answered OKAY, R in AR order and B in AW order with writes visible in AW order, partial writes merged over the owner's dirty data in the buffer, up to eight bursts in flight per port, one reserved POC entry and one kept buffer line per port, and a clock gate per port.
-- Request ingress with RetryAck, a RetryAck queue apart from the REQ head, per-agent retry counts and round-robin credit grants. An entry that waits only for its CompAck is handed back to the ingress early.
+- Request ingress with a 128-slot request queue ahead of the POC, bypassed when empty, RetryAck only when the queue is full, a RetryAck queue apart from the REQ head, and round-robin credit grants that each reserve a queue slot.
 - 64 counting region registers in front of the filter, with the covering, free and widening choice, one increment and two decrements a cycle, and region-miss reads that go to memory from the cycle after allocation (the region result is registered).
 - The F0 to F6 snoop-filter pipeline over four banks (`dhn_sf_pipe`, `dhn_sf_lookup`, `dhn_sf_resolve`), with the narrow way-valid array and its 6-bit partial tag folded from all 27 tag bits, reads of only the partially matching wide ways, per-way copies of the write data, the set interlock, per-bank write queues, SECDED on both arrays with write-back of corrected words, the narrow rebuild after an uncorrectable error, and the all-present broadcast with an exact rewrite after a wide uncorrectable error.
 - Victim choice by fewest sharers and the 8-entry back-invalidation tracker on its own gated clock, with BI entries at the head of their line's chain and the BI line compare in F4.
-- The 64-entry POC with the hazard CAM, per-line sleep chains, buffer reservation by awake entries only, and completion on CompAck and on the memory B response.
+- The 64-entry POC with the hazard CAM, per-line sleep chains, buffer reservation by awake entries only, and completion on the memory B response. A 32-slot CompAck table keeps a line's hazard after its entry is freed, so an entry waits for its CompAck only when the table is full or the owner forwarded the data.
 - The 64-line data buffer, the DAT egress, the DAT-in router and the 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
 - Power and maintenance over APB: the whole register map, the init, flush, drain and way-init walks run one at a time in the order asked for, with entries of active requests revisited every REVISIT_WAIT cycles, a drained way powered off only once empty, way re-enable after power-good, automatic way shutdown between LOW_WM and HIGH_WM with hysteresis, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker with gated-cycle counters, the ECC error log with interrupt, error injection, and 45 event counters. `sw/dhn_regs.h` is the register header.
 
