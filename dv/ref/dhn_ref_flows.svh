@@ -22,6 +22,8 @@
       req_status_e status;
       bit agent_done;
       bit must_retry;
+      bit queue_room;
+      int unsigned queue_waiting;
       longint accepted;
       int unsigned ahead;
       bit applied;

@@ -18,6 +18,66 @@
     static req_op_e agent_line_op[longint];
     static longint grants_owed[int][$];
 
+    // Request queue. Every RetryAck holds a slot, owed or reserved, until its
+    // resend is accepted, so a request may be retried only when the waiting
+    // requests and those retried ones fill the queue. The agent requests that
+    // have no response yet stand in for the waiting ones, which counts high
+    // because some of them already hold transaction entries.
+    static int unsigned retries_pending;
+    static int last_granted = -1;
+
+    // Per agent, the k of each owed grant's bound, which counts two rounds
+    // of grants for every grant the agent is owed, and the cycle of each
+    // PCrdGrant whose resend has not arrived
+    static int unsigned grants_ahead[int][$];
+    static longint credits_sent[int][$];
+
+    // A grant decided just before a RetryAck can leave just after it
+    localparam int unsigned GrantOrderSlack = 64;
+
+    // Home transaction of a grant: a transaction entry or a CompAck table slot
+    static function bit grant_txn_valid(int home_txn);
+      return home_txn < int'(cfg.PocEntries)
+          || (home_txn >= int'(CompAckTxnBase) && home_txn < int'(CompAckTxnBase + cfg.CompAckSlots));
+    endfunction
+
+    // The transaction entry a grant names, or -1 for a CompAck table slot,
+    // which says nothing about the entry that sent the snoops
+    static function int grant_entry(int home_txn);
+      return (home_txn >= int'(CompAckTxnBase)) ? -1 : home_txn;
+    endfunction
+
+    static function void expect_compack(int node, int home_txn, ref_service service, string what);
+      int key = node_key(node, home_txn);
+      if (!grant_txn_valid(home_txn)) tb_error($sformatf("%s to agent %0d with home_txn %0d", what, node, home_txn));
+      if (home_txn >= int'(CompAckTxnBase)) table_grants++;
+      else entry_grants++;
+      if (ack_map.exists(key) && ack_map[key] != service) begin
+        tb_error($sformatf("%s to agent %0d reuses home_txn %0d while its CompAck for line %0h is outstanding", what, node,
+                           home_txn, ack_map[key].line));
+      end
+      ack_map[key] = service;
+    endfunction
+
+    // Round robin: no agent after the one granted last and before this one
+    // may have been owed a grant for longer than a grant takes to leave
+    static function void check_grant_order(int agent);
+      if (last_granted >= 0) begin
+        for (int step = 1; step < int'(cfg.NumAgents); step++) begin
+          int other = (last_granted + step) % int'(cfg.NumAgents);
+          if (other == agent) break;
+          if (grants_owed.exists(other) && grants_owed[other].size() != 0
+              && grants_owed[other][0] + GrantOrderSlack <= cycle) begin
+            tb_error($sformatf("PCrdGrant to agent %0d after agent %0d passes over agent %0d, owed one since cycle %0d",
+                               agent, last_granted, other, grants_owed[other][0]));
+            break;
+          end
+        end
+        grant_order_checks++;
+      end
+      last_granted = agent;
+    endfunction
+
     static function bit agent_leaving(int agent, line_t line);
       longint key = agent_line_key(agent, line);
       return agent_line_op.exists(key) && agent_line_op[key] inside {ReqEvict, ReqWriteBackFull};
@@ -464,6 +524,10 @@
       write_beat = 0;
       agent_line_op.delete();
       grants_owed.delete();
+      grants_ahead.delete();
+      credits_sent.delete();
+      retries_pending = 0;
+      last_granted = -1;
       damage_possible = 1'b0;
       io_reset();
     endfunction
@@ -478,6 +542,7 @@
       int key = agent_key(flit.src, flit.txn);
       int id;
       ref_line record;
+      int unsigned queued_ahead = 0;
       if (!current_request.exists(key) || !requests.exists(current_request[key])
           || requests[current_request[key]].status != ReqBegun) begin
         tb_error($sformatf("REQ flit from agent %0d txn %0d that the agent never began", flit.src, flit.txn));
@@ -488,15 +553,31 @@
       if (addr_line(flit.addr) != requests[id].line || flit.op != requests[id].op) begin
         tb_error($sformatf("REQ flit of agent %0d txn %0d does not match its request", flit.src, flit.txn));
       end
+
+      // Agent requests that may wait in the queue ahead of this one
+      foreach (requests[other]) begin
+        queued_ahead += (other != id && requests[other].agent >= 0 && requests[other].status == ReqAtPort);
+      end
+      if (flit.allow_retry) begin
+        requests[id].queue_waiting = queued_ahead + retries_pending;
+        requests[id].queue_room = requests[id].queue_waiting < cfg.ReqQueueDepth;
+      end else if (retries_pending == 0 || !credits_sent.exists(int'(flit.src)) || credits_sent[int'(flit.src)].size() == 0) begin
+        tb_error($sformatf("resend of %s with no PCrdGrant outstanding", request_text(id)));
+      end else begin
+        retries_pending--;
+        if (cycle - credits_sent[int'(flit.src)][0] > grant_answer_max) grant_answer_max = cycle - credits_sent[int'(flit.src)][0];
+        void'(credits_sent[int'(flit.src)].pop_front());
+      end
       requests[id].status = ReqAtPort;
       requests[id].accepted = cycle;
-      requests[id].ahead = 0;
+      requests[id].ahead = queued_ahead;
       foreach (record.queue[index]) begin
         if (requests[record.queue[index]].status inside {ReqAtPort, ReqServed}) requests[id].ahead++;
       end
       foreach (record.services[index]) begin
         if (record.services[index].kind == SvcBi && !record.services[index].complete) requests[id].ahead++;
       end
+      req_accept_ahead[key] = requests[id].ahead;
       record.queue.push_back(id);
       requests_accepted++;
     endfunction
@@ -662,23 +743,32 @@
               end
             end
           end
+          queue_rule_checks++;
+          if (requests[id].queue_room) begin
+            tb_error($sformatf("RetryAck for %s, accepted with at most %0d of %0d queue slots waiting or held for a grant",
+                               request_text(id), requests[id].queue_waiting, cfg.ReqQueueDepth));
+          end
           requests[id].status = ReqRetried;
           requests[id].must_retry = 1'b0;
+          retries_pending++;
           grants_owed[int'(flit.node)].push_back(cycle);
+          grants_ahead[int'(flit.node)].push_back(2 * grants_owed[int'(flit.node)].size() * cfg.NumAgents);
         end
         RspPCrdGrant: begin
           grants_seen++;
           if (!grants_owed.exists(int'(flit.node)) || grants_owed[int'(flit.node)].size() == 0) begin
             tb_error($sformatf("PCrdGrant to agent %0d, which is owed none", flit.node));
           end else begin
+            check_grant_order(int'(flit.node));
             check_bound($sformatf("PCrdGrant to agent %0d", flit.node), grants_owed[int'(flit.node)].pop_front(),
-                        cfg.PocEntries - cfg.IoReservedEntries);
+                        grants_ahead[int'(flit.node)].pop_front());
+            credits_sent[int'(flit.node)].push_back(cycle);
           end
         end
         RspComp, RspWbGrant: begin
           id = responder(flit.node, flit.txn, flit.op.name());
           if (id < 0) return;
-          service = identify(id, (flit.op == RspComp) ? int'(flit.home_txn) : -1,
+          service = identify(id, (flit.op == RspComp) ? grant_entry(int'(flit.home_txn)) : -1,
                              flit.op == RspComp && flit.state == StI);
           if (service.grant != GrantNoneSeen) begin
             tb_error($sformatf("%s for %s, which was already answered", flit.op.name(), request_text(id)));
@@ -692,7 +782,7 @@
           if (flit.op == RspWbGrant && flit.home_txn >= cfg.BufLines) begin
             tb_error($sformatf("WbGrant home_txn %0d is not a buffer line", flit.home_txn));
           end
-          if (flit.op == RspComp && flit.state != StI) ack_map[node_key(flit.node, flit.home_txn)] = service;
+          if (flit.op == RspComp && flit.state != StI) expect_compack(int'(flit.node), int'(flit.home_txn), service, "Comp");
           if (service.snoops_open != 0) begin
             tb_error($sformatf("%s for %s before every snoop answer", flit.op.name(), request_text(id)));
           end
@@ -708,13 +798,13 @@
       if (id < 0) return;
       case (flit.op)
         DatCompData: begin
-          service = identify(id, flit.home_txn, 1'b0);
+          service = identify(id, grant_entry(int'(flit.home_txn)), 1'b0);
           if (service.grant == GrantNoneSeen) begin
             service.grant = GrantSeenCompData;
             service.grant_state = flit.state;
             service.grant_err = flit.err;
             service.grant_home_txn = flit.home_txn;
-            ack_map[node_key(flit.node, flit.home_txn)] = service;
+            expect_compack(int'(flit.node), int'(flit.home_txn), service, "CompData");
             if (service.snoops_open != 0) tb_error($sformatf("CompData for %s before every snoop answer", request_text(id)));
           end else if (service.grant != GrantSeenCompData || service.grant_flits >= 2 || flit.state != service.grant_state
                        || flit.err != service.grant_err || int'(flit.home_txn) != service.grant_home_txn) begin
@@ -723,7 +813,6 @@
           if (flit.beat != 1'(service.grant_flits)) begin
             tb_error($sformatf("CompData for %s: beat %0d out of order", request_text(id), flit.beat));
           end
-          if (flit.home_txn >= cfg.PocEntries) tb_error($sformatf("CompData home_txn %0d", flit.home_txn));
           service.grant_flits++;
           progress(service);
         end

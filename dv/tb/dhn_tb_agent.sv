@@ -238,10 +238,12 @@ module dhn_tb_agent #(
       // Time from acceptance at the slice, by the requests that could be ahead
       if (req_accept_cycle.exists(key)) begin
         longint duration = cycle - req_accept_cycle[key];
-        if (!max_duration_by_ahead.exists(entry.ahead) || duration > max_duration_by_ahead[entry.ahead]) begin
-          max_duration_by_ahead[entry.ahead] = duration;
+        int unsigned ahead = req_accept_ahead.exists(key) ? req_accept_ahead[key] : entry.ahead;
+        if (!max_duration_by_ahead.exists(ahead) || duration > max_duration_by_ahead[ahead]) begin
+          max_duration_by_ahead[ahead] = duration;
         end
         req_accept_cycle.delete(key);
+        req_accept_ahead.delete(key);
       end
       if (line_requests.exists(entry.line)) begin
         if (line_requests[entry.line] <= 1) line_requests.delete(entry.line);
@@ -763,7 +765,10 @@ module dhn_tb_agent #(
     // Reset drops everything the agent holds
     function void clear_all();
       foreach (cache[line]) holder_update(agent_id, line, StI);
-      foreach (txns[txn]) req_accept_cycle.delete(agent_id * 256 + txn);
+      foreach (txns[txn]) begin
+        req_accept_cycle.delete(agent_id * 256 + txn);
+        req_accept_ahead.delete(agent_id * 256 + txn);
+      end
       cache.delete();
       fill_order.delete();
       txns.delete();
@@ -871,7 +876,7 @@ module dhn_tb_agent #(
       end
       snp_ready_o <= !hold_snoops[agent_id_i] && !chance(model.sink_stall_pct);
       rsp_in_ready_o <= !chance(model.sink_stall_pct);
-      dat_in_ready_o <= !chance(model.sink_stall_pct);
+      dat_in_ready_o <= !hold_dat_in[agent_id_i] && !chance(model.sink_stall_pct);
     end
   end
 

@@ -265,6 +265,9 @@ package dhn_tb_pkg;
   bit hold_snoops[MaxAgents];
   bit hold_acks[MaxAgents];
 
+  // Keeps an agent's dat_in_ready low, so DAT flits to it wait in the mesh
+  bit hold_dat_in[MaxAgents];
+
   // Per-agent statistics, kept by the agent models
   typedef struct {
     longint ops_done;
@@ -320,10 +323,12 @@ package dhn_tb_pkg;
   longint mem_writes;
 
   // Completion bound. The harness stamps each REQ flit as it reaches the
-  // slice, agents record the longest time to completion by the number of
-  // requests that could have been ahead on the line (a BI entry counts as one),
-  // and the port monitors keep the environment latencies the bound is built from.
+  // slice, the reference model counts the requests that could have been ahead
+  // of it on its line or in the request queue (a BI entry counts as one),
+  // agents record the longest time to completion by that count, and the port
+  // monitors keep the environment latencies the bound is built from.
   longint req_accept_cycle[int];
+  int unsigned req_accept_ahead[int];
   int unsigned line_requests[line_t];
   longint max_duration_by_ahead[int unsigned];
   longint memory_latency_max;
