@@ -785,7 +785,21 @@
     return enabled;
   endfunction
 
-  // At a quiet point the controller must be at rest under the rule
+  // Last BI snoop, no earlier than the last victim an allocation took
+  localparam int unsigned VictimWindow = 4096;
+  longint last_bi_snoop = -1;
+
+  always @(posedge clk) begin
+    if (dhn_tb_top.rst_n && dhn_tb_top.snp_valid && dhn_tb_top.snp_flit.home_txn >= HomeTxnW'(BiTxnBase)
+        && dhn_tb_top.snp_flit.home_txn < HomeTxnW'(BiTxnBase + CFG.BiEntries)) begin
+      last_bi_snoop <= cycle;
+    end
+  end
+
+  // At a quiet point the controller must be at rest under the rule. A drain
+  // waits until no allocation has taken a victim for VictimWindow cycles, and
+  // we cannot tell an allocation's BI from a walk's at the ports, so the
+  // looks start that long after the last BI snoop of any kind.
   task automatic check_auto_rest(string when, int unsigned low, int unsigned high, int unsigned min_ways,
                                  logic [ApbDataW-1:0] expected);
     logic [ApbDataW-1:0] enabled = '0;
@@ -793,6 +807,7 @@
     logic [ApbDataW-1:0] occupancy;
     logic [ApbDataW-1:0] previous = '1;
     settle();
+    while (last_bi_snoop >= 0 && cycle - last_bi_snoop <= VictimWindow + 16) cycles(64);
 
     // The controller may start its next step just after a walk ends, so wait
     // until WAY_ENABLE reads the same on two quiet looks
