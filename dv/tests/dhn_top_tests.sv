@@ -710,6 +710,36 @@ module dhn_top_tests #(
              data);
     u_invariants.check("after a drain, a power cycle and a narrow rebuild");
     dhn_tb_top.power_delay = 20;
+    drain_hashed_set(way);
+  endtask
+
+  // A full set whose lines differ in their index bits, so only the set hash
+  // puts them together. A drain of one way takes exactly the line in it.
+  task automatic drain_hashed_set(int way);
+    logic [ApbDataW-1:0] all_ways = (32'h1 << CFG.NumWays) - 1;
+    int set = $urandom_range(CFG.NumSets - 1, 0);
+    line_t lines[$];
+    int unsigned valid_ways = 0;
+    int unsigned lost = 0;
+    for (int index = 0; index < CFG.NumWays; index++) begin
+      lines.push_back(fresh(set));
+      load(index % NumAgents, lines[$]);
+    end
+    tb_check(plain_sets(lines) > 1, $sformatf("the lines of set %0d share their index bits", set));
+    for (int index = 0; index < CFG.NumWays; index++) valid_ways += u_invariants.narrow_valid(set, index);
+    tb_check(valid_ways == CFG.NumWays, $sformatf("%0d of %0d ways of set %0d valid before its drain", valid_ways,
+                                                 CFG.NumWays, set));
+
+    apb_write_reg(RegWayEnable, all_ways & ~(32'h1 << way));
+    apb_poll(RegWayPower, 32'h1 << way, 32'h1 << way, 5000);
+    settle();
+    foreach (lines[index]) lost += !holders.exists(lines[index]);
+    tb_check(lost == 1 && !u_invariants.narrow_valid(set, way),
+             $sformatf("the drain of way %0d took %0d lines of hashed set %0d", way, lost, set));
+    apb_write_reg(RegWayEnable, all_ways);
+    apb_poll(RegWayStatus, all_ways, all_ways, 5000);
+    u_invariants.check($sformatf("after a drain of hashed set %0d", set));
+    clean(lines);
   endtask
 
   // Pointer: a fifth sharer turns the entry coarse, and CleanUnique on a
@@ -983,6 +1013,7 @@ module dhn_top_tests #(
 `include "dhn_counterexamples.svh"
 `include "dhn_tests_atomic_io.svh"
 `include "dhn_tests_pm.svh"
+`include "dhn_tests_queue.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
