@@ -11,7 +11,8 @@ module dhn_poc_entry #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type pipe_result_t = dhn_pkg::pipe_result_t,
     parameter type snoop_done_t = dhn_pkg::snoop_done_t,
-    localparam int unsigned Agents = CFG.NumAgents
+    localparam int unsigned Agents = CFG.NumAgents,
+    localparam int unsigned SlotW = dhn_pkg::clog2_min1(CFG.CompAckSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -75,20 +76,20 @@ module dhn_poc_entry #(
     input  dhn_pkg::resp_err_e mem_err_i,
 
     // Responses to the requester
-    output logic                                                             wants_dat_o,
-    input  logic                                                             dat_take_i,
-    output logic                                                             wants_rsp_o,
-    output dhn_pkg::rsp_op_e                                                 rsp_op_o,
-    input  logic                                                             rsp_take_i,
-    output dhn_pkg::line_state_e                                             grant_state_o,
-    output dhn_pkg::resp_err_e                                               err_o,
-    input  logic                                                             compack_i,
-    input  logic                                                             ack_bind_i,
-    input  logic                 [dhn_pkg::clog2_min1(CFG.CompAckSlots)-1:0] ack_bind_slot_i,
-    output logic                                                             ack_pending_o,
-    output logic                                                             ack_slot_valid_o,
-    output logic                 [dhn_pkg::clog2_min1(CFG.CompAckSlots)-1:0] ack_slot_o,
-    input  logic                                                             wb_data_i,
+    output logic                             wants_dat_o,
+    input  logic                             dat_take_i,
+    output logic                             wants_rsp_o,
+    output dhn_pkg::rsp_op_e                 rsp_op_o,
+    input  logic                             rsp_take_i,
+    output dhn_pkg::line_state_e             grant_state_o,
+    output dhn_pkg::resp_err_e               err_o,
+    input  logic                             compack_i,
+    input  logic                             ack_bind_i,
+    input  logic                 [SlotW-1:0] ack_bind_slot_i,
+    output logic                             ack_pending_o,
+    output logic                             ack_slot_valid_o,
+    output logic                 [SlotW-1:0] ack_slot_o,
+    input  logic                             wb_data_i,
 
     // Far-atomic ALU job and its AtomicData
     output logic wants_alu_o,
@@ -168,8 +169,8 @@ module dhn_poc_entry #(
   logic rsp_q;
   rsp_op_e rsp_op_q;
   logic ack_q;
-  logic ack_slot_valid_q;
-  logic [dhn_pkg::clog2_min1(CFG.CompAckSlots)-1:0] ack_slot_q;
+  logic slot_valid_q;
+  logic [SlotW-1:0] slot_q;
   logic wb_wait_q;
   resp_err_e err_q;
   logic alu_q;
@@ -270,91 +271,89 @@ module dhn_poc_entry #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      awake_q          <= 1'b0;
-      waiting_q        <= 1'b0;
-      lookup_q         <= 1'b0;
-      region_hit_q     <= 1'b0;
-      pass_q           <= 1'b0;
-      rewrite_q        <= 1'b0;
-      in_pipe_q        <= 1'b0;
-      event_q          <= 1'b0;
-      decided_q        <= 1'b0;
-      buf_valid_q      <= 1'b0;
-      buf_idx_q        <= '0;
-      snoop_q          <= 1'b0;
-      snoop_wait_q     <= 1'b0;
-      snoop_op_q       <= SnpOnce;
-      targets_q        <= '0;
-      broadcast_q      <= 1'b0;
-      owner_valid_q    <= 1'b0;
-      owner_q          <= '0;
-      mem_read_q       <= 1'b0;
-      mem_wait_q       <= 1'b0;
-      mem_write_q      <= 1'b0;
-      write_wait_q     <= 1'b0;
-      data_q           <= 1'b0;
-      dirty_q          <= 1'b0;
-      grant_q          <= GrantNone;
-      state_q          <= StI;
-      dat_q            <= 1'b0;
-      rsp_q            <= 1'b0;
-      rsp_op_q         <= RspComp;
-      ack_q            <= 1'b0;
-      ack_slot_valid_q <= 1'b0;
-      ack_slot_q       <= '0;
-      wb_wait_q        <= 1'b0;
-      err_q            <= RespOkay;
-      alu_q            <= 1'b0;
-      alu_wait_q       <= 1'b0;
-      reply_q          <= 1'b0;
-      io_hold_q        <= 1'b0;
+      awake_q       <= 1'b0;
+      waiting_q     <= 1'b0;
+      lookup_q      <= 1'b0;
+      region_hit_q  <= 1'b0;
+      pass_q        <= 1'b0;
+      rewrite_q     <= 1'b0;
+      in_pipe_q     <= 1'b0;
+      event_q       <= 1'b0;
+      decided_q     <= 1'b0;
+      buf_valid_q   <= 1'b0;
+      buf_idx_q     <= '0;
+      snoop_q       <= 1'b0;
+      snoop_wait_q  <= 1'b0;
+      snoop_op_q    <= SnpOnce;
+      targets_q     <= '0;
+      broadcast_q   <= 1'b0;
+      owner_valid_q <= 1'b0;
+      owner_q       <= '0;
+      mem_read_q    <= 1'b0;
+      mem_wait_q    <= 1'b0;
+      mem_write_q   <= 1'b0;
+      write_wait_q  <= 1'b0;
+      data_q        <= 1'b0;
+      dirty_q       <= 1'b0;
+      grant_q       <= GrantNone;
+      state_q       <= StI;
+      dat_q         <= 1'b0;
+      rsp_q         <= 1'b0;
+      rsp_op_q      <= RspComp;
+      ack_q         <= 1'b0;
+      slot_valid_q  <= 1'b0;
+      slot_q        <= '0;
+      wb_wait_q     <= 1'b0;
+      err_q         <= RespOkay;
+      alu_q         <= 1'b0;
+      alu_wait_q    <= 1'b0;
+      reply_q       <= 1'b0;
+      io_hold_q     <= 1'b0;
     end else if (retire_i) begin
-      awake_q          <= 1'b0;
-      waiting_q        <= 1'b0;
-      lookup_q         <= 1'b0;
-      pass_q           <= 1'b0;
-      rewrite_q        <= 1'b0;
-      in_pipe_q        <= 1'b0;
-      decided_q        <= 1'b0;
-      buf_valid_q      <= 1'b0;
-      ack_q            <= 1'b0;
-      ack_slot_valid_q <= 1'b0;
-      data_q           <= 1'b0;
-      dirty_q          <= 1'b0;
-      grant_q          <= GrantNone;
-      err_q            <= RespOkay;
+      awake_q     <= 1'b0;
+      waiting_q   <= 1'b0;
+      lookup_q    <= 1'b0;
+      pass_q      <= 1'b0;
+      rewrite_q   <= 1'b0;
+      in_pipe_q   <= 1'b0;
+      decided_q   <= 1'b0;
+      buf_valid_q <= 1'b0;
+      data_q      <= 1'b0;
+      dirty_q     <= 1'b0;
+      grant_q     <= GrantNone;
+      err_q       <= RespOkay;
     end else if (alloc_i) begin
-      awake_q          <= alloc_awake_i;
-      waiting_q        <= 1'b0;
-      lookup_q         <= !alloc_awake_i;
-      region_hit_q     <= 1'b1;
-      pass_q           <= 1'b1;
-      rewrite_q        <= 1'b0;
-      in_pipe_q        <= 1'b0;
-      event_q          <= 1'b0;
-      decided_q        <= 1'b0;
-      buf_valid_q      <= alloc_buf_i;
-      buf_idx_q        <= alloc_buf_idx_i;
-      snoop_q          <= 1'b0;
-      snoop_wait_q     <= 1'b0;
-      broadcast_q      <= 1'b0;
-      mem_read_q       <= 1'b0;
-      mem_wait_q       <= 1'b0;
-      mem_write_q      <= 1'b0;
-      write_wait_q     <= 1'b0;
-      data_q           <= 1'b0;
-      dirty_q          <= 1'b0;
-      grant_q          <= GrantNone;
-      dat_q            <= 1'b0;
-      rsp_q            <= 1'b0;
-      ack_q            <= 1'b0;
-      ack_slot_valid_q <= 1'b0;
-      wb_wait_q        <= 1'b0;
-      err_q            <= RespOkay;
-      alu_q            <= 1'b0;
-      alu_wait_q       <= 1'b0;
-      reply_q          <= 1'b0;
-      io_hold_q        <= alloc_io_write;
+      awake_q      <= alloc_awake_i;
+      waiting_q    <= 1'b0;
+      lookup_q     <= !alloc_awake_i;
+      region_hit_q <= 1'b1;
+      pass_q       <= 1'b1;
+      rewrite_q    <= 1'b0;
+      in_pipe_q    <= 1'b0;
+      event_q      <= 1'b0;
+      decided_q    <= 1'b0;
+      buf_valid_q  <= alloc_buf_i;
+      buf_idx_q    <= alloc_buf_idx_i;
+      snoop_q      <= 1'b0;
+      snoop_wait_q <= 1'b0;
+      broadcast_q  <= 1'b0;
+      mem_read_q   <= 1'b0;
+      mem_wait_q   <= 1'b0;
+      mem_write_q  <= 1'b0;
+      write_wait_q <= 1'b0;
+      data_q       <= 1'b0;
+      dirty_q      <= 1'b0;
+      grant_q      <= GrantNone;
+      dat_q        <= 1'b0;
+      rsp_q        <= 1'b0;
+      ack_q        <= 1'b0;
+      slot_valid_q <= 1'b0;
+      wb_wait_q    <= 1'b0;
+      err_q        <= RespOkay;
+      alu_q        <= 1'b0;
+      alu_wait_q   <= 1'b0;
+      reply_q      <= 1'b0;
+      io_hold_q    <= alloc_io_write;
     end else begin
       // Wake
       if (wake_i || (waiting_q && wait_event_i)) begin
@@ -477,12 +476,12 @@ module dhn_poc_entry #(
         end
       end
       if (ack_bind_i) begin
-        ack_slot_valid_q <= 1'b1;
-        ack_slot_q <= ack_bind_slot_i;
+        slot_valid_q <= 1'b1;
+        slot_q <= ack_bind_slot_i;
       end
       if (compack_i) begin
         ack_q <= 1'b0;
-        ack_slot_valid_q <= 1'b0;
+        slot_valid_q <= 1'b0;
       end
       if (wb_data_i) begin
         wb_wait_q   <= 1'b0;
@@ -560,10 +559,10 @@ module dhn_poc_entry #(
   assign work_done = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
       && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !wb_wait_q
       && (!buf_valid_q || io_entry) && !io_hold_q && !alu_q && !alu_wait_q && !reply_q;
-  assign done_o = work_done && (!ack_q || ack_slot_valid_q);
+  assign done_o = work_done && (!ack_q || slot_valid_q);
   assign ack_pending_o = ack_q;
-  assign ack_slot_valid_o = ack_slot_valid_q;
-  assign ack_slot_o = ack_slot_q;
+  assign ack_slot_valid_o = slot_valid_q;
+  assign ack_slot_o = slot_q;
 
   assign strobed_o = op_i == ReqIoWritePart && !dirty_q;
   assign io_hold_o = io_hold_q;
@@ -580,7 +579,7 @@ module dhn_poc_entry #(
   a_result_in_pipe: assert property (result_i |-> in_pipe_q);
   a_issue_awake: assert property (issue_i |-> wants_issue_o);
   a_compack_expected: assert property (compack_i |-> ack_q);
-  a_ack_bind_once: assert property (ack_bind_i |-> ack_q && !ack_slot_valid_q);
+  a_ack_bind_once: assert property (ack_bind_i |-> ack_q && !slot_valid_q);
   a_wb_data_expected: assert property (wb_data_i |-> wb_wait_q);
   a_snoop_done_expected: assert property (snoop_done_i |-> snoop_wait_q);
   a_mem_done_expected: assert property (mem_done_i |-> mem_wait_q || write_wait_q);

@@ -258,8 +258,8 @@ module dhn_poc_store #(
 
   always_comb begin
     chain_wake = '0;
-    if (retire_fire && !handoff_i && next_valid_q[retire_idx]) begin
-      chain_wake[next_idx_q[retire_idx]] = 1'b1;
+    if (retire_fire && next_valid_q[retire_idx]) begin
+      chain_wake[next_idx_q[retire_idx]] = !handoff_i;
     end
     if (slot_wake_valid_i) begin
       chain_wake[slot_wake_idx_i] = 1'b1;

@@ -2264,12 +2264,16 @@ module tb_dhn_poc #(
     quiet_timing = 1;
     hold_acks = 1;
 
-    // Hit
+    // Hit, and a request already asleep behind the entry when it retires
     first = next_txn;
     new_request(0, ReqReadShared, line);
+    new_request(2, ReqReadShared, pool_line(201));
+    new_request(3, ReqReadUnique, pool_line(201));
     wait_cycles(300);
     check(txns[first].grant_sent && txns[first].retired && txns[first].in_slot, $sformatf(
           "txn %0d did not retire into a CompAck slot", first));
+    check(txns[first+1].in_slot && txns[first+2].accepted && !txns[first+2].issued_once,
+          $sformatf("txn %0d was woken when the entry ahead retired into its slot", first + 2));
     sleeper = next_txn;
     new_request(1, ReqReadUnique, line);
     wait_cycles(200);
@@ -2296,7 +2300,7 @@ module tb_dhn_poc #(
     // never used by CompData.
     check(int'(u_poc.compack_used) + int'(u_poc.rsp_slot_valid) + int'(u_poc.dat_slot_valid)
           == Slots, $sformatf("%0d CompAck slots used with the table full", u_poc.compack_used));
-    check(waiting == int'(Slots) + 3 - int'(u_poc.compack_used), $sformatf(
+    check(waiting == int'(Slots) + 4 - int'(u_poc.compack_used), $sformatf(
           "%0d grants named their entry with %0d slots used", waiting, u_poc.compack_used));
     check(txns[evict].retired, "Evict waits for a CompAck");
 
