@@ -218,6 +218,7 @@ module dhn_poc #(
   logic [IdxW-1:0] handoff_next;
   logic handoff_tail;
   logic [LineW-1:0] retire_line;
+  logic [SetW-1:0] retire_set;
   logic retire_way_valid;
   logic [WayW-1:0] retire_way;
   logic alloc_behind_slot;
@@ -268,6 +269,7 @@ module dhn_poc #(
       .handoff_next_o      (handoff_next),
       .handoff_tail_o      (handoff_tail),
       .retire_line_o       (retire_line),
+      .retire_set_o        (retire_set),
       .retire_way_valid_o  (retire_way_valid),
       .retire_way_o        (retire_way),
       .slot_wake_valid_i   (slot_wake_valid),
@@ -561,6 +563,7 @@ module dhn_poc #(
       .handoff_i           (handoff),
       .handoff_slot_i      (ack_slot[retire_idx]),
       .handoff_line_i      (retire_line),
+      .handoff_set_i       (retire_set),
       .handoff_way_valid_i (retire_way_valid),
       .handoff_way_i       (retire_way),
       .handoff_next_valid_i(handoff_next_valid),

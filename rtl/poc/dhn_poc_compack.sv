@@ -37,6 +37,7 @@ module dhn_poc_compack #(
     input logic             handoff_i,
     input logic [SlotW-1:0] handoff_slot_i,
     input logic [LineW-1:0] handoff_line_i,
+    input logic [ SetW-1:0] handoff_set_i,
     input logic             handoff_way_valid_i,
     input logic [ WayW-1:0] handoff_way_i,
     input logic             handoff_next_valid_i,
@@ -98,6 +99,7 @@ module dhn_poc_compack #(
   logic [Slots-1:0] active_q;
   logic [Slots-1:0][IdxW-1:0] entry_q;
   logic [Slots-1:0][LineW-1:0] line_q;
+  logic [Slots-1:0][SetW-1:0] set_q;
   logic [Slots-1:0] way_valid_q;
   logic [Slots-1:0][WayW-1:0] way_q;
   logic [Slots-1:0] next_valid_q;
@@ -210,6 +212,7 @@ module dhn_poc_compack #(
       end
       if (handoff_onehot[slot]) begin
         line_q[slot] <= handoff_line_i;
+        set_q[slot]  <= handoff_set_i;
         way_q[slot]  <= handoff_way_i;
         next_q[slot] <= handoff_next_i;
       end else if (alloc_fire_i && tail_match[slot]) begin
@@ -231,7 +234,7 @@ module dhn_poc_compack #(
     excl_ways_d = '0;
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       for (int unsigned way = 0; way < Ways; way++) begin
-        if (active_q[slot] && way_valid_q[slot] && line_q[slot][SetW-1:0] == excl_set_i
+        if (active_q[slot] && way_valid_q[slot] && set_q[slot] == excl_set_i
             && way_q[slot] == WayW'(way)) begin
           excl_ways_d[way] = 1'b1;
         end
@@ -251,7 +254,7 @@ module dhn_poc_compack #(
     end else begin
       excl_ways_o   <= excl_ways_d;
       freed_valid_q <= ack_active;
-      freed_set_q   <= line_q[compack_slot_i][SetW-1:0];
+      freed_set_q   <= set_q[compack_slot_i];
     end
   end
 

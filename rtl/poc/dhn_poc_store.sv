@@ -60,6 +60,7 @@ module dhn_poc_store #(
     output logic [ IdxW-1:0] handoff_next_o,
     output logic             handoff_tail_o,
     output logic [LineW-1:0] retire_line_o,
+    output logic [ SetW-1:0] retire_set_o,
     output logic             retire_way_valid_o,
     output logic [ WayW-1:0] retire_way_o,
 
@@ -248,6 +249,7 @@ module dhn_poc_store #(
   assign handoff_next_o = retire_tail_match ? spare_idx_q : next_idx_q[retire_idx];
   assign handoff_tail_o = tail_q[retire_idx] && !retire_tail_match;
   assign retire_line_o = entry_line_q[retire_idx];
+  assign retire_set_o = entry_set_q[retire_idx];
   assign retire_way_valid_o = entry_way_valid_q[retire_idx];
   assign retire_way_o = entry_way_q[retire_idx];
 
