@@ -1073,13 +1073,16 @@ An entry whose request has sent its last CompData or Comp and waits only for
 the CompAck is handed to a CompAck table of ``CompAckSlots`` (32) slots and
 freed. The table keeps the line's order, so a later request of the line is
 served only after that CompAck has arrived, exactly as if the entry had
-stayed. The grant then carries ``home_txn`` = 72 plus the table slot, and
-``home_txn`` = the entry's index when the table was full as the grant left,
-in which case the entry itself waits for the CompAck. A forwarded CompData
+stayed. The grant then carries ``home_txn`` = 72 plus the table slot. When
+no slot is ready for it, the grant carries the entry's index instead, and the
+entry itself waits for the CompAck. One slot is kept ready for CompData and
+one for Comp, and a grant that waits to leave while no slot is ready keeps
+the entry's index even if a slot frees meanwhile. The testbench should
+therefore not predict which grants name a slot, but no two grants whose
+CompAck is still owed ever name the same slot or entry. A forwarded CompData
 carries the snoop's ``home_txn``, and its entry also waits for the CompAck
-itself. An agent only returns
-the ``home_txn`` it was given, so the table is seen at the ports only as a
-``home_txn`` above 71 and as fewer RetryAcks.
+itself. An agent only returns the ``home_txn`` it was given, so the table is
+seen at the ports only as a ``home_txn`` above 71 and as fewer RetryAcks.
 
 Where requests meet
 ===================
@@ -1429,14 +1432,21 @@ In automatic mode (CTRL.AUTO_WAYS = 1) the controller acts whenever no walk
 is running or queued and every way is where WAY_ENABLE puts it, so no way is
 draining or waiting for power-good. A way held by a damaged entry counts as
 being where a clear bit puts it. Let E be the number of set bits of
-WAY_ENABLE and N the value of OCCUPANCY. If N < LOW_WM x E and E > MIN_WAYS,
-it clears the highest set bit of WAY_ENABLE. Otherwise, if N > HIGH_WM x E
+WAY_ENABLE and N the value of OCCUPANCY. If N < LOW_WM x E, E > MIN_WAYS,
+and no allocation has taken a victim in the last 4,096 cycles, it clears the
+highest set bit of WAY_ENABLE. Otherwise, if N > HIGH_WM x E
 and E < NumWays, it sets the lowest clear bit. Values of MIN_WAYS below 1 act as 1. LOW_WM and HIGH_WM are thus
 entries per enabled way, and software must keep LOW_WM below HIGH_WM. For
 example, with LOW_WM = 10, HIGH_WM = 20 and MIN_WAYS = 12, an occupancy of 100
 drains ways 15, 14, 13 and 12 one after the other. An occupancy of 241 then
 brings way 12 back, and the controller stays at 13 ways while N is between
 130 and 260.
+
+When an allocation takes a victim in cycle *k*, the controller clears no bit
+in cycles *k* + 1 to *k* + 4,096. After a reset the controller acts as if the
+last victim was more than 4,096 cycles ago. A victim does not stop a drain
+that has already begun, and it does not hold back the enabling of a way.
+Software that sets the ways directly is not affected.
 
 WAY_DRAINS counts ways whose power-off bit rose at the end of a drain, and
 WAY_ENABLES counts ways that were enabled again after their way init walk.
@@ -1945,11 +1955,13 @@ environment keeps the rules of this document. Let
 * Ls the longest time an agent takes from a SNP flit to the last flit of its
   answer reaching the slice,
 * Lc the longest time a requester takes from the last flit of a grant to its
-  CompAck or last WbData flit reaching the slice, and the longest delay of
-  any credit return,
+  CompAck or last WbData flit reaching the slice, the longest time an agent
+  takes from a PCrdGrant to its resend reaching the slice, and the longest
+  delay of any credit return,
 * k the number of requests and BI entries ahead of the request on its line
   when it is accepted. For an I/O burst, k also counts the earlier bursts of
   the same port that have not completed. For an agent request, k also counts
+  every request ahead of it in the request queue when it is accepted, and
   the I/O bursts of its line that are served before it although they were
   accepted after it (see `Where requests meet`_).
 
@@ -1962,7 +1974,13 @@ cycles::
 counted from its acceptance (the cycle of its accepted REQ flit, or of the AR or
 last W handshake of an I/O burst). For example, with Lm = 200, Ls = 60 and
 Lc = 20 in Full-map, a request with nothing ahead of it completes within
-10,396 cycles. A PCrdGrant follows its RetryAck within T for k = 62.
+10,396 cycles.
+
+A PCrdGrant follows its RetryAck within T for k = 2 j NumAgents, where j is
+the number of PCrdGrants owed to that agent when the RetryAck is sent, its
+own included. Grants go round-robin, so at most j NumAgents grants are sent
+up to and including this one, and each waits at most for one resend and for
+one queued request to be given an entry.
 
 Targets and their measurement
 =============================
