@@ -1130,7 +1130,7 @@ Where requests meet
        Region filter section of the microarchitecture document.
    * - RetryAck and PCrdGrant
      - As in `Retry and credit grants`_. Which waiting agent gets the next
-       free entry is fixed by the round-robin order.
+       free queue slot is fixed by the round-robin order.
    * - Snoop and request of one agent
      - An agent answers a snoop from its state at that moment, whatever it
        has outstanding. A CleanUnique whose copy is snooped away is served as
