@@ -458,11 +458,16 @@
   task automatic test_flush_traffic();
     int anchor_agent = NumAgents - 1;
     int unsigned half = CFG.NumSets / 2;
+    line_t traffic_base = (line_t'(1) << 28) + line_t'(CFG.NumSets);
+    bit reached[int];
     line_t anchors[$];
     bit held[line_t];
     int unsigned rounds = arg_int("rounds", 3);
 
-    for (int set = half; set < CFG.NumSets; set++) begin
+    // The traffic's lines share one tag, so they reach exactly half the sets
+    for (int unsigned index = 0; index < half; index++) reached[line_set(traffic_base + line_t'(index))] = 1'b1;
+    for (int set = 0; set < CFG.NumSets; set++) begin
+      if (reached.exists(set)) continue;
       for (int way = 0; way + 1 < CFG.NumWays; way++) begin
         line_t line = fresh(set);
         anchors.push_back(line);
@@ -471,7 +476,7 @@
       end
     end
     settle();
-    dhn_tb_top.start_traffic(arg_int("ops", 300), (line_t'(1) << 28) + line_t'(CFG.NumSets), half, 1'b0);
+    dhn_tb_top.start_traffic(arg_int("ops", 300), traffic_base, half, 1'b0);
     traffic[anchor_agent].enable = 1'b0;
     cycles(300);
     void'(flush_snapshot());
@@ -780,7 +785,21 @@
     return enabled;
   endfunction
 
-  // At a quiet point the controller must be at rest under the rule
+  // Last BI snoop, no earlier than the last victim an allocation took
+  localparam int unsigned VictimWindow = 4096;
+  longint last_bi_snoop = -1;
+
+  always @(posedge clk) begin
+    if (dhn_tb_top.rst_n && dhn_tb_top.snp_valid && dhn_tb_top.snp_flit.home_txn >= HomeTxnW'(BiTxnBase)
+        && dhn_tb_top.snp_flit.home_txn < HomeTxnW'(BiTxnBase + CFG.BiEntries)) begin
+      last_bi_snoop <= cycle;
+    end
+  end
+
+  // At a quiet point the controller must be at rest under the rule. A drain
+  // waits until no allocation has taken a victim for VictimWindow cycles, and
+  // we cannot tell an allocation's BI from a walk's at the ports, so the
+  // looks start that long after the last BI snoop of any kind.
   task automatic check_auto_rest(string when, int unsigned low, int unsigned high, int unsigned min_ways,
                                  logic [ApbDataW-1:0] expected);
     logic [ApbDataW-1:0] enabled = '0;
@@ -788,6 +807,7 @@
     logic [ApbDataW-1:0] occupancy;
     logic [ApbDataW-1:0] previous = '1;
     settle();
+    while (last_bi_snoop >= 0 && cycle - last_bi_snoop <= VictimWindow + 16) cycles(64);
 
     // The controller may start its next step just after a walk ends, so wait
     // until WAY_ENABLE reads the same on two quiet looks
