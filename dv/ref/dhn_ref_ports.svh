@@ -49,9 +49,15 @@
 
     static function void expect_compack(int node, int home_txn, ref_service service, string what);
       int key = node_key(node, home_txn);
+      int stale[$];
       if (!grant_txn_valid(home_txn)) tb_error($sformatf("%s to agent %0d with home_txn %0d", what, node, home_txn));
       if (home_txn >= int'(CompAckTxnBase)) table_grants++;
       else entry_grants++;
+
+      // A forwarding snoop expects the CompAck on its own home_txn, but when
+      // the owner does not forward, the slice's grant names where it is due
+      foreach (ack_map[other]) if (other != key && other / 128 == node && ack_map[other] == service) stale.push_back(other);
+      foreach (stale[index]) ack_map.delete(stale[index]);
       if (ack_map.exists(key) && ack_map[key] != service) begin
         tb_error($sformatf("%s to agent %0d reuses home_txn %0d while its CompAck for line %0h is outstanding", what, node,
                            home_txn, ack_map[key].line));
