@@ -1071,15 +1071,19 @@ retried.
 
 An entry whose request has sent its last CompData or Comp and waits only for
 the CompAck is handed to a CompAck table of ``CompAckSlots`` (32) slots and
-freed. The table keeps the line's order, so a later request of the line is
-served only after that CompAck has arrived, exactly as if the entry had
-stayed. The grant then carries ``home_txn`` = 72 plus the table slot, and
-``home_txn`` = the entry's index when the table was full as the grant left,
-in which case the entry itself waits for the CompAck. A forwarded CompData
-carries the snoop's ``home_txn``, and its entry also waits for the CompAck
-itself. An agent only returns
-the ``home_txn`` it was given, so the table is seen at the ports only as a
-``home_txn`` above 71 and as fewer RetryAcks.
+freed. The table keeps the line's order, so every later request of the line
+is served only after that CompAck has arrived, exactly as if the entry had
+stayed. This holds for a request that was already waiting behind the entry
+when it was freed as well as for one accepted afterwards. The line is never
+chosen as a victim, and the drain and flush walks pass over its entry until
+the CompAck has arrived, so no snoop of the line can reach the requester
+ahead of its grant. The grant carries ``home_txn`` = 72 plus the table slot,
+and ``home_txn`` = the entry's index when the table was full as the grant
+left, in which case the entry itself waits for the CompAck. A forwarded
+CompData carries the snoop's ``home_txn``, and its entry also waits for the
+CompAck itself. An agent only returns the ``home_txn`` it was given, so the
+table is seen at the ports only as a ``home_txn`` above 71 and as fewer
+RetryAcks.
 
 Where requests meet
 ===================
@@ -1107,7 +1111,8 @@ Where requests meet
    * - Same line, back-invalidation
      - A BI entry goes ahead of every request of its line that has not yet
        been looked up. It never runs beside a request that has been looked up
-       and has not completed.
+       and has not completed, and a request whose CompAck is in the CompAck
+       table has not completed.
    * - Same set, other lines
      - No order. Which entry becomes a victim is free within the rule of
        `Back-invalidation`_.

@@ -10,9 +10,11 @@ TIMEOUT ?= 300
 BUILD ?= ../build/model
 
 # Runs of the message model, each a set of constant overrides
-MESSAGE := line io atomic pointer ecc two_lines
-message_line := ADDRS=1 IO_PORT=false ATOMICS=false
-message_io := ADDRS=1 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false ATOMICS=false
+MESSAGE := line chain io atomic pointer ecc two_lines
+message_line := ADDRS=1 TRACKER=1 CHAIN=2 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false
+message_chain := ADDRS=1 IO_PORT=false ATOMICS=false CLEAN_UNIQUE=false
+message_io := ADDRS=1 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false ATOMICS=false \
+  EVICTS=false
 message_atomic := ADDRS=1 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false IO_WRITES=false
 message_pointer := ADDRS=1 TRACKER=1 CHAIN=2 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false \
   POINTER=true
@@ -22,13 +24,14 @@ message_two_lines := AGENTS=2 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=f
 
 # Runs of the pipeline model
 PIPELINE := regions victims widening errors
-pipeline_regions := SET0_LINES=2 SET1_LINES=1 ENTRIES=2 ATOMICS=false
+pipeline_regions := SET0_LINES=2 SET1_LINES=1 ENTRIES=2 ATOMICS=false HANDOFF=false
 pipeline_victims := WAYS=1 SET0_LINES=2 SET1_LINES=0 ATOMICS=false
 pipeline_widening := WAYS=1 SET0_LINES=3 SET1_LINES=0 ENTRIES=2 ATOMICS=false EVICTS=false
 pipeline_errors := SET0_LINES=2 SET1_LINES=0 ENTRIES=2 ERRORS=1
 
 # Counterexamples: one fix removed, and the error the run must report
-CASES := buffer coarse ecc_comp ecc_grant rebuild saturation correct
+CASES := buffer coarse ecc_comp ecc_grant rebuild saturation correct \
+  table_hazard table_chain table_victim table_wake
 case_buffer := message AGENTS=2 ADDRS=1 IO_PORT=false ATOMICS=false FIX_BUFFER=false
 case_buffer_error := deadlock
 case_coarse := message ADDRS=1 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false POINTER=true \
@@ -47,6 +50,16 @@ case_saturation := pipeline SET0_LINES=2 SET1_LINES=1 ENTRIES=2 ATOMICS=false FI
 case_saturation_error := region count overflow
 case_correct := pipeline SET0_LINES=2 SET1_LINES=0 ENTRIES=2 ERRORS=1 FIX_CORRECT=false
 case_correct_error := cycles without a decision
+case_table_hazard := message AGENTS=2 ADDRS=1 IO_PORT=false ATOMICS=false ANY_VICTIM=false \
+  FIX_TABLE_HAZARD=false
+case_table_hazard_error := snoop to an agent that holds nothing
+case_table_chain := message AGENTS=2 ADDRS=1 IO_PORT=false ATOMICS=false ANY_VICTIM=false \
+  FIX_TABLE_CHAIN=false
+case_table_chain_error := snoop to an agent that holds nothing
+case_table_victim := message AGENTS=2 ADDRS=1 IO_PORT=false ATOMICS=false FIX_TABLE_VICTIM=false
+case_table_victim_error := snoop to an agent that holds nothing
+case_table_wake := pipeline WAYS=1 SET0_LINES=2 SET1_LINES=0 ATOMICS=false FIX_TABLE_WAKE=false
+case_table_wake_error := cycles without a decision
 
 .PHONY: all message pipeline counterexamples clean
 all: message pipeline

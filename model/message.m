@@ -3,8 +3,10 @@
 const
   AGENTS     : 3;
   ADDRS      : 2;
+  QUEUE      : 1;      -- request queue slots ahead of the POC
   TRACKER    : 2;      -- POC entries shared by the caching agents
   CHAIN      : 3;      -- TRACKER plus the I/O port's reserved entry
+  TABLE      : 1;      -- CompAck table slots
   SF_WAYS    : 1;      -- snoop-filter entries for both lines
   BUF_LINES  : 1;      -- data-buffer lines that agent requests may take
   BI_ENTRIES : 1;
@@ -34,6 +36,9 @@ const
   -- WriteBackFull on a damaged entry: 0 Comp, 1 WbGrant, 2 SnpOnce probe
   ECC_WB     : 2;
   FIX_REBUILD : true;  -- a rebuilt entry records a clean unique holder as U
+  FIX_TABLE_HAZARD : true;  -- a line in the CompAck table holds its requests
+  FIX_TABLE_CHAIN : true;   -- requests already chained stay asleep at the handoff
+  FIX_TABLE_VICTIM : true;  -- a line in the CompAck table is never a victim
 
 type
   Agent  : scalarset(AGENTS);
@@ -42,6 +47,9 @@ type
   Depth  : 0..CHAIN;
   Slot   : 0..CHAIN-1;
   Count  : 0..TRACKER;
+  QueueCount : 0..QUEUE;
+  QSlot  : 0..QUEUE-1;
+  TSlot  : scalarset(TABLE);
 
   Cache : enum { I, S, E, O, M };
 
@@ -110,6 +118,20 @@ type
     entry  : array [Slot] of Entry;
   end;
 
+  QueuedRequest : record
+    agent : Agent;
+    addr  : Addr;
+    kind  : Request;
+  end;
+
+  -- a grant whose CompAck is awaited after its entry was freed
+  AckSlot : record
+    valid    : boolean;
+    addr     : Addr;
+    agent    : Agent;
+    blocking : boolean;
+  end;
+
   BiEntry : record
     active   : boolean;
     snoop    : array [Agent] of boolean;
@@ -165,8 +187,11 @@ var
   damaged  : array [Addr] of boolean;
   chain    : array [Addr] of Chain;
   bi       : array [Addr] of BiEntry;
+  queue    : array [QSlot] of QueuedRequest;
+  queued   : QueueCount;
+  reserved : QueueCount;
   allocated : Count;
-  reserved : Count;
+  table    : array [TSlot] of AckSlot;
   owed     : array [Agent] of Count;
   freeBuf  : 0..BUF_LINES;
   ioBusy   : boolean;
@@ -252,10 +277,27 @@ begin
   return n;
 end;
 
+function InTable(a : Addr) : boolean;
+begin
+  return exists t : TSlot do table[t].valid & table[t].addr = a endexists;
+end;
+
+function TableFull() : boolean;
+begin
+  return forall t : TSlot do table[t].valid endforall;
+end;
+
+-- a request of the line must wait for the CompAck in the table
+function TableBlocks(a : Addr) : boolean;
+begin
+  return FIX_TABLE_HAZARD
+    & exists t : TSlot do table[t].valid & table[t].addr = a & table[t].blocking endexists;
+end;
+
 -- an entry whose lookup has recorded the way, so the way cannot be a victim
 function Recorded(a : Addr) : boolean;
 begin
-  return chain[a].length > 0 & chain[a].entry[0].decided;
+  return chain[a].length > 0 & chain[a].entry[0].decided | FIX_TABLE_VICTIM & InTable(a);
 end;
 
 function Victim(a : Addr) : boolean;
@@ -433,11 +475,33 @@ begin
 end;
 
 procedure TryFinish(a : Addr);
+var placed : boolean;
 begin
   alias e : chain[a].entry[0] do
-    if !e.decided | SnoopsOut(a) | e.ackWait | e.memWrite | e.wbWait then
+    if !e.decided | SnoopsOut(a) | e.memWrite | e.wbWait then
       return;
     endif;
+
+    -- The grant has left. Its CompAck goes to the table if a slot is free,
+    -- otherwise the entry waits for it. Forwarded data keeps its entry.
+    if e.ackWait then
+      if e.forwarded | TableFull() then
+        return;
+      endif;
+      placed := false;
+      for t : TSlot do
+        if !placed & !table[t].valid then
+          placed := true;
+          table[t].valid := true;
+          table[t].addr := a;
+          table[t].agent := e.source;
+          table[t].blocking := FIX_TABLE_CHAIN | chain[a].length = 1;
+        endif;
+      endfor;
+      cover "CompAck handed to the table with a request asleep behind it"
+        TRACKER = 1 & !IO_PORT | chain[a].length > 1;
+    endif;
+
     ReleaseBuffer(a);
     if e.io then
       ioBusy := false;
@@ -733,7 +797,7 @@ end;
 
 function CanDecide(a : Addr) : boolean;
 begin
-  if chain[a].length = 0 | bi[a].active then
+  if chain[a].length = 0 | bi[a].active | TableBlocks(a) then
     return false;
   endif;
   if chain[a].entry[0].decided then
@@ -923,7 +987,16 @@ end;
 procedure Append(a : Addr; k : Request; io : boolean; x : Agent);
 var awake : boolean;
 begin
-  awake := chain[a].length = 0 & !bi[a].active;
+  awake := chain[a].length = 0 & !bi[a].active & !TableBlocks(a);
+
+  -- the first request after the chain has drained sleeps on the table slot
+  if chain[a].length = 0 then
+    for t : TSlot do
+      if table[t].valid & table[t].addr = a then
+        table[t].blocking := true;
+      endif;
+    endfor;
+  endif;
   alias e : chain[a].entry[chain[a].length] do
     undefine e;
     e.kind := k;
@@ -1067,6 +1140,7 @@ ruleset x : Agent; a : Addr do
           error "unique grant for a request that does not expect it";
         endif;
         Done(x, a);
+        assert !ackNet[x][a] "two CompAcks of one line from one agent";
         ackNet[x][a] := true;
 
       case WbGrant:
@@ -1096,6 +1170,7 @@ ruleset x : Agent; a : Addr do
         l.state := S;
         l.data := datNet[x][a].data;
         Done(x, a);
+        assert !ackNet[x][a] "two CompAcks of one line from one agent";
         ackNet[x][a] := true;
 
       case GrantE, GrantM:
@@ -1108,6 +1183,7 @@ ruleset x : Agent; a : Addr do
         endif;
         l.data := datNet[x][a].data;
         Done(x, a);
+        assert !ackNet[x][a] "two CompAcks of one line from one agent";
         ackNet[x][a] := true;
       endswitch;
       undefine datNet[x][a];
@@ -1195,7 +1271,7 @@ ruleset x : Agent; a : Addr do
 endruleset;
 
 ruleset x : Agent do
-  rule "CreditGrant" owed[x] > 0 & allocated + reserved < TRACKER ==>
+  rule "CreditGrant" owed[x] > 0 & queued + reserved < QUEUE ==>
   begin
     owed[x] := owed[x] - 1;
     reserved := reserved + 1;
@@ -1208,15 +1284,19 @@ endruleset;
 ruleset x : Agent; a : Addr do
 
   rule "Accept" reqNet[x][a].valid ==>
+  var fresh : boolean;
   begin
+    fresh := !reqNet[x][a].resend & queued + reserved + OwedTotal() < QUEUE;
     if reqNet[x][a].resend then
       assert reserved > 0 "resent request without a credit";
       reserved := reserved - 1;
-      allocated := allocated + 1;
-      Append(a, reqNet[x][a].kind, false, x);
-    elsif allocated + reserved + OwedTotal() < TRACKER then
-      allocated := allocated + 1;
-      Append(a, reqNet[x][a].kind, false, x);
+    endif;
+    if reqNet[x][a].resend | fresh then
+      assert queued < QUEUE "request queue overflow";
+      queue[queued].agent := x;
+      queue[queued].addr := a;
+      queue[queued].kind := reqNet[x][a].kind;
+      queued := queued + 1;
     else
       owed[x] := owed[x] + 1;
       SendRsp(x, a, RetryAck);
@@ -1275,14 +1355,28 @@ ruleset x : Agent; a : Addr do
   end;
 
   rule "CompAck" ackNet[x][a] ==>
+  var found : boolean;
   begin
-    assert chain[a].length > 0 "CompAck with no transaction";
-    alias e : chain[a].entry[0] do
-      assert e.decided & e.ackWait & e.source = x "unexpected CompAck";
-      e.ackWait := false;
-    endalias;
+    found := false;
+    for t : TSlot do
+      if table[t].valid & table[t].addr = a & table[t].agent = x then
+        assert !found "two CompAck table slots for one grant";
+        found := true;
+        undefine table[t];
+        table[t].valid := false;
+      endif;
+    endfor;
+    if !found then
+      assert chain[a].length > 0 "CompAck with no transaction";
+      alias e : chain[a].entry[0] do
+        assert e.decided & e.ackWait & e.source = x "unexpected CompAck";
+        e.ackWait := false;
+      endalias;
+    endif;
     ackNet[x][a] := false;
-    TryFinish(a);
+    if !found then
+      TryFinish(a);
+    endif;
   end;
 
   rule "WriteData" wbNet[x][a].valid ==>
@@ -1301,6 +1395,20 @@ ruleset x : Agent; a : Addr do
   end;
 
 endruleset;
+
+-- requests leave the queue in arrival order for a free agent entry
+rule "Allocate" queued > 0 & allocated < TRACKER ==>
+begin
+  allocated := allocated + 1;
+  Append(queue[0].addr, queue[0].kind, false, queue[0].agent);
+  for i : QSlot do
+    if i + 1 < queued then
+      queue[i] := queue[i + 1];
+    endif;
+  endfor;
+  undefine queue[queued - 1];
+  queued := queued - 1;
+end;
 
 ruleset a : Addr do
 
@@ -1405,8 +1513,16 @@ begin
       ghost[a] := v;
     endfor;
   endfor;
-  allocated := 0;
+  for i : QSlot do
+    undefine queue[i];
+  endfor;
+  queued := 0;
   reserved := 0;
+  allocated := 0;
+  for t : TSlot do
+    undefine table[t];
+    table[t].valid := false;
+  endfor;
   freeBuf := BUF_LINES;
   ioBusy := false;
   errorUsed := false;
@@ -1469,7 +1585,8 @@ invariant "inclusion"
 
 function Quiet() : boolean;
 begin
-  return !ioBusy
+  return !ioBusy & queued = 0
+    & (forall t : TSlot do !table[t].valid endforall)
     & forall a : Addr do
         chain[a].length = 0 & !bi[a].active
         & forall x : Agent do
@@ -1543,10 +1660,24 @@ cover "stale WriteBackFull answered Comp"
     rspNet[x][a].valid & rspNet[x][a].kind = Comp & cache[x][a].busy
     & cache[x][a].request = WriteBackFull
   endexists endexists;
+cover "request queue full and RetryAck sent"
+  AGENTS <= TRACKER + QUEUE
+  | exists x : Agent do exists a : Addr do
+      rspNet[x][a].valid & rspNet[x][a].kind = RetryAck
+    endexists endexists;
 cover "credit grant ahead of its RetryAck"
-  exists x : Agent do exists a : Addr do
+  AGENTS <= TRACKER + QUEUE
+  | exists x : Agent do exists a : Addr do
     credits[x] > 0 & rspNet[x][a].valid & rspNet[x][a].kind = RetryAck
   endexists endexists;
+cover "queued request waits for an entry" queued > 0 & allocated = TRACKER;
+cover "request meets a line in the CompAck table"
+  exists a : Addr do InTable(a) & chain[a].length > 0 endexists;
+cover "CompAck table full while an entry waits for its own CompAck"
+  ADDRS = 1 | TableFull() & exists a : Addr do
+    chain[a].length > 0 & chain[a].entry[0].decided & chain[a].entry[0].ackWait
+    & !chain[a].entry[0].forwarded & !SnoopsOut(a)
+  endexists;
 cover "CleanUnique answered with data"
   !CLEAN_UNIQUE
   | exists x : Agent do exists a : Addr do

@@ -10,6 +10,8 @@ const
   MAX_COUNT  : 2;      -- a register at this count is never chosen
   ENTRIES    : 3;      -- POC entries
   BI_ENTRIES : 1;
+  TABLE      : 1;      -- CompAck table slots
+  HANDOFF    : true;   -- decided reads hand their CompAck to the table
   STAGES     : 6;      -- F1 to F6
   BOUND      : 16;     -- cycles an awake request may go without a decision
   ERRORS     : 0;      -- correctable errors injected in one run
@@ -18,6 +20,7 @@ const
 
   FIX_CORRECT : true;  -- F6 writes the corrected word back before the replay
   FIX_SATURATION : true;  -- F5 replays when the chosen register has saturated
+  FIX_TABLE_WAKE : true;  -- a CompAck from the table wakes the set's blocked entries
 
 type
   Line   : 0..LINES-1;
@@ -27,6 +30,7 @@ type
   Count  : 0..MAX_COUNT;
   Index  : 0..ENTRIES-1;
   Bi     : 0..BI_ENTRIES-1;
+  TableSlot : 0..TABLE-1;
   Stage  : 1..STAGES;
   Depth  : 0..ENTRIES;
   Bits   : 0..7;           -- a line number, base or mask of three bits
@@ -79,6 +83,13 @@ type
     recorded : boolean;
   end;
 
+  -- a read whose entry has freed and whose CompAck is awaited
+  AckSlot : record
+    valid : boolean;
+    line  : Line;
+    way   : Way;
+  end;
+
   BiEntry : record
     valid : boolean;
     line  : Line;
@@ -120,6 +131,7 @@ var
   regs     : array [Reg] of RegionReg;
   poc      : array [Index] of PocEntry;
   bi       : array [Bi] of BiEntry;
+  table    : array [TableSlot] of AckSlot;
   pipe     : array [Stage] of Op;
   queue    : array [Set] of Write;
   held     : array [Line] of boolean;      -- an agent may hold the line
@@ -176,6 +188,11 @@ begin
   return exists b : Bi do bi[b].valid & bi[b].line = l endexists;
 end;
 
+function InTable(l : Line) : boolean;
+begin
+  return exists t : TableSlot do table[t].valid & table[t].line = l endexists;
+end;
+
 function RegionLookup(l : Line) : Region;
 begin
   if BiOnLine(l) | exists r : Reg do Covers(r, l) endexists then
@@ -218,6 +235,52 @@ begin
   endfor;
 end;
 
+procedure WakeBlocked(s : Set);
+begin
+  for j : Index do
+    if poc[j].valid & poc[j].status = Blocked & SetOf(poc[j].line) = s then
+      poc[j].status := Ready;
+      poc[j].region := NotLooked;
+    endif;
+  endfor;
+end;
+
+-- the table slot takes the entry's place at the head of its chain
+procedure HandOff(i : Index);
+var placed : boolean;
+begin
+  placed := false;
+  for t : TableSlot do
+    if !placed & !table[t].valid then
+      placed := true;
+      table[t].valid := true;
+      table[t].line := poc[i].line;
+      table[t].way := poc[i].way;
+    endif;
+  endfor;
+  undefine poc[i];
+  poc[i].valid := false;
+end;
+
+procedure CompAck(t : TableSlot);
+var l : Line;
+begin
+  l := table[t].line;
+  undefine table[t];
+  table[t].valid := false;
+  for j : Index do
+    if poc[j].valid & poc[j].line = l then
+      poc[j].position := poc[j].position - 1;
+    endif;
+  endfor;
+  if !BiOnLine(l) then
+    WakeHead(l);
+  endif;
+  if FIX_TABLE_WAKE then
+    WakeBlocked(SetOf(l));
+  endif;
+end;
+
 procedure Complete(i : Index);
 var l : Line;
 begin
@@ -234,12 +297,7 @@ begin
   endif;
 
   -- a same-set entry blocked on a full set may now find a victim
-  for j : Index do
-    if poc[j].valid & poc[j].status = Blocked & SetOf(poc[j].line) = SetOf(l) then
-      poc[j].status := Ready;
-      poc[j].region := NotLooked;
-    endif;
-  endfor;
+  WakeBlocked(SetOf(l));
 end;
 
 -- Region commit port
@@ -403,9 +461,12 @@ end;
 
 function Excluded(s : Set; w : Way) : boolean;
 begin
-  return exists i : Index do
-        poc[i].valid & poc[i].recorded & SetOf(poc[i].line) = s & poc[i].way = w
-      endexists;
+  return (exists i : Index do
+            poc[i].valid & poc[i].recorded & SetOf(poc[i].line) = s & poc[i].way = w
+          endexists)
+       | (exists t : TableSlot do
+            table[t].valid & SetOf(table[t].line) = s & table[t].way = w
+          endexists);
 end;
 
 -- F5 for an operation that needs a new entry; false when it must wait
@@ -450,6 +511,7 @@ begin
     assert !exists j : Index do
              j != op.entry & poc[j].valid & poc[j].line = l & poc[j].status = Waiting
            endexists "two decided requests on one line";
+    assert !InTable(l) "request decided while its line waits for a CompAck";
 
     if !op.hit then
       assert !held[l] "line treated as unheld while an agent may hold it";
@@ -679,18 +741,14 @@ begin
   -- a completed BI entry wakes only the next entry of its chain
   if wakeBi then
     WakeHead(wakeLine);
-    for j : Index do
-      if poc[j].valid & poc[j].status = Blocked & SetOf(poc[j].line) = SetOf(wakeLine) then
-        poc[j].status := Ready;
-        poc[j].region := NotLooked;
-      endif;
-    endfor;
+    WakeBlocked(SetOf(wakeLine));
   endif;
 
   -- watchdog for awake work that never reaches a decision
   if drain & (exists i : Index do poc[i].valid endexists)
      & !(exists i : Index do poc[i].valid & poc[i].status = Waiting endexists)
-     & !(exists b : Bi do bi[b].valid endexists) then
+     & !(exists b : Bi do bi[b].valid endexists)
+     & !(exists t : TableSlot do table[t].valid endexists) then
     assert stalled < BOUND "a request went BOUND cycles without a decision";
     stalled := stalled + 1;
   else
@@ -766,6 +824,9 @@ begin
       n := n + 1;
     endif;
   endfor;
+  if InTable(l) then
+    n := n + 1;
+  endif;
   placed := false;
   for i : Index do
     if !placed & !poc[i].valid then
@@ -787,12 +848,18 @@ begin
   endfor;
 end;
 
-ruleset pick : Depth; done : 0..ENTRIES+1; k : 0..3; l : Line do
+-- The event from outside is one of: POC entry done has its snoops and
+-- CompAck or memory write in, the BI entry completes, the CompAck of table
+-- slot done - ENTRIES - 1 arrives, or nothing. For a read, the first event
+-- stands for its grant leaving. The read then hands its CompAck to the table
+-- if a slot is free, and otherwise its own wait is folded into that event.
+ruleset pick : Depth; done : 0..ENTRIES+TABLE+1; k : 0..3; l : Line do
   rule "Cycle"
     (k = 3 & l = 0 | k < 3 & (k != 2 | ATOMICS) & (k != 1 | EVICTS) & CanAccept(KindOf(k), l))
-    & (done = ENTRIES + 1
+    & (done = ENTRIES + TABLE + 1
        | done = ENTRIES & bi[0].valid
-       | done < ENTRIES & poc[done].valid & poc[done].status = Waiting)
+       | done < ENTRIES & poc[done].valid & poc[done].status = Waiting
+       | done > ENTRIES & done <= ENTRIES + TABLE & table[done - ENTRIES - 1].valid)
     & (pick < ENTRIES & Eligible(pick)
        | pick = ENTRIES & !exists i : Index do Eligible(i) endexists)
   ==>
@@ -802,7 +869,13 @@ ruleset pick : Depth; done : 0..ENTRIES+1; k : 0..3; l : Line do
     endif;
     Clock(pick, pick < ENTRIES);
     if done < ENTRIES then
-      Complete(done);
+      if HANDOFF & poc[done].kind = Read & exists t : TableSlot do !table[t].valid endexists then
+        HandOff(done);
+      else
+        Complete(done);
+      endif;
+    elsif done > ENTRIES & done <= ENTRIES + TABLE then
+      CompAck(done - ENTRIES - 1);
     endif;
     if k < 3 then
       Accept(KindOf(k), l);
@@ -849,6 +922,10 @@ begin
   for b : Bi do
     undefine bi[b];
     bi[b].valid := false;
+  endfor;
+  for t : TableSlot do
+    undefine table[t];
+    table[t].valid := false;
   endfor;
   for k : Stage do
     ClearOp(pipe[k]);
@@ -961,6 +1038,7 @@ function Quiet() : boolean;
 begin
   return (forall i : Index do !poc[i].valid endforall)
        & (forall b : Bi do !bi[b].valid endforall)
+       & (forall t : TableSlot do !table[t].valid endforall)
        & !WritePending();
 end;
 
@@ -988,6 +1066,19 @@ cover "BI ahead of an awake request with another asleep behind it"
 cover "operation sent back to sleep by a BI in F5" SET0_LINES <= WAYS | event = BiSleep;
 cover "allocation replayed at a saturated register" SET1_LINES = 0 | event = SaturatedReplay;
 cover "correctable error written back" ERRORS = 0 | event = Corrected;
+cover "request asleep on a line in the CompAck table"
+  !HANDOFF | exists t : TableSlot do
+    table[t].valid
+    & exists i : Index do poc[i].valid & poc[i].line = table[t].line endexists
+  endexists;
+cover "allocation blocked by a way held for a CompAck"
+  !HANDOFF | SET0_LINES <= WAYS
+  | exists t : TableSlot do
+      table[t].valid
+      & exists i : Index do
+          poc[i].valid & poc[i].status = Blocked & SetOf(poc[i].line) = SetOf(table[t].line)
+        endexists
+    endexists;
 
 -- Progress: once new requests stop, every request must complete. A stuck
 -- state is a deadlock, and the watchdog above catches a replay loop.
