@@ -6,7 +6,8 @@ Two Murphi models check the coherence protocol of the slice and the filter
 pipeline that reads and writes its state. They were written from the
 architecture before the point-of-coherence queue, snoop engine and decision
 logic, and what they found is in the interface specification or listed
-below for the microarchitecture. Both are run
+below for the microarchitecture. The request queue and the CompAck table were
+added to both before their own RTL. Both are run
 with rumur by ``make model`` (``make -C model``), which builds every run below
 into ``build/model``, compiles the generated C with ``cc -O2 -mcx16`` and fails
 on any error, on a run that is not finished after five minutes, and on a run
@@ -17,8 +18,8 @@ Message model
 =============
 
 ``model/message.m`` has caching agents with real MOESI state and a data
-value per line, the home with its directory, POC chains, tracker, retry and
-credit grants, data-buffer lines, back-invalidation, far atomics and one I/O
+value per line, the home with its directory, request queue, POC chains,
+tracker, CompAck table, retry and credit grants, data-buffer lines, back-invalidation, far atomics and one I/O
 port, and memory. The data value is one bit that every write inverts, and a
 ghost copy holds the last written value of each line.
 
@@ -46,9 +47,32 @@ number of ways, so a full filter forces a back-invalidation. With one line,
 the runs let a BI start whenever the line's entry is not recorded by an active
 request, which is what an allocation to another line of the set may do.
 
+Request queue and CompAck table
+-------------------------------
+
+Agent requests enter a request queue and leave it in arrival order for a
+free agent entry, where they join the tail of their line's chain. A fresh
+request is taken into the queue only if, after taking it, as many slots stay
+free and unreserved as there are RetryAcks owed a grant. Otherwise it gets
+RetryAck. A grant reserves a slot while one is free and unreserved, and the
+resend always finds it. The model may give a grant to any agent that is owed
+one. Agents are a scalarset and have no order, so this includes the
+round-robin order but does not check it.
+
+When an entry has sent its grant and waits only for the CompAck, the CompAck
+moves to a free slot of the CompAck table and the entry frees. The slot takes
+the entry's place at the head of the line's chain. Requests that were asleep
+behind the entry, and requests that arrive later, sleep until the CompAck,
+and the line is treated as recorded, so it is never a victim. When the table
+is full as the grant leaves, the entry waits for the CompAck itself and stays
+until it arrives, because the grant carried the entry's ``home_txn``. An
+entry whose CompData was forwarded also waits itself, and an Evict or a stale
+WriteBackFull frees as its Comp leaves. The I/O port's requests do not pass
+through the queue. Each takes the port's reserved entry.
+
 A message that a state does not expect is an error (for example Comp to a
 CleanUnique whose agent is in I, WbGrant to an agent that lost its line, or a
-CompAck that was not asked for). The invariants are:
+CompAck that matches neither a table slot nor a waiting entry). The invariants are:
 
 * one writer or many readers, and at most one dirty owner,
 * every valid copy holds the last written value, every read from memory
@@ -74,7 +98,11 @@ misses one. They include an Evict and a WriteBackFull meeting each snoop type
 and a BI, a stale WriteBackFull, a credit grant ahead of its RetryAck,
 CleanUnique answered with data, a request waiting behind a BI, a coarse entry,
 a rebuilt and a probed damaged entry, an atomic on a held line and a partial
-write merged with owner data. A cover whose request or snoop type is switched
+write merged with owner data. For the queue and the table they include a
+RetryAck from a full queue, a queued request waiting for an entry, a request
+meeting a line in the table, a CompAck handed to the table with a request
+asleep behind it, and an entry waiting for its own CompAck because the table
+is full. A cover whose request or snoop type is switched
 off in a run is met trivially.
 
 Pointer build
@@ -114,6 +142,12 @@ it, set by an allocating decision and cleared by an Evict or atomic decision
 or by BI completion. F3 reads and F4 compares, and the compare is modelled in
 F4, which is the same because the set is locked.
 
+A decided read may hand its CompAck to a free slot of the CompAck table and
+free its entry. The slot keeps the entry's place at the head of its line's
+chain and its recorded way, so the way is excluded from victim choice until
+the CompAck arrives. The CompAck wakes the next entry of the line and every
+entry of the set that was waiting for a way.
+
 The stalls and bypasses are those of the architecture and no others: the set
 interlock, F5 held for a second cycle by a victim, writes that wait for a
 cycle with no array read, replay after a correctable error (with the
@@ -129,8 +163,9 @@ is excluded. The checks are:
 * two operations of one set are never in F1 to F6 together,
 * F5 never finds a line unheld (region miss or no tag hit) while an agent may
   hold it (DR-2),
-* F5 decides a line's requests in arrival order and never has two decided
-  requests of one line (DR-1),
+* F5 decides a line's requests in arrival order, never has two decided
+  requests of one line (DR-1), and never decides a request of a line whose
+  CompAck is in the table,
 * after new requests stop, no awake request goes 16 cycles without a
   decision while nothing else is outstanding, which catches a lost wake-up
   and a replay loop (DR-1, DR-5).
@@ -138,8 +173,9 @@ is excluded. The checks are:
 Its cover points are a count reaching zero in the cycle of an increment and of
 a widening of the same register, a widened register, a BI created ahead of an
 awake request with another request asleep behind it, an operation sent back
-to sleep by a BI in F5, a replay at a saturated register and a corrected
-word written back.
+to sleep by a BI in F5, a replay at a saturated register, a corrected
+word written back, a request asleep on a line in the table, and an allocation
+waiting because a way is held for a CompAck.
 
 Runs
 ====
@@ -226,12 +262,21 @@ Left out
 * SnpOnce and SnpShared to a clean holder return data in the model, where the
   specification answers SnpResp. The data equals memory, so the checks are
   the same.
+* A request queue of more than one slot, and a CompAck table of more than
+  one slot. One slot already fills the queue, and with two lines it also
+  fills the table.
+* The round-robin order of grants and starvation under steady load. New
+  requests stop in a drain, so the drain proves that every owed grant is
+  given and every queued request is served, but not that an agent is served
+  while others keep sending.
+* An I/O port's line requests beyond its reserved entry, which take agent
+  entries past the request queue.
 
 Decisions
 =========
 
 The architecture left these open, and the models settled them. The interface
-specification states the first seven.
+specification states the first ten.
 
 #. CompAck follows CompData and Comp UC or UD only. The Comp of an Evict or a
    stale WriteBackFull, WbGrant and AtomicData need none.
@@ -246,22 +291,33 @@ specification states the first seven.
    returned dirty data (that data is dropped), otherwise Comp UC.
 #. An agent accepts CompData as the answer to its CleanUnique whether or not
    it still holds the line (the lost-line and coarse cases).
-#. A fresh request gets an entry only if as many entries stay free as there
-   are retried requests still owed a grant.
+#. A fresh request is taken into the request queue only if as many slots
+   stay free and unreserved as there are RetryAcks still owed a grant.
 #. Snoop responses report the state the agent keeps (I, SC, UC, UD, SD), and
    a rebuilt entry makes a UC or UD holder the owner of a U entry.
+#. A PCrdGrant may reach the agent before the RetryAck it answers, and the
+   agent keeps the credit for its next retried request.
+#. A request of a line whose CompAck is in the table waits for that CompAck,
+   whether it was asleep behind the entry when the entry freed or arrived
+   later (M-5, M-6).
+#. A line whose CompAck is in the table is never a victim, and the walks
+   pass over it (M-7).
+#. The CompAck goes to the table only if a slot is free as the grant leaves.
+   An entry that missed the table waits for its own CompAck and never moves
+   to the table later, because its grant carried the entry's ``home_txn``.
+   Forwarded CompData keeps its entry until the CompAck.
 
-These are not yet written down anywhere:
+These are for the microarchitecture:
 
-#. The model lets a PCrdGrant reach the agent before the RetryAck it answers,
-   and the agent keeps the credit. The interface specification should either
-   say so or state that RSP reaches each agent in order.
 #. The model takes the way for a rebuilt entry in the lookup of the
    broadcast request, so the rebuild never needs a way after the snoops. If
    the RTL finds the way in its second pass instead, that pass must be able
    to take a victim like any allocation.
 #. F5 replays an allocation whose chosen register has reached 65,535 through
    the previous cycle's commit (finding P-1).
+#. A table slot keeps its line's recorded way excluded until the CompAck, and
+   the CompAck wakes both the next entry of the line and the allocations of
+   the set that wait for a way (finding P-3).
 
 Findings
 ========
@@ -318,6 +374,41 @@ the previous cycle's commit and replays the operation if it is saturated.
 design review's DR-5 case, and the model shows it without the fix: the
 operation sees the same syndrome on every replay, and the watchdog fires. The
 fix (F6 writes the corrected word back before the replay) passes.
+
+**M-5. A request overtakes a CompAck held in the table.** Two agents, one
+line. A sends MakeUnique X and B sends ReadShared X. A's MakeUnique is
+decided, Comp UD goes to A and the entry frees into the table. If the table
+is left out of the allocation compare, B's ReadShared is decided at once and
+sends SnpSharedFwd to A, the owner in the directory. The snoop reaches A
+before its Comp, and A answers that it holds nothing. The home then reads
+memory for B while A takes the Comp, goes to M and writes, so B keeps a stale
+shared copy beside a writer. Fix: a request of a line in the table sleeps
+until the CompAck.
+
+**M-6. The handoff wakes the request behind it.** As M-5, but B's request
+is already asleep behind A's entry when the entry frees into the table. If
+freeing the entry wakes the next entry of the chain, as a completion does,
+B's request is decided before A's CompAck and the same snoop overtakes A's
+grant. Fix: the table slot takes the entry's place at the head of the chain,
+and only the CompAck wakes the next entry.
+
+**M-7. A back-invalidation overtakes a CompAck held in the table.** One
+line, BI at any time. A's ReadUnique X gets CompData and its entry frees
+into the table. If victim choice only excludes ways recorded by active POC
+entries, X can be chosen, and the BI entry's SnpUnique reaches A before its
+CompData. A answers that it holds nothing, the BI entry completes and frees
+X's entry, and A then installs X with no directory entry, which breaks
+inclusion. Fix: a line in the table is never a victim, and the drain and
+flush walks pass over it.
+
+**P-3. A CompAck from the table does not wake a waiting allocation.** One
+set of one way. A read of line 2 is decided, and its CompAck goes to the
+table, which keeps its way excluded. A read of line 0 of the same set finds
+every way excluded and waits for a BI entry or a same-set POC entry to
+complete. The CompAck of line 2 arrives, but neither event ever comes, so the
+read of line 0 never issues again and the watchdog fires. Fix: a CompAck that
+frees a table slot wakes the set's waiting allocations as well as the next
+entry of its line.
 
 The design review's DR-1, DR-2 and DR-3 cases pass in the fixed models. The
 message runs reach an Evict and a WriteBackFull meeting every snoop type
