@@ -6,11 +6,11 @@ Two Murphi models check the coherence protocol of the slice and the filter
 pipeline that reads and writes its state. They were written from the
 architecture before the point-of-coherence queue, snoop engine and decision
 logic, and what they found is in the interface specification or listed
-below for the microarchitecture. The request queue and the CompAck table were
-added to both before their own RTL. Both are run
-with rumur by ``make model`` (``make -C model``), which builds every run below
-into ``build/model``, compiles the generated C with ``cc -O2 -mcx16`` and fails
-on any error, on a run that is not finished after five minutes, and on a run
+below for the microarchitecture. The request queue and the CompAck table
+were added to both before their own RTL. Both are run with rumur by ``make
+model`` (``make -C model``), which builds every run below into
+``build/model``, compiles the generated C with ``cc -O2 -mcx16`` and fails on
+any error, on a run that is not finished after five minutes, and on a run
 that reports no states. ``make -C model counterexamples`` removes one fix at a
 time and passes only if rumur reports the error that the fix prevents.
 
@@ -19,8 +19,8 @@ Message model
 
 ``model/message.m`` has caching agents with real MOESI state and a data
 value per line, the home with its directory, request queue, POC chains,
-tracker, CompAck table, retry and credit grants, data-buffer lines, back-invalidation, far atomics and one I/O
-port, and memory. The data value is one bit that every write inverts, and a
+tracker, CompAck table, retry and credit grants, data-buffer lines,
+back-invalidation, far atomics and one I/O port, and memory. The data value is one bit that every write inverts, and a
 ghost copy holds the last written value of each line.
 
 Agents send ReadShared, ReadUnique, CleanUnique, MakeUnique, WriteBackFull,
@@ -72,7 +72,8 @@ through the queue. Each takes the port's reserved entry.
 
 A message that a state does not expect is an error (for example Comp to a
 CleanUnique whose agent is in I, WbGrant to an agent that lost its line, or a
-CompAck that matches neither a table slot nor a waiting entry). The invariants are:
+CompAck that matches neither a table slot nor a waiting entry). The
+invariants are:
 
 * one writer or many readers, and at most one dirty owner,
 * every valid copy holds the last written value, every read from memory
@@ -102,8 +103,8 @@ write merged with owner data. For the queue and the table they include a
 RetryAck from a full queue, a queued request waiting for an entry, a request
 meeting a line in the table, a CompAck handed to the table with a request
 asleep behind it, and an entry waiting for its own CompAck because the table
-is full. A cover whose request or snoop type is switched
-off in a run is met trivially.
+is full. A cover whose request or snoop type is switched off in a run is met
+trivially.
 
 Pointer build
 -------------
@@ -129,8 +130,9 @@ wide arrays, the two-register region filter and its commit port, the POC
 entries with their line chains, the BI tracker and the write queue of one
 bank, which holds one write per set because a queued write locks its set. One
 rule is one clock cycle. In it, at most one request may be accepted, one
-waiting POC entry or the BI entry may complete (its snoops and CompAck or
-memory write are in), and F0 picks any awake entry whose set is not locked.
+waiting POC entry, the BI entry or a CompAck table slot may complete (its
+snoops and CompAck or memory write are in), and F0 picks any awake entry
+whose set is not locked.
 F0 never idles when an entry can issue.
 
 Lines 0 to 4 map even lines to set 0 and odd lines to set 1, both in one
@@ -142,18 +144,20 @@ it, set by an allocating decision and cleared by an Evict or atomic decision
 or by BI completion. F3 reads and F4 compares, and the compare is modelled in
 F4, which is the same because the set is locked.
 
-A decided read may hand its CompAck to a free slot of the CompAck table and
-free its entry. The slot keeps the entry's place at the head of its line's
-chain and its recorded way, so the way is excluded from victim choice until
-the CompAck arrives. The CompAck wakes the next entry of the line and every
-entry of the set that was waiting for a way.
+When the grant of a decided read leaves and a CompAck table slot is free,
+the CompAck moves to the slot and the entry frees. The slot keeps the
+entry's place at the head of its line's chain and its recorded way, so the
+way is excluded from victim choice until the CompAck arrives. The CompAck
+wakes the next entry of the line and every entry of the set that was waiting
+for a way. A read that finds the table full keeps its entry, and the model
+folds its wait for the CompAck into its completion.
 
 The stalls and bypasses are those of the architecture and no others: the set
 interlock, F5 held for a second cycle by a victim, writes that wait for a
 cycle with no array read, replay after a correctable error (with the
 corrected word written back in F6) and after a saturated register, sleep on a
-BI match in F5, and the wait for a BI or same-set completion when every way
-is excluded. The checks are:
+BI match in F5, and the wait for a BI, same-set or CompAck table completion
+when every way is excluded. The checks are:
 
 * each register count equals the entries and BI entries pointing to it, a
   free register has none, and every entry and BI entry is covered by its
@@ -181,9 +185,12 @@ Runs
 ====
 
 The full sizes do not finish in five minutes, so each run enables only what it
-checks. The times are the verifier's own, on a shared eight-core machine with
-a load average near 20, and generating and compiling each verifier adds about
-a minute. ``make -C model all counterexamples`` took 30 minutes there.
+checks. Every message run has one request queue slot and one CompAck table
+slot. Every run and counterexample below was last made on the tree of this
+change. The times are the verifier's own, on a shared eight-core machine with
+a load average near 30, and generating and compiling each verifier added two
+to four minutes there. ``make -C model all counterexamples`` took @TOTAL@
+minutes.
 
 .. list-table::
    :header-rows: 1
@@ -194,50 +201,71 @@ a minute. ``make -C model all counterexamples`` took 30 minutes there.
      - States
      - Time
    * - message_line
-     - three agents, one line, two entries, every agent request except the
-       atomic, BI at any time
-     - 3,123,116
-     - 214 s
+     - three agents, one line, one entry, every agent request except
+       MakeUnique and the atomic, BI at any time
+     - 1,596,112
+     - 175 s
+   * - message_chain
+     - three agents, one line, two entries, ReadShared, ReadUnique,
+       MakeUnique, WriteBackFull and Evict, BI at any time
+     - 1,808,495
+     - 116 s
    * - message_io
      - three agents, one line, one entry, ReadShared, ReadUnique,
-       WriteBackFull, Evict and every I/O request, BI at any time
-     - 2,132,500
-     - 122 s
+       WriteBackFull and every I/O request, BI at any time
+     - 1,677,054
+     - 100 s
    * - message_atomic
-     - as message_io with the atomic and I/O reads only
-     - 1,964,701
-     - 56 s
+     - as message_io with Evict, the atomic and I/O reads only, no BI
+     - @atomic_s@
+     - @atomic_t@
    * - message_pointer
-     - message_line in the Pointer build, one entry, no MakeUnique
-     - 4,671,028
-     - 133 s
+     - message_line in the Pointer build, no BI
+     - 2,389,140
+     - 96 s
    * - message_ecc
-     - two agents, one line, two ways, one uncorrectable error, no atomic or
-       I/O write
-     - 323,386
-     - 7 s
+     - two agents, one line, two ways, one entry, one uncorrectable error, no
+       atomic or I/O write
+     - @ecc_s@
+     - @ecc_t@
    * - message_two_lines
      - two agents, two lines, one filter way, one entry, ReadShared,
        ReadUnique, WriteBackFull, BI only by allocation
-     - 1,987,008
-     - 63 s
+     - 3,298,934
+     - 299 s
+   * - message_table
+     - two agents, two lines, two filter ways, one entry, ReadShared,
+       ReadUnique, CleanUnique and WriteBackFull, no BI
+     - 2,298,923
+     - 229 s
    * - pipeline_regions
-     - lines 0, 2 and 1 in two sets, two entries, reads and Evicts
+     - lines 0, 2 and 1 in two sets, two entries, reads and Evicts, no CompAck
+       table
      - 1,283,506
-     - 86 s
+     - 234 s
    * - pipeline_victims
      - lines 0 and 2 in one set of one way, three entries, reads and Evicts
-     - 466,852
-     - 60 s
+     - 513,396
+     - 149 s
    * - pipeline_widening
      - lines 0, 2 and 4 in one set of one way, two entries, reads only
-     - 271,011
-     - 13 s
+     - 407,889
+     - 74 s
    * - pipeline_errors
      - lines 0 and 2 in one set, two entries, reads, Evicts and atomics,
        one correctable error
-     - 217,986
-     - 21 s
+     - 262,914
+     - 53 s
+
+RetryAck needs more agents than entries and queue slots together, so
+message_chain never sends one, and the runs with one entry do. The queue and
+the table made the earlier runs too large, and these were cut to fit: the
+three-agent run with every request lost MakeUnique, which message_chain
+keeps, the I/O run lost Evict, which message_atomic keeps, and the atomic
+and Pointer runs lost BI. pipeline_regions runs without the table, because the table
+changes no count. The table fills only in message_table. With one filter way,
+as in message_two_lines, a line in the table is never a victim, so no other
+line can allocate until its CompAck.
 
 Left out
 --------
@@ -246,7 +274,8 @@ Left out
   space roughly twentyfold, so the two-line run has two agents and four
   requests, and the one-line runs start BIs on their own.
 * More than one outstanding request per agent, and more than two POC
-  entries for agents.
+  entries for agents. An agent may send its next request while its last
+  CompAck is still on its way, so it can have both in flight.
 * A choice among several victims. The victim runs have one way per set, so
   the victim is always the one valid way unless it is excluded, and the
   fewest-sharers rule and its tie-break are not exercised.
@@ -265,6 +294,8 @@ Left out
 * A request queue of more than one slot, and a CompAck table of more than
   one slot. One slot already fills the queue, and with two lines it also
   fills the table.
+* BI in the Pointer build and beside atomics, and Evict in the I/O run (see
+  above).
 * The round-robin order of grants and starvation under steady load. New
   requests stop in a drain, so the drain proves that every owed grant is
   given and every queued request is served, but not that an agent is served
@@ -276,7 +307,7 @@ Decisions
 =========
 
 The architecture left these open, and the models settled them. The interface
-specification states the first ten.
+specification states all eleven.
 
 #. CompAck follows CompData and Comp UC or UD only. The Comp of an Evict or a
    stale WriteBackFull, WbGrant and AtomicData need none.

@@ -10,16 +10,19 @@ TIMEOUT ?= 300
 BUILD ?= ../build/model
 
 # Runs of the message model, each a set of constant overrides
-MESSAGE := line chain io atomic pointer ecc two_lines
+MESSAGE := line chain io atomic pointer ecc two_lines table
 message_line := ADDRS=1 TRACKER=1 CHAIN=2 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false
 message_chain := ADDRS=1 IO_PORT=false ATOMICS=false CLEAN_UNIQUE=false
 message_io := ADDRS=1 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false ATOMICS=false \
   EVICTS=false
-message_atomic := ADDRS=1 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false IO_WRITES=false
+message_atomic := ADDRS=1 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false IO_WRITES=false \
+  ANY_VICTIM=false
 message_pointer := ADDRS=1 TRACKER=1 CHAIN=2 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false \
-  POINTER=true
+  POINTER=true ANY_VICTIM=false
 message_ecc := AGENTS=2 ADDRS=1 SF_WAYS=2 TRACKER=1 CHAIN=2 ATOMICS=false IO_WRITES=false ECC=true
 message_two_lines := AGENTS=2 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false \
+  EVICTS=false ATOMICS=false IO_PORT=false ANY_VICTIM=false
+message_table := AGENTS=2 SF_WAYS=2 TRACKER=1 CHAIN=2 MAKE_UNIQUE=false \
   EVICTS=false ATOMICS=false IO_PORT=false ANY_VICTIM=false
 
 # Runs of the pipeline model

@@ -1645,7 +1645,7 @@ cover "Evict crosses SnpUniqueFwd" !EVICTS | Crossing(SnpUniqueFwd, Evict);
 cover "Evict crosses SnpMakeInvalid"
   !(EVICTS & (MAKE_UNIQUE | IO_PORT & IO_WRITES)) | Crossing(SnpMakeInvalid, Evict);
 cover "Evict crosses a back-invalidation"
-  !(EVICTS & (ANY_VICTIM | ADDRS > 1)) | BiCrossing(Evict);
+  !(EVICTS & (ANY_VICTIM | ADDRS > SF_WAYS)) | BiCrossing(Evict);
 cover "WriteBackFull crosses SnpOnce" !IO_PORT | Crossing(SnpOnce, WriteBackFull);
 cover "WriteBackFull crosses SnpShared" !ECC | Crossing(SnpShared, WriteBackFull);
 cover "WriteBackFull crosses SnpSharedFwd" Crossing(SnpSharedFwd, WriteBackFull);
@@ -1654,7 +1654,7 @@ cover "WriteBackFull crosses SnpUniqueFwd" Crossing(SnpUniqueFwd, WriteBackFull)
 cover "WriteBackFull crosses SnpMakeInvalid"
   !(MAKE_UNIQUE | IO_PORT & IO_WRITES) | Crossing(SnpMakeInvalid, WriteBackFull);
 cover "WriteBackFull crosses a back-invalidation"
-  !(ANY_VICTIM | ADDRS > 1) | BiCrossing(WriteBackFull);
+  !(ANY_VICTIM | ADDRS > SF_WAYS) | BiCrossing(WriteBackFull);
 cover "stale WriteBackFull answered Comp"
   exists x : Agent do exists a : Addr do
     rspNet[x][a].valid & rspNet[x][a].kind = Comp & cache[x][a].busy
@@ -1673,8 +1673,10 @@ cover "credit grant ahead of its RetryAck"
 cover "queued request waits for an entry" queued > 0 & allocated = TRACKER;
 cover "request meets a line in the CompAck table"
   exists a : Addr do InTable(a) & chain[a].length > 0 endexists;
+-- with fewer filter ways than lines, a line in the table keeps the other
+-- line from allocating, so the table cannot fill
 cover "CompAck table full while an entry waits for its own CompAck"
-  ADDRS = 1 | TableFull() & exists a : Addr do
+  ADDRS = 1 | SF_WAYS < ADDRS | TableFull() & exists a : Addr do
     chain[a].length > 0 & chain[a].entry[0].decided & chain[a].entry[0].ackWait
     & !chain[a].entry[0].forwarded & !SnoopsOut(a)
   endexists;
@@ -1684,7 +1686,8 @@ cover "CleanUnique answered with data"
       datNet[x][a].valid & cache[x][a].busy & cache[x][a].request = CleanUnique
     endexists endexists;
 cover "request waiting behind a back-invalidation"
-  !(ANY_VICTIM | ADDRS > 1) | exists a : Addr do bi[a].active & chain[a].length > 0 endexists;
+  !(ANY_VICTIM | ADDRS > SF_WAYS)
+  | exists a : Addr do bi[a].active & chain[a].length > 0 endexists;
 cover "coarse entry" !POINTER | exists a : Addr do dir[a].present & dir[a].coarse endexists;
 cover "damaged entry rebuilt" !ECC | HeadPlan(PlanRebuild);
 cover "writeback probed on a damaged entry" !ECC | HeadPlan(PlanProbe);
