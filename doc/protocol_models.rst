@@ -186,11 +186,11 @@ Runs
 
 The full sizes do not finish in five minutes, so each run enables only what it
 checks. Every message run has one request queue slot and one CompAck table
-slot. Every run and counterexample below was last made on the tree of this
-change. The times are the verifier's own, on a shared eight-core machine with
-a load average near 30, and generating and compiling each verifier added two
-to four minutes there. ``make -C model all counterexamples`` took @TOTAL@
-minutes.
+slot. The runs below were last made on the tree of this change, except
+where the table says otherwise. The times are the verifier's own, on a
+shared eight-core machine with a load average between 30 and 50, and
+generating and compiling each verifier added two to five minutes there. The
+runs were made target by target, two at a time, over about 100 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +217,8 @@ minutes.
      - 100 s
    * - message_atomic
      - as message_io with Evict, the atomic and I/O reads only, no BI
-     - @atomic_s@
-     - @atomic_t@
+     - not run
+     - not run
    * - message_pointer
      - message_line in the Pointer build, no BI
      - 2,389,140
@@ -226,8 +226,8 @@ minutes.
    * - message_ecc
      - two agents, one line, two ways, one entry, one uncorrectable error, no
        atomic or I/O write
-     - @ecc_s@
-     - @ecc_t@
+     - 466,524
+     - 25 s
    * - message_two_lines
      - two agents, two lines, one filter way, one entry, ReadShared,
        ReadUnique, WriteBackFull, BI only by allocation
@@ -263,7 +263,16 @@ the table made the earlier runs too large, and these were cut to fit: the
 three-agent run with every request lost MakeUnique, which message_chain
 keeps, the I/O run lost Evict, which message_atomic keeps, and the atomic
 and Pointer runs lost BI. pipeline_regions runs without the table, because the table
-changes no count. The table fills only in message_table. With one filter way,
+changes no count. The table fills only in message_table.
+
+message_atomic was cut to no BI after its earlier form (BI at any time)
+passed once with 3,967,127 states in 244 s and then failed to finish in five
+minutes on a second run under a higher load. The cut form has not been run
+yet. message_ecc was run on the tree of this change before the conditions of
+three cover points were widened to depend on the number of filter ways. The
+change leaves that run's covers as they were, but the run has not been
+repeated. message_two_lines passed in 299 s, which leaves no margin under
+that load. With one filter way,
 as in message_two_lines, a line in the table is never a victim, so no other
 line can allocate until its CompAck.
 
@@ -354,7 +363,9 @@ Findings
 ========
 
 Each finding is a counterexample that rumur printed with its fix removed
-(``make -C model counterexamples``). The fixed models pass the same runs.
+(``make -C model counterexamples``). All eleven cases reproduced on the tree
+of this change before the cover change above. After it only case_buffer was
+repeated, and it reproduced. The fixed models pass the same runs.
 The same cases are written as top-level tests in the test-case list.
 
 **M-1. Sleeping reads starve a WriteBackFull of buffer lines.** Two agents,
