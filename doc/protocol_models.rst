@@ -262,8 +262,10 @@ message_chain never sends one, and the runs with one entry do. The queue and
 the table made the earlier runs too large, and these were cut to fit: the
 three-agent run with every request lost MakeUnique, which message_chain
 keeps, the I/O run lost Evict, which message_atomic keeps, and the atomic
-and Pointer runs lost BI. pipeline_regions runs without the table, because the table
-changes no count. The table fills only in message_table.
+and Pointer runs lost BI. pipeline_regions runs without the table, because
+the table changes no count. The table fills only in message_table. With one
+filter way, as in message_two_lines, a line in the table is never a victim,
+so no other line can allocate until its CompAck.
 
 message_atomic was cut to no BI after its earlier form (BI at any time)
 passed once with 3,967,127 states in 244 s and then failed to finish in five
@@ -272,9 +274,7 @@ yet. message_ecc was run on the tree of this change before the conditions of
 three cover points were widened to depend on the number of filter ways. The
 change leaves that run's covers as they were, but the run has not been
 repeated. message_two_lines passed in 299 s, which leaves no margin under
-that load. With one filter way,
-as in message_two_lines, a line in the table is never a victim, so no other
-line can allocate until its CompAck.
+that load.
 
 Left out
 --------
