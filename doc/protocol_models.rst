@@ -186,8 +186,7 @@ Runs
 
 The full sizes do not finish in five minutes, so each run enables only what it
 checks. Every message run has one request queue slot and one CompAck table
-slot. The runs below were last made on the tree of this change, except
-where the table says otherwise. The times are the verifier's own, on a
+slot. Every run below was last made on the tree of this change. The times are the verifier's own, on a
 shared eight-core machine with a load average between 30 and 50, and
 generating and compiling each verifier added two to five minutes there. The
 runs were made target by target, two at a time, over about 100 minutes.
@@ -217,8 +216,8 @@ runs were made target by target, two at a time, over about 100 minutes.
      - 100 s
    * - message_atomic
      - as message_io with Evict, the atomic and I/O reads only, no BI
-     - not run
-     - not run
+     - 1,868,539
+     - 88 s
    * - message_pointer
      - message_line in the Pointer build, no BI
      - 2,389,140
@@ -227,7 +226,7 @@ runs were made target by target, two at a time, over about 100 minutes.
      - two agents, one line, two ways, one entry, one uncorrectable error, no
        atomic or I/O write
      - 466,524
-     - 25 s
+     - 22 s
    * - message_two_lines
      - two agents, two lines, one filter way, one entry, ReadShared,
        ReadUnique, WriteBackFull, BI only by allocation
@@ -269,12 +268,8 @@ so no other line can allocate until its CompAck.
 
 message_atomic was cut to no BI after its earlier form (BI at any time)
 passed once with 3,967,127 states in 244 s and then failed to finish in five
-minutes on a second run under a higher load. The cut form has not been run
-yet. message_ecc was run on the tree of this change before the conditions of
-three cover points were widened to depend on the number of filter ways. The
-change leaves that run's covers as they were, but the run has not been
-repeated. message_two_lines passed in 299 s, which leaves no margin under
-that load.
+minutes on a second run under a higher load. message_two_lines passed in
+299 s, which leaves no margin under that load.
 
 Left out
 --------
