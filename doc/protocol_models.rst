@@ -359,8 +359,11 @@ Findings
 
 Each finding is a counterexample that rumur printed with its fix removed
 (``make -C model counterexamples``). All eleven cases reproduced on the tree
-of this change before the cover change above. After it only case_buffer was
-repeated, and it reproduced. The fixed models pass the same runs.
+of this change before the conditions of three message-model cover points
+were widened to depend on the number of filter ways. Since then case_buffer,
+case_ecc_comp and the three message-model table cases have been repeated and
+reproduced, and the pipeline cases did not change. case_coarse,
+case_ecc_grant and case_rebuild have not been repeated. The fixed models pass the same runs.
 The same cases are written as top-level tests in the test-case list.
 
 **M-1. Sleeping reads starve a WriteBackFull of buffer lines.** Two agents,
