@@ -1071,18 +1071,23 @@ retried.
 
 An entry whose request has sent its last CompData or Comp and waits only for
 the CompAck is handed to a CompAck table of ``CompAckSlots`` (32) slots and
-freed. The table keeps the line's order, so a later request of the line is
-served only after that CompAck has arrived, exactly as if the entry had
-stayed. The grant then carries ``home_txn`` = 72 plus the table slot. When
-no slot is ready for it, the grant carries the entry's index instead, and the
-entry itself waits for the CompAck. One slot is kept ready for CompData and
-one for Comp, and a grant that waits to leave while no slot is ready keeps
-the entry's index even if a slot frees meanwhile. The testbench should
-therefore not predict which grants name a slot, but no two grants whose
-CompAck is still owed ever name the same slot or entry. A forwarded CompData
-carries the snoop's ``home_txn``, and its entry also waits for the CompAck
-itself. An agent only returns the ``home_txn`` it was given, so the table is
-seen at the ports only as a ``home_txn`` above 71 and as fewer RetryAcks.
+freed. The table keeps the line's order, so every later request of the line
+is served only after that CompAck has arrived, exactly as if the entry had
+stayed. This holds for a request that was already waiting behind the entry
+when it was freed as well as for one accepted afterwards. The line is never
+chosen as a victim, and the drain and flush walks pass over its entry until
+the CompAck has arrived, so no snoop of the line can reach the requester
+ahead of its grant. The grant then carries ``home_txn`` = 72 plus the table
+slot. When no slot is ready for it, the grant carries the entry's index
+instead, and the entry itself waits for the CompAck. One slot is kept ready
+for CompData and one for Comp, and a grant that waits to leave while no slot
+is ready keeps the entry's index even if a slot frees meanwhile. The
+testbench should therefore not predict which grants name a slot, but no two
+grants whose CompAck is still owed ever name the same slot or entry. A
+forwarded CompData carries the snoop's ``home_txn``, and its entry also waits
+for the CompAck itself. An agent only returns the ``home_txn`` it was given,
+so the table is seen at the ports only as a ``home_txn`` above 71 and as fewer
+RetryAcks.
 
 Where requests meet
 ===================
@@ -1110,7 +1115,8 @@ Where requests meet
    * - Same line, back-invalidation
      - A BI entry goes ahead of every request of its line that has not yet
        been looked up. It never runs beside a request that has been looked up
-       and has not completed.
+       and has not completed, and a request whose CompAck is in the CompAck
+       table has not completed.
    * - Same set, other lines
      - No order. Which entry becomes a victim is free within the rule of
        `Back-invalidation`_.
