@@ -1983,12 +1983,16 @@ Targets and their measurement
        NO_WIDE\_\ *c* / REQ\_\ *c* for every class.
    * - Read bandwidth
      - 0.45 lines a cycle
-     - Every agent reads lines that nobody holds, within its cache share.
-       The memory answers each read 100 cycles after its AR handshake. On
-       10% of cycles, chosen at random, the testbench withholds every ready
-       and every credit return it gives the slice, and returns the withheld
-       credits later. Lines are counted as CompData flit pairs sent, over at
-       least 20,000 cycles starting at the first R beat.
+     - Steady streaming at 4 and 8 requests outstanding per agent. Every
+       agent's cache is already full and it reads lines that nobody holds in
+       order, so every read is followed by the Evict of an older line. The
+       agents' buffers are 4 MiB apart (aligned), or that plus 67 lines per
+       agent (staggered). The memory answers each read 100 cycles after its
+       AR handshake and holds ARREADY, AWREADY and WREADY low on a random
+       10% of cycles. Every agent holds its own inputs low on a random 10%
+       of cycles behind a per-agent queue of 8 flits in the mesh, and the
+       mesh returns the slice's credits as flits leave its slice-side queue.
+       Lines are counted as CompData flit pairs sent over 20,000 cycles.
    * - Accept to ARVALID
      - 6 cycles on a region miss, 9 on a lookup with no snoop
      - On an idle slice, the cycle in which ``ar_valid`` first goes high for

@@ -67,6 +67,16 @@ module dhn_tb_mesh #(
   int unsigned rsp_depth = CFG.RspCredits;
   int unsigned dat_depth = CFG.DatCredits;
 
+  // Flits each agent's input queues hold per channel, 0 for no limit. With a
+  // limit, a full queue holds the slice-side queue behind it, and only then
+  // do the slice's credits stop coming back.
+  int unsigned agent_depth = 0;
+
+  // Credit returns to the slice are withheld on the harness's stall cycles,
+  // or, with credit_on_global clear, on credit_stall_pct of cycles at random
+  bit credit_on_global = 1'b1;
+  int unsigned credit_stall_pct = 0;
+
   typedef struct {
     req_flit_t flit;
     longint due;
@@ -136,6 +146,14 @@ module dhn_tb_mesh #(
 
   function automatic void note_delivery(longint born);
     if (cycle - born > delivery_max) delivery_max = cycle - born;
+  endfunction
+
+  function automatic bit credit_held();
+    return credit_on_global ? stall_cycle : chance(credit_stall_pct);
+  endfunction
+
+  function automatic bit agent_room(int unsigned queued);
+    return agent_depth == 0 || queued < agent_depth;
   endfunction
 
   function automatic bit idle();
@@ -311,20 +329,21 @@ module dhn_tb_mesh #(
         if (dat_port.size() + dat_owed_since.size() > dat_depth) tb_error("slice sent a DAT flit without a credit");
       end
 
-      // Drain the port buffers into the network and owe a credit for each
-      if (snp_port.size() != 0) begin
+      // Drain the port buffers into the agents' queues, in order, and owe a
+      // credit for each flit that leaves
+      if (snp_port.size() != 0 && (snp_port[0].tgt >= NumAgents || agent_room(snp_down[snp_port[0].tgt].size()))) begin
         automatic snp_flit_t flit = snp_port.pop_front();
         if (flit.tgt >= NumAgents) tb_error($sformatf("SNP to agent %0d, which does not exist", flit.tgt));
         else snp_down[flit.tgt].push_back('{flit: flit, due: due_cycle(), born: cycle});
         snp_owed_since.push_back(cycle);
       end
-      if (rsp_port.size() != 0) begin
+      if (rsp_port.size() != 0 && (rsp_port[0].node >= NumAgents || agent_room(rsp_down[rsp_port[0].node].size()))) begin
         automatic rsp_flit_t flit = rsp_port.pop_front();
         if (flit.node >= NumAgents) tb_error($sformatf("RSP to agent %0d, which does not exist", flit.node));
         else rsp_down[flit.node].push_back('{flit: flit, due: due_cycle(), born: cycle});
         rsp_owed_since.push_back(cycle);
       end
-      if (dat_port.size() != 0) begin
+      if (dat_port.size() != 0 && (dat_port[0].node >= NumAgents || agent_room(dat_down[dat_port[0].node].size()))) begin
         automatic dat_flit_t flit = dat_port.pop_front();
         if (flit.node >= NumAgents) tb_error($sformatf("DAT to agent %0d, which does not exist", flit.node));
         else dat_down[flit.node].push_back('{flit: flit, due: due_cycle(), born: cycle, to_agent: 1'b0,
@@ -337,7 +356,7 @@ module dhn_tb_mesh #(
       snp_crd_o <= 1'b0;
       rsp_out_crd_o <= 1'b0;
       dat_out_crd_o <= 1'b0;
-      may_return = since_reset >= 3 && !stall_cycle;
+      may_return = since_reset >= 3 && !credit_held();
       if (may_return && snp_owed_since.size() != 0) begin
         snp_crd_o <= 1'b1;
         note_credit_delay(snp_owed_since.pop_front());

@@ -1,4 +1,4 @@
-// Occupancy and link-use figures over the bandwidth window, for measurement only
+// Occupancy and link-use monitor for the bandwidth measurement
 module dhn_tb_perf
   import dhn_pkg::*;
   import dhn_tb_pkg::*;
@@ -9,9 +9,8 @@ module dhn_tb_perf
   localparam int unsigned Entries = CFG.PocEntries;
   localparam int unsigned Agents = CFG.NumAgents;
 
-  bit enabled;
-  longint window;
-  longint start;
+  // The test opens and closes the window
+  bit sampling;
   longint cycles;
   longint reads_out;
 
@@ -25,15 +24,6 @@ module dhn_tb_perf
   real buf_egress;
   real buf_free;
   real reads_sum;
-  longint req_flits;
-  longint retry_acks;
-  longint credit_grants;
-  longint rsp_flits;
-  longint dat_flits;
-  longint req_head_blocked;
-  longint rsp_idle_credit;
-  longint dat_idle_credit;
-  longint dat_no_credit;
   real phase_pass;
   real phase_in_pipe;
   real phase_memory;
@@ -41,6 +31,17 @@ module dhn_tb_perf
   real phase_dat;
   real phase_ack;
   real issue_blocked;
+  longint req_flits;
+  longint snp_flits;
+  longint rsp_in_flits;
+  longint rsp_out_flits;
+  longint dat_in_flits;
+  longint dat_out_flits;
+  longint retry_acks;
+  longint credit_grants;
+  longint req_head_blocked;
+  longint dat_idle_credit;
+  longint dat_no_credit;
   longint ops_issued;
   longint awake_allocs;
   longint region_hits;
@@ -52,6 +53,7 @@ module dhn_tb_perf
   logic [Entries-1:0] data_early;
   logic [Entries-1:0] dat_pending;
   logic [Entries-1:0] ack_only;
+  logic [Entries-1:0] entry_valid;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
     assign pass_pending[entry] = dhn_tb_top.u_dut.u_poc.g_entry[entry].u_entry.pass_q;
@@ -66,13 +68,43 @@ module dhn_tb_perf
         && !dhn_tb_top.u_dut.u_poc.g_entry[entry].u_entry.pass_q
         && !memory_pending[entry];
   end
+  assign entry_valid = dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q;
 
-  initial begin
-    enabled = arg_int("perf", 0) != 0;
-    window  = longint'(arg_int("window", 20000));
-    start   = -1;
-  end
+  function automatic void clear();
+    cycles = 0;
+    poc_active = 0.0;
+    poc_asleep = 0.0;
+    poc_granted = 0.0;
+    poc_unreserved = 0.0;
+    buf_poc = 0.0;
+    buf_bi = 0.0;
+    buf_egress = 0.0;
+    buf_free = 0.0;
+    reads_sum = 0.0;
+    phase_pass = 0.0;
+    phase_in_pipe = 0.0;
+    phase_memory = 0.0;
+    phase_data_early = 0.0;
+    phase_dat = 0.0;
+    phase_ack = 0.0;
+    issue_blocked = 0.0;
+    req_flits = 0;
+    snp_flits = 0;
+    rsp_in_flits = 0;
+    rsp_out_flits = 0;
+    dat_in_flits = 0;
+    dat_out_flits = 0;
+    retry_acks = 0;
+    credit_grants = 0;
+    req_head_blocked = 0;
+    dat_idle_credit = 0;
+    dat_no_credit = 0;
+    ops_issued = 0;
+    awake_allocs = 0;
+    region_hits = 0;
+  endfunction
 
+  // Memory reads outstanding, from the port
   always @(posedge dhn_tb_top.clk) begin
     if (!dhn_tb_top.rst_n) begin
       reads_out = 0;
@@ -80,24 +112,22 @@ module dhn_tb_perf
       if (dhn_tb_top.mem_req.ar_valid && dhn_tb_top.mem_rsp.ar_ready) reads_out++;
       if (dhn_tb_top.mem_rsp.r_valid && dhn_tb_top.mem_req.r_ready && dhn_tb_top.mem_rsp.r.last) reads_out--;
     end
+  end
 
-    if (enabled && dhn_tb_top.rst_n && dhn_tb_top.first_r_beat >= 0 && cycles < window) begin
+  always @(posedge dhn_tb_top.clk) begin
+    if (sampling && dhn_tb_top.rst_n) begin
       automatic int unsigned granted = 0;
       automatic int unsigned poc_lines = 0;
       automatic int unsigned bi_lines = 0;
       automatic int unsigned active = 0;
       automatic int unsigned asleep = 0;
-      automatic int unsigned unreserved;
-      automatic int unsigned avail;
+      automatic int unsigned unreserved = dhn_tb_top.u_dut.u_data_buffer.unreserved_q;
 
-      unreserved = dhn_tb_top.u_dut.u_data_buffer.unreserved_q;
-      avail = dhn_tb_top.u_dut.u_ingress.avail_q;
-      for (int agent = 0; agent < Agents; agent++) begin
-        granted += dhn_tb_top.u_dut.u_ingress.credits_q[agent];
-      end
+      // Entries and buffer lines
+      for (int agent = 0; agent < Agents; agent++) granted += dhn_tb_top.u_dut.u_ingress.credits_q[agent];
       for (int entry = 0; entry < Entries; entry++) begin
         if (dhn_tb_top.u_dut.u_poc.buf_valid[entry]) poc_lines++;
-        if (dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q[entry]) begin
+        if (entry_valid[entry]) begin
           if (dhn_tb_top.u_dut.u_poc.awake[entry]) active++;
           else asleep++;
         end
@@ -105,55 +135,65 @@ module dhn_tb_perf
       for (int bi = 0; bi < CFG.BiEntries; bi++) begin
         if (dhn_tb_top.u_dut.u_victim_bi.bi_valid_o[bi]) bi_lines++;
       end
-
       poc_active += active;
       poc_asleep += asleep;
       poc_granted += granted;
-      poc_unreserved += avail;
+      poc_unreserved += dhn_tb_top.u_dut.u_ingress.avail_q;
       buf_poc += poc_lines;
       buf_bi += bi_lines;
       buf_free += unreserved;
       buf_egress += CFG.BufLines - unreserved - poc_lines - bi_lines;
       reads_sum += reads_out;
-      phase_pass += $countones(pass_pending & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
-      phase_in_pipe += $countones(in_pipe & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
-      phase_memory += $countones(memory_pending & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
-      phase_data_early += $countones(data_early & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
-      phase_dat += $countones(dat_pending & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
-      phase_ack += $countones(ack_only & dhn_tb_top.u_dut.u_poc.u_store.entry_valid_q);
-      issue_blocked += $countones(dhn_tb_top.u_dut.u_poc.wants_issue
-                                  & ~dhn_tb_top.u_dut.u_poc.u_issue.unlocked_q);
+
+      // Entry phases
+      phase_pass += $countones(pass_pending & entry_valid);
+      phase_in_pipe += $countones(in_pipe & entry_valid);
+      phase_memory += $countones(memory_pending & entry_valid);
+      phase_data_early += $countones(data_early & entry_valid);
+      phase_dat += $countones(dat_pending & entry_valid);
+      phase_ack += $countones(ack_only & entry_valid);
+      issue_blocked += $countones(dhn_tb_top.u_dut.u_poc.wants_issue & ~dhn_tb_top.u_dut.u_poc.u_issue.unlocked_q);
       if (dhn_tb_top.u_dut.u_poc.issue_onehot != '0) ops_issued++;
       if (dhn_tb_top.u_dut.u_poc.region_late_valid_q) begin
         awake_allocs++;
         if (dhn_tb_top.u_dut.u_poc.region_late_hit_q) region_hits++;
       end
 
+      // Links
       if (dhn_tb_top.req_valid) req_flits++;
+      if (dhn_tb_top.snp_valid) snp_flits++;
+      if (dhn_tb_top.rsp_in_valid) rsp_in_flits++;
+      if (dhn_tb_top.dat_in_valid) dat_in_flits++;
       if (dhn_tb_top.rsp_out_valid) begin
-        rsp_flits++;
+        rsp_out_flits++;
         if (dhn_tb_top.rsp_out_flit.op == RspRetryAck) retry_acks++;
         if (dhn_tb_top.rsp_out_flit.op == RspPCrdGrant) credit_grants++;
       end
-      if (dhn_tb_top.dat_out_valid) dat_flits++;
+      if (dhn_tb_top.dat_out_valid) dat_out_flits++;
       if (dhn_tb_top.u_dut.req_pop_valid && !dhn_tb_top.u_dut.req_pop_ready) req_head_blocked++;
-      if (dhn_tb_top.u_dut.u_rsp_tx.credits_q != '0 && !dhn_tb_top.u_dut.rsp_send_valid) rsp_idle_credit++;
       if (dhn_tb_top.u_dut.u_dat_tx.credits_q != '0 && !dhn_tb_top.u_dut.dat_send_valid) dat_idle_credit++;
       if (dhn_tb_top.u_dut.u_dat_tx.credits_q == '0) dat_no_credit++;
 
       cycles++;
-      if (cycles == window) report();
     end
   end
 
   function automatic void line(string name, real value);
-    $display("perf  %-44s %8.3f", name, value);
+    $display("perf  %-48s %8.3f", name, value);
+  endfunction
+
+  function automatic real ratio(real part, real whole);
+    return (whole == 0.0) ? 0.0 : part / whole;
   endfunction
 
   function automatic void report();
     real n = real'(cycles);
-    $display("perf  figures over %0d cycles from the first R beat", cycles);
-    line("POC entries active (awake)", poc_active / n);
+    if (cycles == 0) begin
+      tb_error("the occupancy monitor sampled no cycle");
+      return;
+    end
+    $display("perf  means over %0d cycles", cycles);
+    line("POC entries awake", poc_active / n);
     line("POC entries asleep", poc_asleep / n);
     line("POC entries reserved for a granted resend", poc_granted / n);
     line("POC agent entries free and unreserved", poc_unreserved / n);
@@ -163,23 +203,24 @@ module dhn_tb_perf
     line("  with a memory read pending", phase_memory / n);
     line("  with CompData to send", phase_dat / n);
     line("  waiting only for CompAck", phase_ack / n);
-    line("  wanting issue into a locked set", issue_blocked / n);
-    line("pipeline operations issued a cycle", real'(ops_issued) / n);
-    line("region hits among awake allocations", (awake_allocs == 0) ? 0.0
-         : real'(region_hits) / real'(awake_allocs));
+    line("  held off by a locked set", issue_blocked / n);
     line("buffer lines held by POC entries", buf_poc / n);
     line("buffer lines held by BI entries", buf_bi / n);
     line("buffer lines held through the DAT egress", buf_egress / n);
     line("buffer lines unreserved", buf_free / n);
     line("memory reads outstanding", reads_sum / n);
-    line("REQ flits a cycle", real'(req_flits) / n);
-    line("RSP-out flits a cycle", real'(rsp_flits) / n);
+    line("pipeline operations a cycle", real'(ops_issued) / n);
+    line("region hits among awake allocations", ratio(real'(region_hits), real'(awake_allocs)));
+    line("REQ-in flits a cycle", real'(req_flits) / n);
+    line("SNP-out flits a cycle", real'(snp_flits) / n);
+    line("RSP-in flits a cycle", real'(rsp_in_flits) / n);
+    line("RSP-out flits a cycle", real'(rsp_out_flits) / n);
     line("  RetryAck a cycle", real'(retry_acks) / n);
     line("  PCrdGrant a cycle", real'(credit_grants) / n);
-    line("DAT-out flits a cycle", real'(dat_flits) / n);
-    line("retry fraction of REQ flits", (req_flits == 0) ? 0.0 : real'(retry_acks) / real'(req_flits));
+    line("DAT-in flits a cycle", real'(dat_in_flits) / n);
+    line("DAT-out flits a cycle", real'(dat_out_flits) / n);
+    line("retry fraction of REQ flits", ratio(real'(retry_acks), real'(req_flits)));
     line("cycles REQ head blocked", real'(req_head_blocked) / n);
-    line("cycles RSP-out idle with a credit", real'(rsp_idle_credit) / n);
     line("cycles DAT-out idle with a credit", real'(dat_idle_credit) / n);
     line("cycles DAT-out without a credit", real'(dat_no_credit) / n);
   endfunction

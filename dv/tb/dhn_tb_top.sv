@@ -837,32 +837,6 @@ module dhn_tb_top;
     report_filtering("read-mostly table");
   endtask
 
-  // Lines per cycle over 20,000 cycles from the first R beat, with every
-  // agent reading lines nobody holds and memory answering after 100 cycles
-  task automatic test_bandwidth();
-    int unsigned ops = arg_int("ops", 1200);
-    int unsigned window = arg_int("window", 20000);
-    int unsigned stagger = arg_int("stagger", 0);
-    longint pairs = 0;
-    real rate;
-    u_mem.fixed_latency = 100;
-    wait_ready();
-    for (int agent = 0; agent < NumAgents; agent++) begin
-      plan_agent(agent, ops, (line_t'(agent) << 20) + 3 + line_t'(stagger * agent), ops, 1'b1);
-    end
-    drain(max_cycles, arg_int("stall_limit", 50000));
-    foreach (comp_data_pair_cycles[index]) begin
-      if (comp_data_pair_cycles[index] >= first_r_beat && comp_data_pair_cycles[index] < first_r_beat + window) pairs++;
-    end
-    tb_check(first_r_beat >= 0 && comp_data_pair_cycles.size() != 0
-             && comp_data_pair_cycles[$] >= first_r_beat + window,
-             $sformatf("bandwidth traffic ended before the %0d-cycle window did", window));
-    rate = real'(pairs) / real'(window);
-    $display("read bandwidth %0.3f lines a cycle over %0d cycles (%0d lines), stall %0d%%", rate, window, pairs,
-             stall_pct);
-    tb_check(rate >= 0.45, $sformatf("read bandwidth %0.3f lines a cycle, target 0.45", rate));
-  endtask
-
   // Memory errors reach the requester, and a failed atomic writes nothing
   task automatic test_mem_errors();
     line_t read_line = 40'h2_0000;
@@ -974,7 +948,6 @@ module dhn_tb_top;
       "apb_basic": fork test_apb_basic(); join
       "latency": fork test_latency(); join
       "mem_errors": fork test_mem_errors(); join
-      "bandwidth": fork test_bandwidth(); join
       "private_streaming": fork test_private_streaming(); join
       "producer_consumer": fork test_producer_consumer(); join
       "read_mostly": fork test_read_mostly(); join

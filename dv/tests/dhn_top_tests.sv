@@ -757,34 +757,6 @@ module dhn_top_tests #(
     apb_write_reg(RegCtrl, 32'h0);
   endtask
 
-  // Read bandwidth: every agent reads lines nobody holds, within its share
-  // of its cache, from a 100-cycle memory with 10% backpressure
-  task automatic test_bandwidth();
-    int unsigned lines = arg_int("bw_lines", 1200);
-    int unsigned window = 20000;
-    longint pairs = 0;
-    longint first_r;
-    real rate;
-    dhn_tb_top.stall_pct = 10;
-    dhn_tb_top.u_mem.fixed_latency = 100;
-    comp_data_pair_cycles.delete();
-    for (int agent = 0; agent < NumAgents; agent++) begin
-      traffic[agent] = '{enable: 1'b1, ops: lines, base: (line_t'(agent) << 20) + 3, lines: lines, sequential: 1'b1,
-                         load_pct: 100, default: 0};
-    end
-    settle();
-    first_r = dhn_tb_top.first_r_beat;
-    foreach (comp_data_pair_cycles[index]) begin
-      if (comp_data_pair_cycles[index] >= first_r && comp_data_pair_cycles[index] < first_r + window) pairs++;
-    end
-    tb_check(first_r >= 0 && comp_data_pair_cycles.size() != 0 && comp_data_pair_cycles[$] >= first_r + window,
-             "the reads ended before the measurement window did");
-    rate = real'(pairs) / real'(window);
-    $display("read bandwidth: %0.3f lines a cycle (%0d lines in %0d cycles from the first R beat, 100-cycle memory, 10%% backpressure)",
-             rate, pairs, window);
-    tb_check(rate >= 0.45, $sformatf("read bandwidth %0.3f lines a cycle, target 0.45", rate));
-  endtask
-
   // Tag reads avoided, from the event counters
   task automatic counter_read(int unsigned index, output longint unsigned value);
     logic [ApbDataW-1:0] low;
@@ -949,6 +921,7 @@ module dhn_top_tests #(
 `include "dhn_counterexamples.svh"
 `include "dhn_tests_atomic_io.svh"
 `include "dhn_tests_pm.svh"
+`include "dhn_tests_bandwidth.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -985,12 +958,12 @@ module dhn_top_tests #(
       "drain": fork test_drain(); join
       "accept_latency": fork test_latency(); join
       "accept_latency_atomic": fork test_latency_atomic(); join
-      "read_bandwidth": fork test_bandwidth(); join
       "tag_reads": fork test_filtering(); join
       "snoop_accuracy": fork test_accuracy(); join
       default: begin
         run_pm(name, known);
         if (!known) run_atomic_io(name, known);
+        if (!known) run_bandwidth(name, known);
       end
     endcase
     if (sweep != ReqEvict) begin
