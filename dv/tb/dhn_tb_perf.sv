@@ -17,8 +17,10 @@ module dhn_tb_perf
   // Sums over the window
   real poc_active;
   real poc_asleep;
-  real poc_granted;
-  real poc_unreserved;
+  real queue_used;
+  real queue_granted;
+  real queue_unreserved;
+  real compack_used;
   real buf_poc;
   real buf_bi;
   real buf_egress;
@@ -74,8 +76,10 @@ module dhn_tb_perf
     cycles = 0;
     poc_active = 0.0;
     poc_asleep = 0.0;
-    poc_granted = 0.0;
-    poc_unreserved = 0.0;
+    queue_used = 0.0;
+    queue_granted = 0.0;
+    queue_unreserved = 0.0;
+    compack_used = 0.0;
     buf_poc = 0.0;
     buf_bi = 0.0;
     buf_egress = 0.0;
@@ -137,8 +141,10 @@ module dhn_tb_perf
       end
       poc_active += active;
       poc_asleep += asleep;
-      poc_granted += granted;
-      poc_unreserved += dhn_tb_top.u_dut.u_ingress.avail_q;
+      queue_used += dhn_tb_top.u_dut.u_ingress.queue_used;
+      queue_granted += granted;
+      queue_unreserved += dhn_tb_top.u_dut.u_ingress.avail_q;
+      compack_used += dhn_tb_top.u_dut.u_poc.compack_used;
       buf_poc += poc_lines;
       buf_bi += bi_lines;
       buf_free += unreserved;
@@ -195,8 +201,7 @@ module dhn_tb_perf
     $display("perf  means over %0d cycles", cycles);
     line("POC entries awake", poc_active / n);
     line("POC entries asleep", poc_asleep / n);
-    line("POC entries reserved for a granted resend", poc_granted / n);
-    line("POC agent entries free and unreserved", poc_unreserved / n);
+    line("POC entries free", real'(Entries) - (poc_active + poc_asleep) / n);
     line("  awaiting their pipeline pass", phase_pass / n);
     line("    of which in the pipeline", phase_in_pipe / n);
     line("    with their data already in", phase_data_early / n);
@@ -204,6 +209,10 @@ module dhn_tb_perf
     line("  with CompData to send", phase_dat / n);
     line("  waiting only for CompAck", phase_ack / n);
     line("  held off by a locked set", issue_blocked / n);
+    line("request queue slots holding a request", queue_used / n);
+    line("request queue slots reserved for a granted resend", queue_granted / n);
+    line("request queue slots free and unreserved", queue_unreserved / n);
+    line("CompAck table slots in use", compack_used / n);
     line("buffer lines held by POC entries", buf_poc / n);
     line("buffer lines held by BI entries", buf_bi / n);
     line("buffer lines held through the DAT egress", buf_egress / n);
