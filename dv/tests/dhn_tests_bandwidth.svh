@@ -221,12 +221,14 @@
     int unsigned window = arg_int("window", 8192);
     int unsigned run_cycles = arg_int("auto_cycles", 60000);
     int unsigned capacity = arg_int("capacity", 2048);
-    int unsigned lines = capacity + (arg_int("bw_settle", 2000) + 2 * window + run_cycles) / NumAgents + 64;
+    int unsigned lines = capacity + (arg_int("bw_settle", 2000) + 2 * window + run_cycles) / (2 * NumAgents) + 64;
     logic [ApbDataW-1:0] status;
     logic [ApbDataW-1:0] ways;
     logic [ApbDataW-1:0] occupancy;
     logic [ApbDataW-1:0] bi_low;
     logic [ApbDataW-1:0] previous_bi;
+    logic [15:0] draining;
+    logic [15:0] previous_draining;
     longint unsigned base_victims;
     longint unsigned value;
     longint base_from;
@@ -262,20 +264,25 @@
     tb_check(occupancy < CFG.NumSets * CFG.NumWays,
              $sformatf("occupancy %0d would not drain a way on the watermark alone", occupancy));
     apb_read(RegStatus, status);
+    apb_read(RegWayStatus, ways);
     counter_read(CounterBiEntries, value);
     previous_bi = value[31:0];
-    previous_busy = status[2];
+    previous_draining = ways[31:16];
+    previous_busy = status[2] || previous_draining != '0;
     apb_write_reg(RegCtrl, 32'h4);
 
-    // Poll STATUS and BI_ENTRIES. A rise of BI_ENTRIES between two polls
-    // with no drain walk running is a victim.
+    // Poll STATUS, WAY_STATUS and BI_ENTRIES. A way newly draining is a
+    // drain started, and a rise of BI_ENTRIES between two polls with no
+    // drain running is a victim.
     run_from = cycle;
     final_from = run_from + run_cycles - window;
     while (cycle < run_from + run_cycles) begin
       apb_read(RegStatus, status);
+      apb_read(RegWayStatus, ways);
       apb_read(RegCounters + ApbAddrW'(8 * CounterBiEntries), bi_low);
-      busy = status[2];
-      if (busy && !previous_busy) begin
+      draining = ways[31:16];
+      busy = status[2] || draining != '0;
+      if ((draining & ~previous_draining) != '0) begin
         drains_started++;
         tb_check(cycle - last_victim > VictimQuiet - PollSlack,
                  $sformatf("a drain started %0d cycles after a victim", cycle - last_victim));
@@ -287,6 +294,7 @@
       end
       previous_busy = busy;
       previous_bi = bi_low;
+      previous_draining = draining;
     end
     final_lines = pairs_between(final_from, cycle);
     apb_read(RegWayStatus, ways);
