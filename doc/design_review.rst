@@ -158,11 +158,12 @@ First review
        lines a cycle and 48 outstanding reads (0.475) are the limit. The I/O
        ports keep one POC entry each, leaving 62 for agents.
      - Bandwidth measurement at full size (``make measure``, tests
-       ``measure_bandwidth_figures_*``): 0.354 lines a cycle with 16
-       requests per agent, so the target is still missed. The fix does not
-       hold as measured. A receiver returns at most one credit a cycle, so a
-       withheld credit takes a later cycle that another return would have
-       used, and DAT-out carries at most 0.9 flits (0.45 lines) a cycle.
+       ``measure_bandwidth_aligned_8`` and ``measure_bandwidth_credit_stall``).
+       With the backpressure at the memory's readies and behind the mesh's
+       per-agent queues, DAT-out carries 0.887 flits a cycle at 0.444 lines
+       and is not the limit. With the slice's own credit returns withheld
+       on 10% of cycles as well, 0.442 lines a cycle, 98.1% of that
+       variant's 0.45 ceiling.
 
 Second review
 =============

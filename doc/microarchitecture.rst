@@ -972,10 +972,10 @@ Budgets
        bypassed AR queue (c8).
    * - Read bandwidth
      - 48 reads outstanding for about 101 cycles each give 0.475 lines a
-       cycle against a target of 0.45. DAT-out carries at most 0.45 lines a
-       cycle under the measurement, because the testbench returns at most one
-       credit a cycle and withholds it on 10% of cycles. A withheld credit
-       comes back later but its cycle is lost. 62 agent entries are the
+       cycle against a target of 0.45. DAT-out carries 0.5 lines a cycle
+       under the measurement, which applies its backpressure at the memory's
+       readies and behind the mesh's per-agent queues, not at the slice's own
+       credit returns. 62 agent entries are the
        tighter limit: a line holds its entry for about 107 cycles of memory
        read and about 9 of directory pass ahead of it (almost every line of
        a stream hits a widened region register). The 20 cycles of waiting
@@ -991,138 +991,234 @@ Budgets
 Read bandwidth as measured
 --------------------------
 
-The figures below were measured before the request queue and the CompAck
-table, on the design that answered RetryAck at a full POC and handed entries
-back early. They have not been rerun since. These figures are means over the 20,000-cycle window of the bandwidth
-test, from the testbench's occupancy monitor, which reads the POC, ingress,
-buffer and link state through hierarchical references (``make measure``,
-tests ``measure_bandwidth_figures_16``, ``_8``, ``_4`` and ``_stagger``, on
-the design with far atomics, the I/O ports, the folded partial tag and the
-registered region result). Every
-agent streams through lines that nobody holds, and in the first three
-columns every agent's stream starts at the same set. The last column has 16
-requests per agent with each agent's stream starting 67 sets after the
-previous agent's.
+We measure read bandwidth in steady streaming. Each of the 16 agents holds
+2,048 lines, its share of a 1 MiB L2, and reads lines that nobody holds in
+order through a 4 MiB buffer of its own, so once its cache is full every read
+is followed by the Evict of its oldest line. The buffers are 4 MiB apart
+(aligned), or that plus 67 lines per agent (staggered). The memory model
+answers each read 100 cycles after its AR handshake and holds ARREADY,
+AWREADY and WREADY low on a random 10% of cycles. Each agent holds its own
+inputs low on a random 10% of cycles. The mesh keeps a queue of 8 flits per
+agent and channel and returns the slice's credits, one a cycle per channel,
+as flits leave its slice-side queue, so one agent's stall reaches the slice
+only once that agent's queue is full. Lines are CompData pairs sent over
+20,000 cycles, starting 2,000 cycles after the last cache has filled.
 
-.. list-table::
+The test is ``bandwidth``, and ``make measure`` runs it as
+``measure_bandwidth_aligned_8``, ``_staggered_8``, ``_aligned_4``,
+``_staggered_4``, ``_aligned_16`` and ``_credit_stall`` (the columns below,
+in that order), ``_fill`` and ``_ptr``. Occupancy figures are means from the
+testbench's monitor, which samples named POC, ingress, buffer and link state
+every cycle. Figures marked as counters come from the event counters, cleared
+over APB at the start of the window and frozen at its end. The last column
+withholds the slice's own credit returns on a random 10% of cycles as well.
+These runs were made on the design with the hashed set index, the request
+queue and the CompAck table, before the reference model learnt the CompAck
+table's transaction numbers, so each of them also reported that model's
+errors on ``home_txn`` 72 and above. They have not been rerun since.
+
+.. list-table:: Steady streaming over 20,000 cycles
    :header-rows: 1
-   :widths: 52 12 12 12 12
+   :widths: 34 11 11 11 11 11 11
 
    * - Figure
-     - 16
-     - 8
-     - 4
-     - 16, staggered
-   * - Lines a cycle
-     - 0.354
-     - 0.357
-     - 0.439
-     - 0.435
-   * - POC entries active
-     - 60.88
-     - 61.41
-     - 61.56
-     - 60.18
-   * - POC entries reserved for a granted resend
-     - 7.01
-     - 6.52
-     - 0.00
-     - 9.55
-   * - Agent entries free or waiting only for CompAck, unreserved
-     - 0.35
-     - 0.36
-     - 8.38
-     - 0.44
-   * - Entries awaiting their directory pass
-     - 15.26
-     - 15.44
-     - 3.80
-     - 2.79
-   * - Entries held off by a locked set
-     - 9.42
-     - 9.55
-     - 0.67
-     - 0.00
-   * - Entries with a memory read pending
-     - 37.37
-     - 37.65
-     - 47.07
-     - 46.76
-   * - Entries waiting only for CompAck
-     - 6.97
-     - 7.02
-     - 8.94
-     - 8.78
-   * - Region hits among awake allocations
-     - 0.993
-     - 0.992
-     - 0.996
-     - 0.993
+     - Aligned, 8
+     - Staggered, 8
+     - Aligned, 4
+     - Staggered, 4
+     - Aligned, 16
+     - Credits withheld
+   * - Lines a cycle (target 0.45)
+     - 0.444
+     - 0.443
+     - 0.394
+     - 0.394
+     - 0.441
+     - 0.442
+   * - Lines a cycle in the fill phase, no Evicts
+     - 0.451
+     - 0.451
+     - 0.451
+     - 0.451
+     - 0.451
+     - 0.450
+   * - POC entries valid (62 for agents)
+     - 61.1
+     - 61.1
+     - 51.0
+     - 51.0
+     - 61.1
+     - 61.1
+   * - POC entries awaiting their directory pass
+     - 9.4
+     - 9.4
+     - 5.3
+     - 5.3
+     - 9.5
+     - 9.6
+   * - POC entries held off by a locked set
+     - 0.65
+     - 0.63
+     - 0.25
+     - 0.27
+     - 0.82
+     - 0.79
+   * - POC entries with a memory read pending
+     - 47.5
+     - 47.5
+     - 42.0
+     - 42.0
+     - 47.2
+     - 47.3
+   * - POC entries waiting only for CompAck
+     - 1.2
+     - 1.2
+     - 1.0
+     - 1.0
+     - 1.2
+     - 1.2
+   * - Request queue slots in use (of 128)
+     - 52.7
+     - 52.7
+     - 0.8
+     - 0.8
+     - 114.4
+     - 52.8
+   * - CompAck table slots in use (of 32)
+     - 9.0
+     - 9.0
+     - 7.9
+     - 7.9
+     - 9.0
+     - 9.0
    * - Buffer lines held by POC entries
-     - 51.99
-     - 52.45
-     - 51.38
-     - 50.35
+     - 52.0
+     - 52.0
+     - 45.6
+     - 45.5
+     - 51.9
+     - 52.0
    * - Buffer lines held through the DAT egress
-     - 1.11
-     - 1.12
-     - 1.56
-     - 1.56
+     - 1.6
+     - 1.6
+     - 1.4
+     - 1.4
+     - 1.6
+     - 1.6
    * - Buffer lines unreserved (floor 10)
-     - 10.90
-     - 10.43
-     - 11.07
-     - 12.09
-   * - Memory reads outstanding
-     - 36.24
-     - 36.51
-     - 45.50
-     - 45.17
-   * - REQ flits a cycle
-     - 0.715
-     - 0.714
-     - 0.439
-     - 0.877
+     - 10.5
+     - 10.5
+     - 17.1
+     - 17.1
+     - 10.5
+     - 10.5
+   * - Memory reads outstanding (at most 48)
+     - 45.9
+     - 45.9
+     - 40.8
+     - 40.8
+     - 45.6
+     - 45.7
+   * - Pipeline operations a cycle
+     - 0.887
+     - 0.887
+     - 0.788
+     - 0.788
+     - 0.881
+     - 0.883
+   * - REQ-in flits a cycle
+     - 0.887
+     - 0.887
+     - 0.788
+     - 0.788
+     - 0.965
+     - 0.883
    * - RSP-out flits a cycle
-     - 0.716
-     - 0.714
+     - 0.444
+     - 0.443
+     - 0.394
+     - 0.394
+     - 0.607
+     - 0.442
+   * - DAT-out flits a cycle (counter)
+     - 0.887
+     - 0.887
+     - 0.788
+     - 0.787
+     - 0.882
+     - 0.883
+   * - RetryAck a cycle (counter)
      - 0.000
-     - 0.878
-   * - DAT-out flits a cycle
-     - 0.708
-     - 0.713
-     - 0.879
-     - 0.871
-   * - Fraction of REQ flits retried
-     - 0.505
-     - 0.501
      - 0.000
-     - 0.504
-   * - Cycles the REQ head waits
-     - 0.220
-     - 0.221
-     - 0.551
-     - 0.112
+     - 0.000
+     - 0.000
+     - 0.083
+     - 0.000
+   * - Evicts a read (counters)
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+     - 1.00
+   * - BI entries (counter)
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Most ways used in any set
+     - 9
+     - 10
+     - 9
+     - 10
+     - 9
+     - 9
 
-A grant can name an entry that still waits for its CompAck, so the active and
-reserved entries can add up to more than 62.
+At 8 requests per agent the slice carries 0.444 lines a cycle, 1.3% short of
+the target, with aligned and staggered buffers alike. Nothing is retried, the
+set interlock holds off fewer than one entry, and DAT-out is busy on 89% of
+cycles, so neither the links nor the set hash limit the figure. Two
+resources are full at once. The POC holds 61.1 of its 62 agent entries, with
+about 53 requests waiting behind them in the request queue, and the agent
+requests hold 53.6 of the 54 buffer lines above the floor. Memory, with 45.9
+of 48 reads outstanding, is starved by both. Divided by the rate, a line
+holds its entry for about 138 cycles and its buffer line for about 121. Of
+these, about 103 are the memory read and about 21 pass between allocation
+and the end of the directory pass (9.4 entries awaiting it), during which
+the line is already reserved. The fill phase shows the same picture without
+Evicts (61.5 entries, the buffer at its floor) at 0.451.
 
-With every stream starting at the same set, the POC is full and a line holds
-its entry for about 170 cycles, of which about 40 go to waiting for its
-directory pass. Grants go round-robin over the agents, so consecutive
-admissions are the same position in every agent's stream and fall into one
-set, and the set interlock lets one operation of a set at a time through F1
-to F6 and its queued write. Staggering the streams removes that wait, and the
-figure at 16 requests per agent rises to 0.435. There the entries are full,
-RSP-out carries a RetryAck and a PCrdGrant for every line (0.88 flits a
-cycle) and DAT-out 0.87 flits a cycle, all close to their limits. At 4
-requests per agent nothing is retried, because the entry that an agent's
-next request needs is already handed back while the CompAck is in flight.
-The buffer floor is reached in every column, but only once the entries are
-full, so lowering it would not raise the figure, and it stays at ten.
+To carry 0.45 with margin, both holds must shrink. Reserving a lookup-path
+read's buffer line when its pass ends instead of at allocation would return
+about 9 lines and take the buffer out of the way. The POC entries would then
+allow 62 / 138 = 0.449, no better than today, so the entries also need about
+10 cycles less per line, or about five more agent entries. Each cycle taken
+off an entry's hold at 0.45 frees 0.45 entries. The directory pass is the
+part of the hold that the slice controls. Streaming reads almost never miss
+the region registers (every awake allocation hit), so they all take the
+9-cycle lookup path, and with a read and an Evict for every line the
+pipeline is busy on 89% of cycles, so a read also waits at F0.
 
-Before the RetryAck queue and the early hand-back, the same test gave 0.333
-lines a cycle at 16 requests per agent, with the REQ head waiting in 18% of
-cycles (a retried head waiting for the RSP register) and about 6 entries
-reserved for resends. The RetryAck queue alone brought those waits under 1%
-but the figure only to 0.334, because the entries were the limit.
+At 4 requests per agent the agents are the limit. The request queue is
+nearly empty, 13 POC entries are free and 17 buffer lines are unreserved.
+Each line takes one of an agent's four places for its read and one for its
+Evict, so the 64 places give 64 / 0.394 = 162 cycles of agent time per line.
+The memory read and the mesh account for about 120 of them, so 0.45 (142
+cycles) needs the slice's share of a read's and an Evict's round trips to
+fall by about 20 cycles.
+
+With 16 requests per agent the request queue overflows now and then, 8.6% of
+REQ flits are retried, and the figure is 0.441. Withholding the slice's own
+credit returns on 10% of cycles costs little, 0.442 lines a cycle against a
+ceiling of 0.45 for that variant (98.1%), because DAT-out is not the limit.
+
+The agents of the aligned run hold 32,672 lines at the end of the window, 7.98
+a set. By the specification's set hash, which the test computes itself, no
+set holds more than 9 of them, and 10 in the staggered run. No allocation
+took a victim in any of these runs.
+
+Before the request queue and the CompAck table, the same runs gave 0.183
+lines a cycle at 8 requests per agent, with half of the REQ flits retried
+and RSP-out busy on 91% of cycles with their RetryAcks and PCrdGrants.

@@ -37,7 +37,8 @@ Everything below is in both builds and is exercised by `make test`, except where
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles in both builds (ReadShared, ReadUnique). Every atomic took 5 cycles in the last `make test` run, not repeated here | `make measure`, tests `measure_latency_full`, `measure_latency_ptr` (shipped sizes, idle slice); `make test`, test `top_full_latency_atomic` |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles in both builds (ReadShared on S and on I, ReadUnique on I). Every atomic on I took 9 cycles in the last `make test` run | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, test `top_full_latency_atomic` |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | Missed. 0.354 lines a cycle with 16 requests per agent, 0.357 with 8, 0.439 with 4, and 0.435 with 16 when the agents' streams start on different sets. The short form gave 0.346 over 5,000 cycles with 16 requests per agent in the last `make test` run | `make measure`, tests `measure_bandwidth`, `measure_bandwidth_figures_16`, `_8`, `_4`, `_stagger`; `make test`, test `top_full_bandwidth_short` (a listed known issue) |
+| Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 4 and 8 requests per agent | Missed. 0.444 lines a cycle at 8 per agent with aligned buffers and 0.443 staggered, 0.394 at 4 per agent with either. Reported beside them: 0.441 at 16 per agent, 0.451 in the fill phase without Evicts, and 0.442 with the slice's own credit returns withheld on 10% of cycles (98.1% of that variant's 0.45 ceiling). The short form gave 0.442. These runs predate the reference model's knowledge of the CompAck table and also reported its errors on `home_txn` (see `doc/microarchitecture.rst`, Read bandwidth as measured). Pointer was not run | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_4`, `_staggered_4`, `_aligned_16`, `_fill`, `_credit_stall`; `make test`, test `top_full_bandwidth_short` (a listed known issue) |
+| Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.98), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.4% as 4 KiB pages scattered at random. The short forms, with 3,072 lines per agent, gave 86.3%, 86.3% and 85.7% in the last `make test` run | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | At 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). All three runs pass | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,079 snoops. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
@@ -55,7 +56,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.354 in the full run (`make measure`), with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.435. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
+| Read bandwidth is missed | `top_full_bandwidth_short`, `measure_bandwidth_aligned_8`, `measure_bandwidth_staggered_8`, `measure_bandwidth_aligned_4`, `measure_bandwidth_staggered_4` | 0.444 lines a cycle at 8 requests per agent and 0.394 at 4, against 0.45. At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass and about five more agent entries, or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit, and the slice's share of a read's and an Evict's round trips must fall by about 20 cycles. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
 | Lint, test and elab take slightly over ten minutes | none | In the last run of `.ci/run` on a clean clone on 8 cores, lint took 20 s, the test step 575 s and elab 35 s, 10.5 minutes against an aim of about ten. Most of the test step is the compile of the five top-level builds. The whole run took 998 s, within its half-hour aim. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
