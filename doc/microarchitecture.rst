@@ -1015,7 +1015,10 @@ withholds the slice's own credit returns on a random 10% of cycles as well.
 These runs were made on the design with the hashed set index, the request
 queue and the CompAck table, before the reference model learnt the CompAck
 table's transaction numbers, so each of them also reported that model's
-errors on ``home_txn`` 72 and above. They have not been rerun since.
+errors on ``home_txn`` 72 and above. They have not been rerun since. The
+short form in ``make test`` (``top_full_bandwidth_short``, 256-line caches,
+5,000 cycles) was rerun with the updated model and gave 0.442 lines a cycle
+with no error other than the target.
 
 .. list-table:: Steady streaming over 20,000 cycles
    :header-rows: 1
