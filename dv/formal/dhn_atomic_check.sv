@@ -2,7 +2,11 @@
 //
 // A job picked by track_i is followed from acceptance to its done pulse and
 // its AtomicData. Its line is modelled from job_line_i, the buffer content at
-// acceptance, and from the ALU's own writes to that line.
+// acceptance, and from the ALU's own writes to that line. The line at done is
+// compared, once AtomicData has also left, with the function applied to the
+// old value in that AtomicData, while a_flit holds that old value to the
+// function of the line. Splitting the two keeps the solver from matching the
+// ALU's word select against ours underneath a 64-bit add.
 module dhn_atomic_check #(
     parameter int unsigned Bound = 16,
     localparam int unsigned IdxW = dhn_pkg::BufIdxW,
@@ -40,6 +44,10 @@ module dhn_atomic_check #(
   dhn_atomic_spec_pkg::line_t line_q;
   dhn_atomic_spec_pkg::line_t line_d;
   dhn_atomic_spec_pkg::line_t expected_line;
+  dhn_atomic_spec_pkg::line_t done_line_q;
+  dhn_atomic_spec_pkg::line_t seen_line;
+  logic [63:0] old_q;
+  logic [63:0] seen_old;
   dhn_pkg::alu_job_t job_q;
   dhn_pkg::dat_flit_t expected_flit;
   logic tracking_q;
@@ -75,13 +83,17 @@ module dhn_atomic_check #(
   end
 
   // Expected outcome
+  assign seen_line = done_q ? done_line_q : line_d;
+  assign seen_old  = sent_q ? old_q : dat_flit_o.data[63:0];
+
   always_comb begin
-    expected_line = job_q.write ? dhn_atomic_spec_pkg::new_line(
+    expected_line = job_q.write ? dhn_atomic_spec_pkg::merge_result(
       start_line_q,
       job_q.op,
       job_q.operand.wide,
       job_q.operand.signed_compare,
       job_q.operand.offset,
+      seen_old,
       job_q.operand.operand,
       job_q.operand.compare
     ) : start_line_q;
@@ -108,6 +120,8 @@ module dhn_atomic_check #(
       job_q        <= '0;
       start_line_q <= '0;
       line_q       <= '0;
+      done_line_q  <= '0;
+      old_q        <= '0;
     end else if (start) begin
       tracking_q   <= 1'b1;
       done_q       <= 1'b0;
@@ -121,6 +135,8 @@ module dhn_atomic_check #(
       done_q     <= done_q || tracked_done;
       sent_q     <= sent_q || tracked_sent;
       line_q     <= line_d;
+      if (tracked_done && !done_q) done_line_q <= line_d;
+      if (tracked_sent && !sent_q) old_q <= dat_flit_o.data[63:0];
       if (served && wait_q != WaitW'(Bound)) wait_q <= wait_q + 1'b1;
     end
   end
@@ -161,7 +177,7 @@ module dhn_atomic_check #(
   end
 
   // verilog_format: off
-  a_line: assert property (@(posedge clk_i) !rst_ni || !(tracked_done && !done_q) || line_d == expected_line);
+  a_line: assert property (@(posedge clk_i) !rst_ni || !(tracking_q && finished) || seen_line == expected_line);
   a_flit: assert property (@(posedge clk_i) !rst_ni || !(tracked_sent && !sent_q) || dat_flit_o == expected_flit);
   a_no_write_on_error: assert property (@(posedge clk_i) !rst_ni || !tracked_write || job_q.write);
   a_no_write_after_done: assert property (@(posedge clk_i) !rst_ni || !tracked_write || !done_q);
@@ -174,6 +190,7 @@ module dhn_atomic_check #(
     !rst_ni || !wr_stall_q || (buf_wr_valid_o && {buf_wr_idx_o, buf_wr_beat_o} == wr_head_q
                                && buf_wr_mask_o == wr_mask_q && buf_wr_data_o == wr_data_q));
   a_dat_stable: assert property (@(posedge clk_i) !rst_ni || !dat_stall_q || (dat_valid_o && dat_flit_o == flit_q));
+  c_finished: cover property (@(posedge clk_i) rst_ni && tracking_q && finished && job_q.write);
   // verilog_format: on
 
 endmodule

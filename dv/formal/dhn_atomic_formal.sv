@@ -6,14 +6,14 @@ module dhn_atomic_formal #(
     localparam int unsigned MaskW = dhn_pkg::FlitBytes,
     localparam int unsigned HomeTxnW = dhn_pkg::HomeTxnW
 ) (
-    input logic                              clk_i,
-    input logic                              job_valid_i,
-    input dhn_pkg::alu_job_t                 job_i,
-    input dhn_atomic_spec_pkg::line_t        job_line_i,
-    input logic                              buf_rd_ready_i,
-    input logic                              buf_wr_ready_i,
-    input logic                              dat_ready_i,
-    input logic                              track_i
+    input logic                       clk_i,
+    input logic                       job_valid_i,
+    input dhn_pkg::alu_job_t          job_i,
+    input dhn_atomic_spec_pkg::line_t job_line_i,
+    input logic                       buf_rd_ready_i,
+    input logic                       buf_wr_ready_i,
+    input logic                       dat_ready_i,
+    input logic                       track_i
 );
 
   // Reset in the first cycle only
@@ -128,8 +128,7 @@ module dhn_atomic_formal #(
   always_comb begin
     for (int unsigned line = 0; line < Lines; line++) begin
       done_now[line] = busy_q[line] && done_valid && done_home_txn == txn_q[line];
-      sent_now[line] = busy_q[line] && dat_valid && dat_ready_i
-          && dat_flit.home_txn == txn_q[line];
+      sent_now[line] = busy_q[line] && dat_valid && dat_ready_i && dat_flit.home_txn == txn_q[line];
       txn_clash[line] = busy_q[line] && job_i.home_txn == txn_q[line];
     end
   end

@@ -47,18 +47,25 @@ package dhn_atomic_spec_pkg;
     return result & size_mask(wide);
   endfunction
 
-  // Line after the operation, with only the operand's bytes replaced
-  function automatic line_t new_line(line_t line, dhn_pkg::req_op_e op, logic wide,
-                                     logic signed_compare, logic [5:0] offset, logic [63:0] operand,
-                                     logic [63:0] compare);
+  // Line after the operation on a given old value, with only the operand's
+  // bytes replaced
+  function automatic line_t merge_result(line_t line, dhn_pkg::req_op_e op, logic wide,
+                                         logic signed_compare, logic [5:0] offset, logic [63:0] old,
+                                         logic [63:0] operand, logic [63:0] compare);
     line_t keep;
     line_t value;
     int unsigned shift;
     shift = 32'(operand_byte(wide, offset)) * 8;
-    keep = ~(line_t'(size_mask(wide)) << shift);
-    value = line_t'(new_value(op, wide, signed_compare, old_value(line, wide, offset), operand,
-                              compare)) << shift;
+    keep  = ~(line_t'(size_mask(wide)) << shift);
+    value = line_t'(new_value(op, wide, signed_compare, old, operand, compare)) << shift;
     return (line & keep) | value;
+  endfunction
+
+  function automatic line_t new_line(line_t line, dhn_pkg::req_op_e op, logic wide,
+                                     logic signed_compare, logic [5:0] offset, logic [63:0] operand,
+                                     logic [63:0] compare);
+    return merge_result(line, op, wide, signed_compare, offset, old_value(line, wide, offset),
+                        operand, compare);
   endfunction
 
 endpackage

@@ -1,5 +1,6 @@
 // Free list of dhn_data_buffer: every line is free, staged for an I/O port
-// or held by exactly one requester, and a grant never hands out a held line
+// or held by exactly one requester, the counts add up to BufLines, and a grant
+// never hands out a held line
 module dhn_buffer_check #(
     parameter int unsigned Lines = 4,
     parameter int unsigned NumFreePorts = 3,
@@ -28,6 +29,8 @@ module dhn_buffer_check #(
   logic [ Lines-1:0] staged;
   logic [ Lines-1:0] both_granted;
   logic [CountW-1:0] held_count;
+  logic [CountW-1:0] free_count;
+  logic [CountW-1:0] staged_count;
 
   // Lines handed out and given back this cycle, and lines held
   always_comb begin
@@ -56,7 +59,12 @@ module dhn_buffer_check #(
     end
 
     held_count = '0;
-    for (int unsigned line = 0; line < Lines; line++) held_count += CountW'(held_q[line]);
+    free_count = '0;
+    for (int unsigned line = 0; line < Lines; line++) begin
+      held_count += CountW'(held_q[line]);
+      free_count += CountW'(free_q[line]);
+    end
+    staged_count = CountW'(stage_valid_q[0]) + CountW'(stage_valid_q[1]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -76,6 +84,8 @@ module dhn_buffer_check #(
   a_two_stages: assert property (@(posedge clk_i)
     !rst_ni || !(&stage_valid_q) || stage_idx_q[0] != stage_idx_q[1]);
   a_unreserved: assert property (@(posedge clk_i) !rst_ni || unreserved_o == CountW'(Lines) - held_count);
+  a_accounting: assert property (@(posedge clk_i)
+    !rst_ni || (free_count + staged_count == unreserved_o && unreserved_o + held_count == CountW'(Lines)));
   // verilog_format: on
 
 endmodule
