@@ -5,12 +5,14 @@
 // F5 plan then becomes a set of independent flags (snoop, memory read, data or
 // response to send, CompAck, writeback data, memory write) that the owning
 // schedulers clear one by one, and the entry asks to retire when all are clear
-// and its buffer line has been handed back.
+// and its buffer line has been handed back. An entry whose grant took a
+// CompAck slot retires without waiting for the CompAck.
 module dhn_poc_entry #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type pipe_result_t = dhn_pkg::pipe_result_t,
     parameter type snoop_done_t = dhn_pkg::snoop_done_t,
-    localparam int unsigned Agents = CFG.NumAgents
+    localparam int unsigned Agents = CFG.NumAgents,
+    localparam int unsigned SlotW = dhn_pkg::clog2_min1(CFG.CompAckSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -74,15 +76,20 @@ module dhn_poc_entry #(
     input  dhn_pkg::resp_err_e mem_err_i,
 
     // Responses to the requester
-    output logic                 wants_dat_o,
-    input  logic                 dat_take_i,
-    output logic                 wants_rsp_o,
-    output dhn_pkg::rsp_op_e     rsp_op_o,
-    input  logic                 rsp_take_i,
-    output dhn_pkg::line_state_e grant_state_o,
-    output dhn_pkg::resp_err_e   err_o,
-    input  logic                 compack_i,
-    input  logic                 wb_data_i,
+    output logic                             wants_dat_o,
+    input  logic                             dat_take_i,
+    output logic                             wants_rsp_o,
+    output dhn_pkg::rsp_op_e                 rsp_op_o,
+    input  logic                             rsp_take_i,
+    output dhn_pkg::line_state_e             grant_state_o,
+    output dhn_pkg::resp_err_e               err_o,
+    input  logic                             compack_i,
+    input  logic                             ack_bind_i,
+    input  logic                 [SlotW-1:0] ack_bind_slot_i,
+    output logic                             ack_pending_o,
+    output logic                             ack_slot_valid_o,
+    output logic                 [SlotW-1:0] ack_slot_o,
+    input  logic                             wb_data_i,
 
     // Far-atomic ALU job and its AtomicData
     output logic wants_alu_o,
@@ -95,7 +102,6 @@ module dhn_poc_entry #(
     input  logic io_release_i,
 
     // Retirement
-    output logic ack_wait_o,
     output logic done_o,
     input  logic retire_i
 );
@@ -123,7 +129,7 @@ module dhn_poc_entry #(
   // Reads that go to memory on a region miss at allocation
   logic reads_memory;
   logic alloc_io_write;
-  assign reads_memory = read_type || op_i == ReqIoRead;
+  assign reads_memory   = read_type || op_i == ReqIoRead;
   assign alloc_io_write = alloc_op_i inside {ReqIoWriteFull, ReqIoWritePart};
 
   function automatic logic snoop_returns_data(snp_op_e op);
@@ -163,6 +169,8 @@ module dhn_poc_entry #(
   logic rsp_q;
   rsp_op_e rsp_op_q;
   logic ack_q;
+  logic slot_valid_q;
+  logic [SlotW-1:0] slot_q;
   logic wb_wait_q;
   resp_err_e err_q;
   logic alu_q;
@@ -293,6 +301,8 @@ module dhn_poc_entry #(
       rsp_q         <= 1'b0;
       rsp_op_q      <= RspComp;
       ack_q         <= 1'b0;
+      slot_valid_q  <= 1'b0;
+      slot_q        <= '0;
       wb_wait_q     <= 1'b0;
       err_q         <= RespOkay;
       alu_q         <= 1'b0;
@@ -337,6 +347,7 @@ module dhn_poc_entry #(
       dat_q        <= 1'b0;
       rsp_q        <= 1'b0;
       ack_q        <= 1'b0;
+      slot_valid_q <= 1'b0;
       wb_wait_q    <= 1'b0;
       err_q        <= RespOkay;
       alu_q        <= 1'b0;
@@ -464,8 +475,13 @@ module dhn_poc_entry #(
           wb_wait_q <= 1'b1;
         end
       end
+      if (ack_bind_i) begin
+        slot_valid_q <= 1'b1;
+        slot_q <= ack_bind_slot_i;
+      end
       if (compack_i) begin
         ack_q <= 1'b0;
+        slot_valid_q <= 1'b0;
       end
       if (wb_data_i) begin
         wb_wait_q   <= 1'b0;
@@ -543,8 +559,10 @@ module dhn_poc_entry #(
   assign work_done = decided_q && !pass_q && !in_pipe_q && !snoop_q && !snoop_wait_q && !mem_read_q
       && !mem_wait_q && !mem_write_q && !write_wait_q && !dat_q && !rsp_q && !wb_wait_q
       && (!buf_valid_q || io_entry) && !io_hold_q && !alu_q && !alu_wait_q && !reply_q;
-  assign ack_wait_o = work_done && ack_q;
-  assign done_o = work_done && !ack_q;
+  assign done_o = work_done && (!ack_q || slot_valid_q);
+  assign ack_pending_o = ack_q;
+  assign ack_slot_valid_o = slot_valid_q;
+  assign ack_slot_o = slot_q;
 
   assign strobed_o = op_i == ReqIoWritePart && !dirty_q;
   assign io_hold_o = io_hold_q;
@@ -561,6 +579,7 @@ module dhn_poc_entry #(
   a_result_in_pipe: assert property (result_i |-> in_pipe_q);
   a_issue_awake: assert property (issue_i |-> wants_issue_o);
   a_compack_expected: assert property (compack_i |-> ack_q);
+  a_ack_bind_once: assert property (ack_bind_i |-> ack_q && !slot_valid_q);
   a_wb_data_expected: assert property (wb_data_i |-> wb_wait_q);
   a_snoop_done_expected: assert property (snoop_done_i |-> snoop_wait_q);
   a_mem_done_expected: assert property (mem_done_i |-> mem_wait_q || write_wait_q);
