@@ -107,7 +107,7 @@ help:
 	@echo "make elab   Yosys elaboration with latch, loop and driver checks"
 	@echo "make model  protocol models (rumur), outside CI"
 	@echo "make mutants  planted one-line RTL faults against their unit tests"
-	@echo "make formal  SymbiYosys proofs of the common library"
+	@echo "make formal  SymbiYosys proofs at small sizes"
 	@echo "make coverage  line, branch and cover-point coverage of the tests"
 	@echo "make measure  target measurements at the shipped sizes"
 	@echo "make synth  ASAP7 synthesis and slow-corner timing, unit by unit"

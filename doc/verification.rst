@@ -415,21 +415,40 @@ before and counted as a time-out, is now killed at its first failed check.
 Formal proofs
 =============
 
-``make formal`` runs SymbiYosys on the common library, the region filter
-and the data buffer's free list, at sizes small enough for a complete proof.
-The common blocks carry the credit, ordering and fairness rules that every
-unit relies on, the region counts decide whether a request may skip the
-directory, and every read and writeback needs a buffer line. These are where
-a lost credit, a reordered entry, a miscounted register or a line handed out
-twice is easiest for random simulation to miss. Each proof is a task of
+``make formal`` runs SymbiYosys on the common library, the SECDED codec, the
+region filter, the data buffer's free list, the POC's line chains, the
+ingress's credit grants and the atomics ALU, at small sizes. These carry the
+rules that random simulation is most likely to miss: a lost credit, a
+reordered entry, a miscounted register, a line handed out twice, two requests
+of one line running at once, a starved agent, an uncorrected bit, or a wrong
+result for one offset and operand pair. Each proof is a task of
 ``dv/formal/proofs.sby``. A wrapper (``*_formal.sv``) drives the block's
 inputs freely, with reset in the first cycle only, and a checker
-(``*_check.sv``) watches the block's ports, and the registers of the region
-filter and the free vector of the buffer, keeping the little state that its
-properties need. The same checker is instantiated in the block's unit
-testbench (bound into every region filter of ``region_filter`` and every
-data buffer of ``buffer_data``), so every
-property also runs as concurrent SVA in Verilator under ``make test``.
+(``*_check.sv``) watches the block's ports, and where needed a few of its
+registers, keeping the little state that its properties need. Assumptions in
+the wrapper stand for the rest of the slice, and each is commented there.
+
+The same checker runs as concurrent SVA in Verilator under ``make test``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Tests
+   * - ``dhn_fifo_check``, ``dhn_rr_arb_check``, ``dhn_link_check``
+     - ``common_fifo``, ``common_rr_arb``, ``common_link``
+   * - ``dhn_secded_check``
+     - ``common_secded_formal``, which drives the proof's wrapper at all
+       three widths with random words, every single flip and random pairs
+   * - ``dhn_region_check``, ``dhn_buffer_check``
+     - Bound into every region filter of ``region_filter`` and every data
+       buffer of ``buffer_data``
+   * - ``dhn_poc_check``, ``dhn_ingress_check``
+     - Bound into the POC entry table and the ingress of ``poc_small``,
+       ``poc_ptr_small`` and ``poc_full``
+   * - ``dhn_atomic_check``
+     - ``atomic_spec``, on every job with a random choice of tracked job
 
 Yosys reads the RTL through ``read_slang``, which takes immediate assertions
 and clocked ``assert property`` statements of one expression. The checkers
@@ -483,20 +502,111 @@ and sampled-value functions, are left out of the proofs.
      - Every line is in exactly one place: the free vector, an I/O port's
        staged line, or held by a requester. A grant never hands out a held
        line, no line is granted twice in one cycle, the two staged lines
-       differ, and ``unreserved_o`` equals the lines not held.
+       differ, and ``unreserved_o`` equals the lines not held. The free and
+       staged lines add up to ``unreserved_o``, and ``unreserved_o`` plus the
+       held lines to the total.
+   * - ``secded_narrow``, ``secded_full``, ``secded_ptr``
+     - ``dhn_secded_enc`` into ``dhn_secded_dec`` at the widths of the
+       arrays: the narrow word (112 data bits) and the wide entry of each
+       build (``dir_payload_w``, 55 bits in Full-map and 69 in Pointer), with
+       up to two bits flipped at free positions of the codeword
+     - A clean word decodes to itself with neither error flag. Any single
+       flipped bit, check bits included, is corrected and raises only
+       ``single_err_o``. Any two flipped bits raise only ``double_err_o``.
+   * - ``atomic``
+     - ``dhn_atomic_alu`` with a buffer model that returns read data a cycle
+       after the grant, free readies on the buffer and DAT ports, four buffer
+       lines, and jobs held until taken, each on its own line and
+       ``home_txn``. Only the tracked job has non-zero operands and line data
+     - A job chosen by a free input is compared with the specification's
+       function (``dv/formal/dhn_atomic_spec_pkg.sv``) for any opcode, size,
+       signedness, offset and operands. Its AtomicData carries the old value
+       and the job's header, its line at ``done_valid_o`` is the old line with
+       only the operand's bytes replaced by the new value, a job whose read
+       failed writes nothing, nothing is written after done, done and
+       AtomicData come once each, and the three output requests stay stable
+       while stalled. The job also finishes within 16 cycles in which every
+       output is ready (``a_bounded``), which only ``atomic_spec`` can reach,
+       because it lies beyond the proof's depth.
+   * - ``poc``
+     - ``dhn_poc_store`` with 4 entries and 2 BI entries, lines of one bit,
+       and models of the BI tracker and of two CompAck slots
+     - No two entries of one line are heads, that is valid with no entry, BI
+       entry or slot ahead of them. ``dhn_poc_entry`` keeps an entry with a
+       predecessor asleep (``has_prev_i``), which this proof does not cover.
+       Every chain
+       link of an entry or a BI entry points to a valid entry of the same
+       line that has a predecessor, and no entry is linked from two places.
+   * - ``ingress``
+     - ``dhn_ingress`` with 3 agents and a 2-slot request queue, agents that
+       resend only on a grant they hold and keep at most 4 RetryAcks
+       unanswered
+     - Every PCrdGrant goes to an agent that is owed one after its RetryAck,
+       and an agent that is owed a grant sees fewer than 3 grants go to
+       other agents before its own, which is the round-robin order of the
+       interface specification.
 
-All eight are unbounded proofs by ``abc pdr``, so none states a depth. The
-target fails on any status other than PASS, on a model with no assertion in
-it, and on a proof that runs past ``FORMAL_TIMEOUT`` (900 s). The proofs do
+The FIFO, link, arbiter, region, buffer and SECDED proofs are unbounded.
+The SECDED tasks are combinational, and ``abc collapse`` builds BDDs of their
+outputs before ``pdr``, because the encoder and decoder form their parity
+sums in different orders and neither a SAT solver nor ``pdr`` alone gets
+through that at these widths. The ``atomic``, ``poc`` and ``ingress`` proofs
+are bounded. ``pdr`` left the POC and ingress tasks undecided after 20
+minutes, and the ALU's data path is too wide for it, so we check them by BMC
+from reset to a stated depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 18 42
+
+   * - Proof
+     - Engine
+     - Depth
+     - What the depth reaches
+   * - ``atomic``
+     - ``smtbmc bitwuzla``
+     - 8 cycles
+     - A tracked job first finishes in cycle 6, so the proof covers jobs
+       taken in the first two cycles after reset with any stalls that still
+       let them finish, behind jobs taken earlier.
+   * - ``poc``
+     - ``abc bmc3``
+     - 10 cycles
+     - Up to about eight allocations with BI entries, retirements and slot
+       hand-offs in between.
+   * - ``ingress``
+     - ``abc bmc3``
+     - 16 cycles
+     - An agent passed over by two grants, the most the order allows, is
+       first reachable in cycle 11 (cover ``c_passed_over``), so a third
+       grant to others would show within the depth.
+
+The target fails on any status other than PASS, on a model with no assertion
+in it, and on a proof that runs past ``FORMAL_TIMEOUT`` (900 s). The proofs do
 fail when they should. The FIFO occupancy mutant (m02), the link credit
-mutant (m03), the region target mutant (m07), the buffer index mutant (m25) and a commit that drops the
-decrements of an incrementing register each give a counterexample, and so
-does a credit-return bound of depth + 1 at depth 3.
+mutant (m03), the region target mutant (m07), the buffer index mutant (m25)
+and a commit that drops the decrements of an incrementing register each give
+a counterexample, and so does a credit-return bound of depth + 1 at depth 3.
+A third bit flipped into the decoder's input when both flip positions are
+equal, and a single flip expected to raise ``double_err_o``, each fail the
+SECDED proof.
 
-The region proof checks the filter against the choice pipeline as we model
-it in the wrapper, not against ``dhn_sf_pipe`` itself. The POC and the other
-units are not proved formally. They are checked by simulation only, by the
-unit tests and the top-level invariant checkers.
+The ALU proof keeps the operands and line data of untracked jobs at zero,
+which keeps the solver's work to one job's arithmetic. A leak of another
+job's data into the tracked one still shows, since the tracked values can be
+anything else. The tracked job's line is compared with the function applied
+to the old value in its own AtomicData, while ``a_flit`` holds that old value
+to the function of the line. Splitting the two keeps the solver from
+matching the ALU's word select against ours under a 64-bit add, which
+otherwise took minutes per cycle of depth. ``atomic_spec`` checks every job
+against the whole function without these limits.
+
+The POC proof covers the entry table against models of its neighbours. The
+region proof checks the filter against the choice pipeline as we model it in
+the wrapper, not against ``dhn_sf_pipe`` itself. The snoop-filter pipeline,
+the snoop engine, the memory master and the I/O ports are not proved
+formally. They are checked by simulation only, by the unit tests and the
+top-level invariant checkers.
 
 Coverage
 ========

@@ -1,4 +1,7 @@
 // dhn_atomic_alu with a buffer model and a POC that keeps lines and home_txn apart
+//
+// Jobs other than the tracked one carry zero operands and read zero lines,
+// which keeps the solver to one job's arithmetic.
 module dhn_atomic_formal #(
     parameter int unsigned Lines = 4,
     localparam int unsigned IdxW = dhn_pkg::BufIdxW,

@@ -44,6 +44,7 @@ module dhn_ingress_check #(
     // verilog_format: off
     a_grant_owed: assert property (@(posedge clk_i) !rst_ni || !granted || owed_q[agent] != '0);
     a_bounded_wait: assert property (@(posedge clk_i) !rst_ni || 32'(passed_q[agent]) < Agents);
+    c_passed_over: cover property (@(posedge clk_i) rst_ni && 32'(passed_q[agent]) == Agents - 1);
     // verilog_format: on
   end
 

@@ -14,7 +14,5 @@ bind dhn_poc_store dhn_poc_check #(
     .bi_valid_i     (bi_valid_i),
     .bi_line_i      (bi_line_i),
     .bi_next_valid_q(bi_next_valid_q),
-    .bi_next_idx_q  (bi_next_idx_q),
-    .bi_new_valid_i (bi_new_valid_i),
-    .bi_new_line_i  (bi_new_line_i)
+    .bi_next_idx_q  (bi_next_idx_q)
 );

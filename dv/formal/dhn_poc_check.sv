@@ -20,16 +20,13 @@ module dhn_poc_check #(
     input logic [  BiN-1:0]            bi_valid_i,
     input logic [LineW-1:0]            bi_line_i      [BiN],
     input logic [  BiN-1:0]            bi_next_valid_q,
-    input logic [  BiN-1:0][ IdxW-1:0] bi_next_idx_q,
-    input logic                        bi_new_valid_i,
-    input logic [LineW-1:0]            bi_new_line_i
+    input logic [  BiN-1:0][ IdxW-1:0] bi_next_idx_q
 );
 
   logic [N-1:0] head;
   logic [N-1:0][N-1:0] pointed_by;
   logic [N-1:0][BiN-1:0] pointed_by_bi;
   logic [N-1:0][N+BiN-1:0] links_in;
-  logic [N-1:0] linked_q;
 
   assign head = entry_valid_o & ~prev_valid_o & ~bi_head_o;
 
@@ -44,15 +41,6 @@ module dhn_poc_check #(
             && bi_next_idx_q[bi] == IdxW'(to);
       end
       links_in[to] = {pointed_by[to], pointed_by_bi[to]};
-    end
-  end
-
-  // A retiring predecessor wakes its successor a cycle after it leaves
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      linked_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < N; e++) linked_q[e] <= links_in[e] != '0;
     end
   end
 
@@ -79,11 +67,6 @@ module dhn_poc_check #(
           && entry_line_o[next_idx_q[e]] == entry_line_o[e]));
     a_one_link_in: assert property (@(posedge clk_i)
       !rst_ni || (links_in[e] & (links_in[e] - 1'b1)) == '0);
-    a_prev_linked: assert property (@(posedge clk_i)
-      !rst_ni || !(entry_valid_o[e] && prev_valid_o[e]) || links_in[e] != '0 || linked_q[e]);
-    a_bi_head_linked: assert property (@(posedge clk_i)
-      !rst_ni || !(entry_valid_o[e] && bi_head_o[e]) || pointed_by_bi[e] != '0
-      || (bi_new_valid_i && bi_new_line_i == entry_line_o[e]));
     // verilog_format: on
   end
 

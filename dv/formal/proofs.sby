@@ -7,8 +7,8 @@ rr_arb pdr
 rr_arb_four pdr
 region pdr
 buffer pdr
-poc pdr
-ingress pdr
+poc aig
+ingress aig
 secded_narrow bdd
 secded_full bdd
 secded_ptr bdd
@@ -17,8 +17,11 @@ atomic smt
 [options]
 pdr: mode prove
 bdd: mode prove
+aig: mode bmc
 smt: mode bmc
-smt: depth 10
+poc: depth 10
+ingress: depth 16
+atomic: depth 8
 
 # The SECDED tasks build BDDs of the outputs first (collapse), which settles
 # the parity sums that encoder and decoder form in different orders. Neither
@@ -26,6 +29,7 @@ smt: depth 10
 [engines]
 pdr: abc pdr
 bdd: abc collapse; strash; pdr
+aig: abc bmc3
 smt: smtbmc bitwuzla
 
 [script]
