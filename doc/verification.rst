@@ -581,6 +581,54 @@ from reset to a stated depth.
        first reachable in cycle 11 (cover ``c_passed_over``), so a third
        grant to others would show within the depth.
 
+The last ``make -j3 formal`` run passed all 14 tasks and used 150 CPU
+seconds in all. The process times that SymbiYosys reported are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 20 20
+
+   * - Proof
+     - Engine
+     - Depth
+     - CPU seconds
+   * - ``fifo``, ``fifo_one``
+     - ``abc pdr``
+     - unbounded
+     - 1, 0
+   * - ``link``, ``link_one``
+     - ``abc pdr``
+     - unbounded
+     - 3, 0
+   * - ``rr_arb``, ``rr_arb_four``
+     - ``abc pdr``
+     - unbounded
+     - 0, 0
+   * - ``region``
+     - ``abc pdr``
+     - unbounded
+     - 65
+   * - ``buffer``
+     - ``abc pdr``
+     - unbounded
+     - 6
+   * - ``secded_narrow``, ``secded_full``, ``secded_ptr``
+     - ``abc collapse; strash; pdr``
+     - unbounded
+     - 3, 2, 2
+   * - ``atomic``
+     - ``smtbmc bitwuzla``
+     - 8 cycles
+     - 36
+   * - ``poc``
+     - ``abc bmc3``
+     - 10 cycles
+     - 4
+   * - ``ingress``
+     - ``abc bmc3``
+     - 16 cycles
+     - 12
+
 The target fails on any status other than PASS, on a model with no assertion
 in it, and on a proof that runs past ``FORMAL_TIMEOUT`` (900 s). The proofs do
 fail when they should. The FIFO occupancy mutant (m02), the link credit
@@ -589,7 +637,9 @@ and a commit that drops the decrements of an incrementing register each give
 a counterexample, and so does a credit-return bound of depth + 1 at depth 3.
 A third bit flipped into the decoder's input when both flip positions are
 equal, and a single flip expected to raise ``double_err_o``, each fail the
-SECDED proof.
+SECDED proof. An ingress whose grant arbiter never advances fails
+``a_bounded_wait`` at cycle 13, and a function that compares AtomicMin as
+signed whatever the request says fails ``a_line`` at cycle 6.
 
 The ALU proof keeps the operands and line data of untracked jobs at zero,
 which keeps the solver's work to one job's arithmetic. A leak of another
