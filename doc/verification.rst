@@ -412,6 +412,24 @@ end. The whole share took 651 CPU seconds and 2,215 s against 812 CPU
 seconds and 4,211 s before, and m07, which ran past the 1,800 s limit
 before and counted as a time-out, is now killed at its first failed check.
 
+Far-atomics unit test
+=====================
+
+``atomic_spec`` checks ``dhn_atomic_alu`` against the function that the
+``atomic`` proof uses (``dv/formal/dhn_atomic_spec_pkg.sv``), and it was
+written from the interface specification without reading the ALU's RTL. Its
+buffer model returns read data a cycle after the grant and applies the
+ALU's byte-masked writes. Each job gets a free line and POC entry, and the
+offsets run through 0 to 63 in turn. Old values and operands are random or
+taken from a list of corners (the signed and unsigned boundaries, a carry
+into bit 32, 32-bit wrap), and compare values are equal, one bit off or
+random, with random upper halves for 32-bit operations. A tenth of the jobs
+carry a failed read and must write nothing. The test runs 1,500 cycles at
+full rate, 3,000 with light backpressure and a reset in mid-traffic followed
+by a job in the first cycle after it, and 6,000 under heavy backpressure,
+then drains. It fails if a case of its fixed list is never reached. The last
+run took 5,406 jobs.
+
 Formal proofs
 =============
 
@@ -448,7 +466,7 @@ The same checker runs as concurrent SVA in Verilator under ``make test``:
      - Bound into the POC entry table and the ingress of ``poc_small``,
        ``poc_ptr_small`` and ``poc_full``
    * - ``dhn_atomic_check``
-     - ``atomic_spec``, on every job with a random choice of tracked job
+     - ``atomic_spec``, one tracked job at a time, picked at random
 
 Yosys reads the RTL through ``read_slang``, which takes immediate assertions
 and clocked ``assert property`` statements of one expression. The checkers
@@ -572,8 +590,9 @@ from reset to a stated depth.
    * - ``poc``
      - ``abc bmc3``
      - 10 cycles
-     - Up to about eight allocations with BI entries, retirements and slot
-       hand-offs in between.
+     - Nine cycles after reset of any mix of allocations, BI entries,
+       retirements, slot hand-offs and CompAcks, enough to build and undo a
+       chain of every entry.
    * - ``ingress``
      - ``abc bmc3``
      - 16 cycles
