@@ -1,12 +1,4 @@
-// Far-atomics ALU against the specification's function, one job at a time
-//
-// A job picked by track_i is followed from acceptance to its done pulse and
-// its AtomicData. Its line is modelled from job_line_i, the buffer content at
-// acceptance, and from the ALU's own writes to that line. The line at done is
-// compared, once AtomicData has also left, with the function applied to the
-// old value in that AtomicData, while a_flit holds that old value to the
-// function of the line. Splitting the two keeps the solver from matching the
-// ALU's word select against ours underneath a 64-bit add.
+// Far-atomics ALU against the specification's function, one tracked job at a time
 module dhn_atomic_check #(
     parameter int unsigned Bound = 16,
     localparam int unsigned IdxW = dhn_pkg::BufIdxW,
@@ -82,7 +74,11 @@ module dhn_atomic_check #(
     end
   end
 
-  // Expected outcome
+  // Expected outcome. The tracked line is modelled from job_line_i and the
+  // ALU's own writes. We compare it with the function applied to the old value
+  // in the job's AtomicData, and a_flit holds that value to the function of the
+  // line, because matching the ALU's word select against ours underneath a
+  // 64-bit add is too slow for the solver.
   assign seen_line = done_q ? done_line_q : line_d;
   assign seen_old  = sent_q ? old_q : dat_flit_o.data[63:0];
 

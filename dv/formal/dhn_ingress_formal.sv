@@ -1,9 +1,4 @@
 // dhn_ingress with three agents and a two-slot request queue
-//
-// Agents resend with allow_retry = 0 only on a grant they hold, and each
-// keeps at most MaxOwed RetryAcks unanswered before it sends more first
-// tries. The flit's payload is tied off, since admission looks only at the
-// source and allow_retry.
 module dhn_ingress_formal #(
     parameter  int unsigned Agents  = 3,
     parameter  int unsigned Depth   = 2,
@@ -108,6 +103,10 @@ module dhn_ingress_formal #(
     end
   end
 
+  // Agents resend with allow_retry = 0 only on a grant they hold, and keep at
+  // most MaxOwed RetryAcks unanswered before sending more first tries. The
+  // payload is tied off, since admission looks only at the source and
+  // allow_retry.
   // verilog_format: off
   m_src: assume property (@(posedge clk_i) !req_valid_i || 32'(req_src_i) < Agents);
   m_resend_credited: assume property (@(posedge clk_i)

@@ -1,16 +1,4 @@
 // dhn_poc_store with four entries, two BI entries and lines kept to LineBits bits
-//
-// Lines, the requester and its txn are narrowed or tied off at the wrapper's
-// ports rather than by assumptions, so the unused register bits are constants
-// that synthesis removes before the proof.
-//
-// Entries finish only as heads, and a finished entry stays done until it
-// retires, possibly handing its chain place to one of two CompAck slots
-// modelled here. The CompAck frees the slot and wakes its next entry. The BI tracker is modelled here: a new BI entry takes a free slot
-// and a line that no other BI entry holds, and holds off allocation in its
-// cycle as the POC does. A victim is never the line of an entry that has
-// recorded its way, because those ways are excluded, nor of a finished entry,
-// which either recorded its way or removed the line from the directory.
 module dhn_poc_formal #(
     parameter int unsigned Entries = 4,
     parameter int unsigned BiEntries = 2,
@@ -101,7 +89,8 @@ module dhn_poc_formal #(
 
   assign head = entry_valid & ~prev_valid & ~bi_head;
 
-  // CompAck slots
+  // CompAck slots. A retiring entry may hand its chain place to one, and its
+  // CompAck frees the slot and wakes the next entry.
   logic [Slots-1:0] slot_valid_q;
   logic [LineW-1:0] slot_line_q[Slots];
   logic [Slots-1:0] slot_next_valid_q;
@@ -114,6 +103,8 @@ module dhn_poc_formal #(
   logic wake_valid;
   logic [IdxW-1:0] wake_idx;
 
+  // Lines, requester and txn are narrowed or tied off here rather than by
+  // assumptions, so that their unused register bits are constants
   dhn_poc_store #(
       .CFG(Cfg)
   ) u_store (
@@ -251,7 +242,12 @@ module dhn_poc_formal #(
     end
   end
 
-  // Environment
+  // Environment. Entries finish only as heads and stay done until they retire.
+  // A new BI entry takes a free slot and a line that no other BI entry holds,
+  // and holds off allocation in its cycle as the POC does. A victim is never
+  // the line of an entry that recorded its way or of a CompAck slot, because
+  // those ways are excluded, nor of a finished entry, which either recorded
+  // its way or removed the line from the directory.
   logic [BiEntries-1:0] bi_same_line;
   logic [  Entries-1:0] entry_excluded;
   logic [    Slots-1:0] slot_excluded;
