@@ -600,8 +600,9 @@ from reset to a stated depth.
        first reachable in cycle 11 (cover ``c_passed_over``), so a third
        grant to others would show within the depth.
 
-The last ``make -j3 formal`` run passed all 14 tasks and used 150 CPU
-seconds in all. The process times that SymbiYosys reported are below.
+The last ``make -j3 formal`` run passed all 14 tasks and used 124 CPU
+seconds in all, the longest task being ``region`` at 46. The process times
+that SymbiYosys reported are below.
 
 .. list-table::
    :header-rows: 1
@@ -618,7 +619,7 @@ seconds in all. The process times that SymbiYosys reported are below.
    * - ``link``, ``link_one``
      - ``abc pdr``
      - unbounded
-     - 3, 0
+     - 4, 0
    * - ``rr_arb``, ``rr_arb_four``
      - ``abc pdr``
      - unbounded
@@ -626,27 +627,27 @@ seconds in all. The process times that SymbiYosys reported are below.
    * - ``region``
      - ``abc pdr``
      - unbounded
-     - 65
+     - 46
    * - ``buffer``
      - ``abc pdr``
      - unbounded
-     - 6
+     - 5
    * - ``secded_narrow``, ``secded_full``, ``secded_ptr``
      - ``abc collapse; strash; pdr``
      - unbounded
-     - 3, 2, 2
+     - 3, 1, 2
    * - ``atomic``
      - ``smtbmc bitwuzla``
      - 8 cycles
-     - 36
+     - 30
    * - ``poc``
      - ``abc bmc3``
      - 10 cycles
-     - 4
+     - 3
    * - ``ingress``
      - ``abc bmc3``
      - 16 cycles
-     - 12
+     - 10
 
 The target fails on any status other than PASS, on a model with no assertion
 in it, and on a proof that runs past ``FORMAL_TIMEOUT`` (900 s). The proofs do
