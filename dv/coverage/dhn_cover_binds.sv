@@ -1,6 +1,7 @@
 // Test plan cover points, bound into the slice for coverage builds only
 
 bind dhn_slice dhn_cover_slice #(
+    .NumAgents (CFG.NumAgents),
     .req_flit_t(req_flit_t),
     .snp_flit_t(snp_flit_t),
     .rsp_flit_t(rsp_flit_t),

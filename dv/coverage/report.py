@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point report from a merged Verilator coverage file."""
+"""Line, branch, cover-point and covergroup report from a merged Verilator coverage file."""
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -15,6 +16,34 @@ COVER_POINTS = {
     "cover_atomic_to_modified": "c_atomic_to_modified",
     "cover_double_error_broadcast": "c_double_error_broadcast",
 }
+
+# Covergroups of the test plan, each of which must be in the data
+COVERGROUPS = (
+    "cg_request",
+    "cg_atomic_state",
+    "cg_outcome",
+    "cg_ecc",
+    "cg_snoop_answer",
+    "cg_snoop_crossing",
+    "cg_retry",
+    "cg_ack_wait",
+    "cg_atomic",
+    "cg_victim",
+    "cg_tracker",
+    "cg_chain",
+    "cg_behind_bi",
+    "cg_early_release",
+    "cg_floor",
+    "cg_memory",
+    "cg_io_burst",
+    "cg_io_strobe",
+    "cg_io_response",
+    "cg_io_full",
+    "cg_walk",
+    "cg_auto_ways",
+    "cg_inject",
+    "cg_register",
+)
 
 
 def file_list(paths):
@@ -41,14 +70,19 @@ def function_lines(source, name):
 
 
 def exclusions(path):
-    """Rows of file, lines (first-last, or function NAME) and reason."""
+    """Rows of file, lines (first-last, or function NAME) and reason, and of
+    covergroup bins that cannot be reached (bin, name pattern, reason)."""
     ranges = []
+    bins = []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
         if len(fields) != 3 or not fields[2].strip():
             sys.exit(f"error: {path}:{number} needs file, lines and a reason")
+        if fields[0] == "bin":
+            bins.append((number, fields[1]))
+            continue
         if fields[1].startswith("function "):
             found = function_lines(fields[0], fields[1].split()[1])
             if not found:
@@ -57,14 +91,15 @@ def exclusions(path):
             continue
         first, _, last = fields[1].partition("-")
         ranges.append((fields[0], int(first), int(last or first)))
-    return ranges
+    return ranges, bins
 
 
 def main(data, exclusion_file, *file_lists):
     rtl = file_list(file_lists)
-    excluded = exclusions(exclusion_file)
+    excluded, unreachable = exclusions(exclusion_file)
     points = defaultdict(int)
     user = defaultdict(int)
+    groups = defaultdict(int)
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     for line in Path(data).read_text().splitlines():
         match = pattern.match(line)
@@ -74,6 +109,12 @@ def main(data, exclusion_file, *file_lists):
         count = int(match.group(2))
         if fields.get("t") == "user":
             user[fields.get("h", "")] += count
+        elif fields.get("t") == "covergroup":
+            if fields.get("bin_type") in ("ignore", "illegal"):
+                continue
+            if not fields.get("h"):
+                sys.exit(f"error: covergroup bin without a name in {data}: {line!r}")
+            groups[fields["h"]] += count
         elif fields.get("t") in ("line", "branch") and fields.get("f") in rtl:
             key = (fields["t"], fields["f"], int(fields["l"]), fields.get("n"), fields.get("o"))
             points[key] += count
@@ -112,6 +153,33 @@ def main(data, exclusion_file, *file_lists):
         print(f"  {name}: {sum(counts)} hits")
         if sum(counts) == 0:
             misses.append(f"{name}: not hit")
+
+    print("covergroups:")
+    used = set()
+    total_bins = total_hit = total_dropped = 0
+    for group in COVERGROUPS:
+        names = sorted(name for name in groups if name.split(".", 1)[0] == group)
+        if not names:
+            sys.exit(f"error: covergroup {group} is not in {data}")
+        total = hit = dropped = 0
+        for name in names:
+            rows = [number for number, pattern in unreachable if fnmatch.fnmatchcase(name, pattern)]
+            if rows:
+                used.update(rows)
+                dropped += 1
+                continue
+            total += 1
+            hit += groups[name] > 0
+            if groups[name] == 0:
+                misses.append(f"{name}: not hit")
+        print(f"  {group}: {hit} of {total} bins hit, {dropped} unreachable")
+        total_bins += total
+        total_hit += hit
+        total_dropped += dropped
+    stale = [number for number, _ in unreachable if number not in used]
+    if stale:
+        sys.exit(f"error: {exclusion_file} lines {stale} match no covergroup bin")
+    print(f"bins: {total_hit} of {total_bins} hit, {total_dropped} unreachable")
 
     for miss in misses:
         print(f"MISS {miss}")
