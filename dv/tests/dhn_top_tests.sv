@@ -949,6 +949,7 @@ module dhn_top_tests #(
 `include "dhn_counterexamples.svh"
 `include "dhn_tests_atomic_io.svh"
 `include "dhn_tests_pm.svh"
+`include "dhn_tests_cover.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -991,6 +992,7 @@ module dhn_top_tests #(
       default: begin
         run_pm(name, known);
         if (!known) run_atomic_io(name, known);
+        if (!known) run_cover(name, known);
       end
     endcase
     if (sweep != ReqEvict) begin

@@ -1,0 +1,112 @@
+  // Directed tests for covergroup bins that the other tests do not reach
+
+  // One burst with any burst type and size, driven on the I/O master's own
+  // signals. The master model only builds legal INCR, WRAP and FIXED bursts,
+  // so we claim its channel and its response ticket the way its own tasks do.
+`define DHN_RAW_IO_BURST(task_name, io)                                                              \
+  task automatic task_name(bit write, logic [IoAxiIdW-1:0] id, logic [PaW-1:0] addr, logic [1:0] burst, \
+                           logic [2:0] size, logic [7:0] len, output resp_err_e resp,                 \
+                           output logic [FlitW-1:0] data_seen);                                     \
+    int unsigned ticket;                                                                            \
+    data_seen = '0;                                                                                 \
+    if (write) begin                                                                                \
+      while (io.aw_busy) @(posedge dhn_tb_top.clk);                                                 \
+      io.aw_busy = 1'b1;                                                                            \
+      ticket = io.b_issued[id]++;                                                                   \
+      @(posedge dhn_tb_top.clk);                                                                    \
+      io.req_o.aw <= '{id: id, addr: addr, len: len, size: size, burst: burst, cache: 4'b0011,     \
+                       default: '0};                                                                \
+      io.req_o.aw_valid <= 1'b1;                                                                    \
+      do @(posedge dhn_tb_top.clk); while (!io.rsp_i.aw_ready);                                     \
+      io.req_o.aw_valid <= 1'b0;                                                                    \
+      for (int beat = 0; beat <= int'(len); beat++) begin                                           \
+        io.req_o.w <= '{data: {8{32'($urandom)}}, strb: '1, last: beat == int'(len)};              \
+        io.req_o.w_valid <= 1'b1;                                                                   \
+        do @(posedge dhn_tb_top.clk); while (!io.rsp_i.w_ready);                                    \
+      end                                                                                           \
+      io.req_o.w_valid <= 1'b0;                                                                     \
+      io.aw_busy = 1'b0;                                                                            \
+      while (io.b_done[id] <= ticket) @(posedge dhn_tb_top.clk);                                    \
+      resp = io.b_resps[id][ticket];                                                                \
+      io.b_resps[id].delete(ticket);                                                                \
+    end else begin                                                                                  \
+      while (io.ar_busy) @(posedge dhn_tb_top.clk);                                                 \
+      io.ar_busy = 1'b1;                                                                            \
+      ticket = io.r_issued[id]++;                                                                   \
+      io.r_resps[id][ticket] = RespOkay;                                                            \
+      io.r_expected_beats[id][ticket] = int'(len) + 1;                                              \
+      @(posedge dhn_tb_top.clk);                                                                    \
+      io.req_o.ar <= '{id: id, addr: addr, len: len, size: size, burst: burst, cache: 4'b0011,     \
+                       default: '0};                                                                \
+      io.req_o.ar_valid <= 1'b1;                                                                    \
+      do @(posedge dhn_tb_top.clk); while (!io.rsp_i.ar_ready);                                     \
+      io.req_o.ar_valid <= 1'b0;                                                                    \
+      io.ar_busy = 1'b0;                                                                            \
+      while (io.r_done[id] <= ticket) @(posedge dhn_tb_top.clk);                                    \
+      resp = io.r_resps[id][ticket];                                                                \
+      foreach (io.r_beats[id][ticket][i]) data_seen[(i%FlitBytes)*8+:8] |= io.r_beats[id][ticket][i]; \
+      tb_check(io.r_last_ok[id][ticket], $sformatf("%m: RLAST not on beat %0d", int'(len) + 1));  \
+      io.r_beats[id].delete(ticket);                                                                \
+      io.r_resps[id].delete(ticket);                                                                \
+      io.r_last_ok[id].delete(ticket);                                                              \
+      io.r_expected_beats[id].delete(ticket);                                                       \
+    end                                                                                             \
+  endtask
+
+  `DHN_RAW_IO_BURST(raw_burst_io0, dhn_tb_top.u_io0)
+  `DHN_RAW_IO_BURST(raw_burst_io1, dhn_tb_top.u_io1)
+`undef DHN_RAW_IO_BURST
+
+  task automatic raw_burst(int port, bit write, logic [PaW-1:0] addr, logic [1:0] burst, logic [2:0] size,
+                           logic [7:0] len, output resp_err_e resp, output logic [FlitW-1:0] data_seen);
+    logic [IoAxiIdW-1:0] id = IoAxiIdW'($urandom);
+    if (port == 0) raw_burst_io0(write, id, addr, burst, size, len, resp, data_seen);
+    else raw_burst_io1(write, id, addr, burst, size, len, resp, data_seen);
+  endtask
+
+  // The reserved burst type and sizes above 32 bytes are refused with SLVERR
+  // on both ports, with zero read data and no access or snoop
+  task automatic test_io_odd_bursts();
+    line_t line = fresh();
+    line_data_t original;
+    resp_err_e resp;
+    logic [FlitW-1:0] data_seen;
+    longint reads_before;
+    longint writes_before;
+    longint snoops_before;
+
+    store(1 % NumAgents, line);
+    settle();
+    original = memory_line(line);
+    reads_before = mem_reads;
+    writes_before = mem_writes;
+    snoops_before = snp_flits_out;
+    for (int port = 0; port < 2; port++) begin
+      for (int write = 0; write < 2; write++) begin
+        raw_burst(port, write[0], line_addr(line), 2'b11, 3'd5, 8'd1, resp, data_seen);
+        tb_check(resp == RespSlvErr && data_seen == '0,
+                 $sformatf("io%0d %s with the reserved burst type answered %0d, data %0h", port,
+                           write != 0 ? "write" : "read", resp, data_seen));
+        for (int size = 6; size < 8; size++) begin
+          raw_burst(port, write[0], line_addr(line), 2'b01, 3'(size), 8'd0, resp, data_seen);
+          tb_check(resp == RespSlvErr && data_seen == '0,
+                   $sformatf("io%0d %s of size %0d answered %0d, data %0h", port, write != 0 ? "write" : "read",
+                             size, resp, data_seen));
+        end
+      end
+    end
+    settle();
+    tb_check(mem_reads == reads_before && mem_writes == writes_before && snp_flits_out == snoops_before,
+             $sformatf("refused bursts made %0d reads, %0d writes and %0d snoops", mem_reads - reads_before,
+                       mem_writes - writes_before, snp_flits_out - snoops_before));
+    tb_check(memory_line(line) === original, "a refused write changed memory");
+  endtask
+
+  task automatic run_cover(input string name, output bit known);
+    known = 1'b1;
+    // One fork per test, as in run()
+    case (name)
+      "io_odd_bursts": fork test_io_odd_bursts(); join
+      default: known = 1'b0;
+    endcase
+  endtask
