@@ -547,13 +547,109 @@ the coverage builds only.
      - The pipeline sends a broadcast decision after an uncorrectable error
        in a wide way was reported to the error log.
 
-A figure under 90% or a cover point with no hit is printed as a ``MISS``
-line, and the target fails. A missing cover point, a test that fails in the
-coverage build or a report that cannot be made fails it as well. CI accepts
-a miss only when its name (``coverage_line``, ``coverage_branch`` or the
-cover point's name) is listed in ``dv/known_issues.txt`` and under Known
-issues in the README. Every point left out of the figures is listed in
-``dv/coverage/exclusions.tsv`` with its reason.
+The functional coverage model is a set of covergroups in ``dv/coverage/``.
+They are bound into the two small top-level builds only
+(``COVERAGE_MODEL`` in ``dv/coverage/Makefile.inc``), because a unit test
+drives its unit alone and would count cases that the slice never produces.
+A case that can be seen at the ports of the slice (flits, AXI, APB) is
+sampled there, and any other at named signals of the unit that decides it.
+Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so the
+crosses are plain and ``dv/coverage/report.py`` reads every bin from the
+merged coverage file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``cg_request``
+     - F5 of ``dhn_sf_resolve``, the lookup pass of a request that proceeds
+     - Each request opcode (11 from agents, 3 from the I/O ports) by the
+       directory state it found (I, S with one holder, S with several, U, O,
+       coarse Pointer entry), and by its region outcome (miss, hit, widened
+       register, a register reused after it was freed)
+   * - ``cg_atomic_state``
+     - The same, far atomics only
+     - Each atomic by I, S, U held by the requester, U held by another
+       agent, and O
+   * - ``cg_outcome``
+     - F5, every request pass
+     - Proceed, replay, a request meeting its own line under BI, and a full
+       set with no victim
+   * - ``cg_ecc``
+     - The F5 error report
+     - Narrow or wide array, single or double error, found by a request or
+       by a walk
+   * - ``cg_snoop_answer``
+     - SNP out, RSP and DAT in
+     - Each snoop type by each answer the agent rules allow (with data,
+       without, forwarded)
+   * - ``cg_snoop_crossing``
+     - SNP out, REQ, RSP and DAT in
+     - Each snoop type answered while the agent has an Evict or a
+       WriteBackFull of the line outstanding
+   * - ``cg_retry``
+     - REQ and RSP out
+     - RetryAck, PCrdGrant and the resend with ``allow_retry`` = 0, per agent
+   * - ``cg_ack_wait``, ``cg_early_release``
+     - RSP and DAT, ``dhn_poc_store``
+     - CompData, Comp UC or UD and forwarded CompData, whose entries wait for
+       the CompAck, and an entry that waits only for its CompAck handed back
+       to the ingress
+   * - ``cg_atomic``
+     - REQ
+     - Each atomic by 32 or 64 bits by signed or unsigned compare
+   * - ``cg_chain``, ``cg_behind_bi``
+     - POC allocation
+     - Line chain depth of 1, 2, 3 and 4 or more, and a request accepted while
+       its line is under BI
+   * - ``cg_victim``, ``cg_tracker``
+     - ``dhn_victim_bi``, on its own clock
+     - Victims with one holder, several, or a coarse entry, clean or written
+       back, and every BI entry busy
+   * - ``cg_floor``, ``cg_memory``
+     - ``dhn_data_buffer``, memory AXI
+     - An agent reservation held at the buffer floor, and ``MaxReads`` reads
+       or ``MaxWrites`` writes outstanding
+   * - ``cg_io_burst``
+     - I/O AR and AW
+     - Port by direction, and direction by size (1 to 32 bytes, or above
+       5), length (1, 2, 3 to 8, 9 or more beats), burst type and alignment
+   * - ``cg_io_strobe``, ``cg_io_response``, ``cg_io_full``
+     - I/O W, B and last R
+     - Writes with every lane, some or no lane strobed, OKAY, SLVERR and
+       DECERR per port and direction, and a port holding ``IoBufMax`` bursts
+       (4 in the small builds, 8 shipped)
+   * - ``cg_walk``, ``cg_auto_ways``, ``cg_inject``
+     - ``dhn_pm``
+     - Init, flush, drain and way-init walks that ran with no request
+       accepted, with requests, or into a reset, automatic shutdown and
+       re-enable, and injection of each error into each array
+   * - ``cg_register``
+     - APB
+     - Every register read and written, unmapped words, and PSLVERR on a
+       read and on a write
+
+The directory state and the region outcome are two crosses rather than one,
+because a region miss always finds state I and only the four allocating
+requests can widen or take a register. I/O bursts meet the directory states
+in ``cg_request`` through their line requests. The request queue and the
+CompAck table are not built yet, so queue full and CompAck table hit and full
+have no bins.
+
+A figure under 90%, a cover point with no hit or a bin with no hit is
+printed as a ``MISS`` line, and the target fails. A bin is named in full,
+for example ``cg_walk.x_kind_condition.drain_x_reset``. A missing cover point
+or covergroup, a test that fails in the coverage build or a report that
+cannot be made fails it as well. CI accepts a miss only when its name
+(``coverage_line``, ``coverage_branch``, the cover point's name or the bin's
+name) is listed in ``dv/known_issues.txt`` and under Known issues in the
+README. Every point left out of the figures is listed in
+``dv/coverage/exclusions.tsv`` with its reason, and so is every bin that no
+legal traffic can reach (a ``bin`` row with a name pattern). The report fails
+when such a row matches no bin.
 
 Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
