@@ -157,9 +157,12 @@ module dhn_cover_pm #(
   cg_register register_cg = new;
 
   // The init walk runs from reset until init_done, the others from their
-  // start to walk_done. A reset ends whichever is running.
-  logic running;
+  // start to walk_done. A reset ends whichever is running. An injection is
+  // armed by a pulse and done when its word is written, so we keep its kind.
+  logic running = 1'b0;
   logic traffic;
+  logic inject_wide_q;
+  logic inject_double_q;
   logic init_seen;
   dhn_pkg::walk_kind_e kind;
 
@@ -191,7 +194,11 @@ module dhn_cover_pm #(
 
       if (auto_clear_i) auto_ways_cg.sample(1'b0);
       if (auto_set_i) auto_ways_cg.sample(1'b1);
-      if (inject_valid_i && inject_done_i) inject_cg.sample(inject_wide_i, inject_double_i);
+      if (inject_done_i) inject_cg.sample(inject_wide_q, inject_double_q);
+      if (inject_valid_i) begin
+        inject_wide_q = inject_wide_i;
+        inject_double_q = inject_double_i;
+      end
       if (apb_req_i.sel && apb_req_i.enable && apb_rsp_i.ready) begin
         register_cg.sample(register_of(apb_req_i.addr), apb_req_i.write, apb_rsp_i.slverr);
       end

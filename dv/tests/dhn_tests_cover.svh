@@ -5,8 +5,8 @@
   // so we claim its channel and its response ticket the way its own tasks do.
 `define DHN_RAW_IO_BURST(task_name, io)                                                              \
   task automatic task_name(bit write, logic [IoAxiIdW-1:0] id, logic [PaW-1:0] addr, logic [1:0] burst, \
-                           logic [2:0] size, logic [7:0] len, output resp_err_e resp,                 \
-                           output logic [FlitW-1:0] data_seen);                                     \
+                           logic [2:0] size, logic [7:0] len, logic [FlitBytes-1:0] strb,             \
+                           output resp_err_e resp, output logic [FlitW-1:0] data_seen);             \
     int unsigned ticket;                                                                            \
     data_seen = '0;                                                                                 \
     if (write) begin                                                                                \
@@ -20,7 +20,7 @@
       do @(posedge dhn_tb_top.clk); while (!io.rsp_i.aw_ready);                                     \
       io.req_o.aw_valid <= 1'b0;                                                                    \
       for (int beat = 0; beat <= int'(len); beat++) begin                                           \
-        io.req_o.w <= '{data: {8{32'($urandom)}}, strb: '1, last: beat == int'(len)};              \
+        io.req_o.w <= '{data: {8{32'($urandom)}}, strb: strb, last: beat == int'(len)};            \
         io.req_o.w_valid <= 1'b1;                                                                   \
         do @(posedge dhn_tb_top.clk); while (!io.rsp_i.w_ready);                                    \
       end                                                                                           \
@@ -58,16 +58,19 @@
 `undef DHN_RAW_IO_BURST
 
   task automatic raw_burst(int port, bit write, logic [PaW-1:0] addr, logic [1:0] burst, logic [2:0] size,
-                           logic [7:0] len, output resp_err_e resp, output logic [FlitW-1:0] data_seen);
+                           logic [7:0] len, output resp_err_e resp, output logic [FlitW-1:0] data_seen,
+                           input logic [FlitBytes-1:0] strb = '1);
     logic [IoAxiIdW-1:0] id = IoAxiIdW'($urandom);
-    if (port == 0) raw_burst_io0(write, id, addr, burst, size, len, resp, data_seen);
-    else raw_burst_io1(write, id, addr, burst, size, len, resp, data_seen);
+    if (port == 0) raw_burst_io0(write, id, addr, burst, size, len, strb, resp, data_seen);
+    else raw_burst_io1(write, id, addr, burst, size, len, strb, resp, data_seen);
   endtask
 
   // The reserved burst type and sizes above 32 bytes are refused with SLVERR
-  // on both ports, with zero read data and no access or snoop
+  // on both ports, with zero read data and no access or snoop. A write with no
+  // strobe set is answered OKAY and leaves the line as it was.
   task automatic test_io_odd_bursts();
     line_t line = fresh();
+    line_t untouched = fresh();
     line_data_t original;
     resp_err_e resp;
     logic [FlitW-1:0] data_seen;
@@ -100,6 +103,91 @@
              $sformatf("refused bursts made %0d reads, %0d writes and %0d snoops", mem_reads - reads_before,
                        mem_writes - writes_before, snp_flits_out - snoops_before));
     tb_check(memory_line(line) === original, "a refused write changed memory");
+
+    original = memory_line(untouched);
+    for (int port = 0; port < 2; port++) begin
+      raw_burst(port, 1'b1, line_addr(untouched), 2'b01, 3'd5, 8'd1, resp, data_seen, '0);
+      tb_check(resp == RespOkay, $sformatf("io%0d write with no strobe set answered %0d", port, resp));
+    end
+    settle();
+    tb_check(memory_line(untouched) === original, "a write with no strobe set changed memory");
+  endtask
+
+  // An error injected into each array is found by a flush walk, with no
+  // request reading the set in between. The flush frees every region
+  // register, so a full-line store from I then takes one that was used before.
+  task automatic test_ecc_walks();
+    logic [ApbDataW-1:0] data;
+    for (int kind = 0; kind < 4; kind++) begin
+      bit wide = kind[1];
+      bit double = kind[0];
+      line_t line = fresh();
+      // The invariant checker reads the arrays raw, so it skips the set until the restart
+      u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
+      apb_write_reg(RegEccLog, 32'h1);
+      apb_write_reg(RegEccInject, {29'b0, double, wide, 1'b1});
+      load(0, line);
+      apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
+      apb_read(RegEccLog, data);
+      tb_check(!data[0], $sformatf("ECC_LOG %08h before the flush, wide %0d double %0d", data, wide, double));
+      run_flush($sformatf("flush over an injected error, wide %0d double %0d", wide, double));
+      apb_read(RegEccLog, data);
+      tb_check(data[0] && data[1] == double && data[2] == wide,
+               $sformatf("ECC_LOG %08h after the flush, wide %0d double %0d", data, wide, double));
+      push_store_full(1 % NumAgents, fresh(), {$urandom, $urandom});
+      settle();
+      restart();
+    end
+  endtask
+
+  // A coarse Pointer entry (five holders) met by a far atomic, an I/O read and
+  // a full-line I/O write, and a set of coarse entries that must give up one
+  // of them as a clean victim
+  task automatic make_coarse(line_t line);
+    for (int agent = 0; agent < 5; agent++) load(agent, line);
+  endtask
+
+  task automatic test_coarse_ops();
+    int set = $urandom_range(CFG.NumSets - 1, 0);
+    line_t line = fresh(set);
+    line_t lines[$];
+    logic [7:0] data[$];
+    resp_err_e resp;
+    longint snoops_before;
+    line_data_t expected;
+
+    make_coarse(line);
+    snoops_before = snp_flits_out;
+    push_atomic(5, line, 0, ReqAtomicSwap, {$urandom, $urandom});
+    settle();
+    tb_check(snp_flits_out - snoops_before >= 5,
+             $sformatf("an atomic on a coarse entry sent %0d snoops", snp_flits_out - snoops_before));
+
+    make_coarse(line);
+    expected = memory_line(line);
+    io_wait(io_read_submit(0, line), resp, data);
+    tb_check(resp == RespOkay, $sformatf("I/O read of a coarse line answered %0d", resp));
+    foreach (data[i]) begin
+      tb_check(data[i] == expected[i*8+:8], $sformatf("I/O read of a coarse line, byte %0d is %02h, memory %02h", i,
+                                                      data[i], expected[i*8+:8]));
+    end
+
+    snoops_before = snp_flits_out;
+    io_wait(io_write_submit(1, line, 0, LineBytes), resp, data);
+    tb_check(resp == RespOkay, $sformatf("full-line I/O write of a coarse line answered %0d", resp));
+    tb_check(snp_flits_out - snoops_before >= 5,
+             $sformatf("a full-line I/O write on a coarse entry sent %0d snoops", snp_flits_out - snoops_before));
+
+    // Every way of the set coarse, then one more line
+    repeat (CFG.NumWays) begin
+      lines.push_back(fresh(set));
+      make_coarse(lines[$]);
+    end
+    snoops_before = snp_flits_out;
+    load(6, fresh(set));
+    tb_check(snp_flits_out - snoops_before >= 5,
+             $sformatf("a full set of coarse entries gave up a victim with %0d snoops", snp_flits_out - snoops_before));
+    u_invariants.check("after the coarse flows");
   endtask
 
   task automatic run_cover(input string name, output bit known);
@@ -107,6 +195,8 @@
     // One fork per test, as in run()
     case (name)
       "io_odd_bursts": fork test_io_odd_bursts(); join
+      "ecc_walks": fork test_ecc_walks(); join
+      "coarse_ops": fork test_coarse_ops(); join
       default: known = 1'b0;
     endcase
   endtask

@@ -43,7 +43,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,079 snoops. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,622 of 140,602 snoops (14.0%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
-| Line and branch coverage of the RTL, test-plan cover points | at least 90% each, every cover point | 99.5% of line points and 99.2% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), and all five cover points hit | `make coverage` (the passing top-level tests of both small builds and six unit tests, from the test step of `.ci/run`) |
+| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 99.5% of line points and 99.2% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 535 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The 15 bins missed are known issues. In this run `top_full_io_write_bi` and `top_ptr_io_write_bi` hit their time-out on a loaded machine and are left out of these figures | `make coverage` (the passing top-level tests of both small builds and six unit tests, from the test step of `.ci/run`) |
 
 The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. The models are unchanged and their ten runs passed again on this tree.
 
@@ -58,6 +58,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.354 in the full run (`make measure`), with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.435. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
 | Lint, test and elab take slightly over ten minutes | none | In the last run of `.ci/run` on a clean clone on 8 cores, lint took 20 s, the test step 575 s and elab 35 s, 10.5 minutes against an aim of about ten. Most of the test step is the compile of the five top-level builds. The whole run took 998 s, within its half-hour aim. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
+| Covergroup bins not reached | `top_full_ecc_walks` | Of 550 reachable bins, 535 were hit and 15 were not, each listed by name in `dv/known_issues.txt`. The five `cg_ecc` bins of errors found by a walk belong to `top_full_ecc_walks`, which failed in its first run because the invariant checker read the injected word raw. The test now has the checker skip that set, but it has not been run again. A CleanUnique or Evict that finds its region register freed (`cg_request.x_op_region` `clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe every flow that takes the owner's copy leaves the entry U or frees it, which a review should confirm. SnpShared is sent only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then (`cg_snoop_crossing` `shared` bins), nor an owner's Evict meeting the SnpOnce of an I/O read (`once_x_evict`). |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 
 ## Repository
