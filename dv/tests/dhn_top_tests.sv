@@ -987,6 +987,7 @@ module dhn_top_tests #(
 `include "dhn_tests_pm.svh"
 `include "dhn_tests_bandwidth.svh"
 `include "dhn_tests_queue.svh"
+`include "dhn_tests_cover.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1030,6 +1031,7 @@ module dhn_top_tests #(
         run_pm(name, known);
         if (!known) run_atomic_io(name, known);
         if (!known) run_bandwidth(name, known);
+        if (!known) run_cover(name, known);
       end
     endcase
     if (sweep != ReqEvict) begin
