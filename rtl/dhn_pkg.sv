@@ -147,6 +147,35 @@ package dhn_pkg;
       WriteQueueDepth: 4
   };
 
+  // Layout size for the POC and the region filter, which stay past 40,000
+  // cells at 512 sets: a quarter of the entries and region registers
+  localparam dhn_cfg_t DhnFullPnrReducedCfg = '{
+      NumAgents: 16,
+      PointerDir: 1'b0,
+      NumSets: 512,
+      NumWays: 16,
+      NumBanks: 4,
+      NumRegions: 16,
+      PocEntries: 16,
+      ReqQueueDepth: 128,
+      CompAckSlots: 32,
+      IoReservedEntries: 2,
+      BiEntries: 8,
+      BufLines: 64,
+      AgentBufFloor: 10,
+      IoBufMax: 8,
+      MaxReads: 48,
+      MaxWrites: 16,
+      ReqLinkDepth: 4,
+      RspLinkDepth: 8,
+      DatLinkDepth: 8,
+      SnpCredits: 16,
+      RspCredits: 16,
+      DatCredits: 16,
+      SnpQueueDepth: 8,
+      WriteQueueDepth: 4
+  };
+
   // Small sizes for unit tests and proofs: sets fill and victims appear quickly
   localparam dhn_cfg_t DhnFullSmallCfg = '{
       NumAgents: 4,

@@ -88,6 +88,56 @@ proc path_point {pin} {
   return [get_full_name [$pin instance]]
 }
 
+# The first instance (u_*) on the way down to a path point, "top" for a
+# cell of the top module itself, or "port"
+proc path_unit {pin} {
+  if {[$pin is_top_level_port]} {
+    return port
+  }
+  set name [string map {\\ ""} [get_full_name [$pin instance]]]
+  foreach part [lrange [split $name "./"] 0 end-1] {
+    if {[string match u_* $part]} {
+      return $part
+    }
+  }
+  return top
+}
+
+# Failing endpoints
+#
+# Every endpoint with negative setup slack, worst path each. A path that
+# starts in one instance below the top and ends in another crosses units in
+# the slice, so those are listed again on their own.
+set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
+  -endpoint_path_count 1 -sort_by_slack]
+set failing_count 0
+set cross_unit {}
+set file [open $report_dir/failing_paths.rpt w]
+puts $file [format "%8s %6s  %-20s %-20s %s" slack levels from_unit to_unit "start -> end"]
+foreach path_end $failing {
+  if {[get_property $path_end slack] >= 0} {
+    continue
+  }
+  incr failing_count
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  set line [format "%8.0f %6d  %-20s %-20s %s -> %s" [get_property $path_end slack] \
+    [path_levels $path_end] [path_unit $start] [path_unit $end] [path_point $start] \
+    [path_point $end]]
+  puts $file $line
+  set units [list [path_unit $start] [path_unit $end]]
+  if {[lindex $units 0] ne [lindex $units 1] && "port" ni $units && "top" ni $units} {
+    lappend cross_unit $line
+  }
+}
+close $file
+set file [open $report_dir/failing_cross_unit.rpt w]
+puts $file [format "%8s %6s  %-20s %-20s %s" slack levels from_unit to_unit "start -> end"]
+foreach line $cross_unit {
+  puts $file $line
+}
+close $file
+
 # Summary
 set cells [get_cells *]
 set area 0.0
@@ -115,6 +165,8 @@ foreach net [get_nets *] {
   }
 }
 puts $summary "nets_over_32_loads $high_fanout"
+puts $summary "failing_endpoints $failing_count"
+puts $summary "failing_cross_unit [llength $cross_unit]"
 
 foreach group $groups {
   set paths [find_timing_paths -path_delay max -path_group $group -group_path_count 1]

@@ -7,9 +7,16 @@ NUM_CORES ?= 4
 SYN_CFGS ?= DhnFullCfg DhnPtrCfg
 PNR_CFG ?= DhnFullPnrCfg
 
-SYN_UNITS ?= dhn_region_filter dhn_victim_bi dhn_pm dhn_data_buffer dhn_dat_egress \
+UNITS := dhn_region_filter dhn_victim_bi dhn_pm dhn_data_buffer dhn_dat_egress \
   dhn_mem_master dhn_sf_pipe dhn_poc dhn_ingress dhn_snoop dhn_atomic_alu dhn_io_port
-PNR_UNITS ?= $(SYN_UNITS)
+SYN_UNITS ?= $(UNITS) dhn_slice
+PNR_UNITS ?= $(UNITS)
+
+# The POC and the region filter stay past 40,000 cells at 512 sets, so they
+# are laid out with fewer entries and region registers
+PNR_CFG_dhn_poc ?= DhnFullPnrReducedCfg
+PNR_CFG_dhn_region_filter ?= DhnFullPnrReducedCfg
+pnr_cfg = $(or $(PNR_CFG_$(1)),$(PNR_CFG))
 
 # Yosys's abc hangs when TERM is unset or dumb, or TMPDIR is long
 FLOW = env TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory \
@@ -31,12 +38,13 @@ define synth_unit
     cat $$report/summary.txt )
 endef
 
-# One unit at 512 sets through the whole flow and the sign-off check
+# One unit ($(1)) at 512 sets through the whole flow and the sign-off check
 define pnr_unit
-  ( work=$(abspath $(PNR_DIR))/$(1); report=$$work/$(PNR_CFG); \
-    flow_args="WORK_HOME=$$work DESIGN_NAME=$(1) DHN_CFG=$(PNR_CFG) FLOW_VARIANT=$(PNR_CFG)"; \
+  ( work=$(abspath $(PNR_DIR))/$(1); report=$$work/$(call pnr_cfg,$(1)); \
+    flow_args="WORK_HOME=$$work DESIGN_NAME=$(1) DHN_CFG=$(call pnr_cfg,$(1)) \
+      FLOW_VARIANT=$(call pnr_cfg,$(1))"; \
     mkdir -p $$report; rm -f $$report/summary.txt; \
-    echo "pnr $(1) $(PNR_CFG)"; \
+    echo "pnr $(1) $(call pnr_cfg,$(1))"; \
     if ! $(FLOW) $$flow_args finish > $$report/flow.log 2>&1; then \
       echo "pnr $(1): flow failed, see $$report/flow.log"; exit 1; fi; \
     if ! $(FLOW) $$flow_args RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
@@ -45,7 +53,7 @@ define pnr_unit
     cat $$report/summary.txt )
 endef
 
-.PHONY: synth pnr check-flow $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: synth pnr pnr-summary check-flow $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 
 check-flow:
 	@if [[ -z "$(FLOW_HOME)" || ! -f "$(FLOW_HOME)/Makefile" ]]; then \
@@ -83,7 +91,39 @@ synth: check-flow
 	cat $(SYN_DIR)/summary.txt; \
 	exit $$failed
 
+# Every unit runs even when an earlier one fails
 pnr: check-flow
 	@failed=0; \
-	for unit in $(PNR_UNITS); do $(call pnr_unit,$$unit) || failed=1; done; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || failed=1; done; \
+	$(MAKE) --no-print-directory pnr-summary || failed=1; \
+	exit $$failed
+
+# One line per laid-out unit from its check summary. A unit without a summary
+# or a field, or one that misses a sign-off condition, fails the target.
+PNR_FIELDS := routed drc_errors cells macros area_um2 WC_setup_slack_ps WC_hold_slack_ps \
+  BC_setup_slack_ps BC_hold_slack_ps WC_power_mw BC_power_mw
+
+pnr-summary:
+	@failed=0; mkdir -p $(PNR_DIR); \
+	{ printf "%-18s %-22s %6s %4s %7s %6s %8s %8s %7s %8s %7s %6s %6s\n" unit config \
+	    routed drc cells macros area_um2 WC_setup WC_hold BC_setup BC_hold WC_mW BC_mW; \
+	  for pair in $(foreach unit,$(PNR_UNITS),$(unit):$(call pnr_cfg,$(unit))); do \
+	    unit=$${pair%%:*}; cfg=$${pair#*:}; \
+	    summary=$(PNR_DIR)/$$unit/$$cfg/summary.txt; \
+	    if [[ ! -f $$summary ]]; then \
+	      printf "%-18s %-22s %s\n" $$unit $$cfg "no summary, not laid out or check failed"; \
+	      failed=1; continue; fi; \
+	    values=(); \
+	    for key in $(PNR_FIELDS); do \
+	      value=$$(awk -v key=$$key '$$1 == key { print $$2 }' $$summary); \
+	      if [[ -z "$$value" || "$$value" == none ]]; then value=missing; failed=1; fi; \
+	      values+=("$$value"); \
+	    done; \
+	    printf "%-18s %-22s %6s %4s %7s %6s %8s %8s %7s %8s %7s %6s %6s\n" \
+	      $$unit $$cfg "$${values[@]}"; \
+	    if [[ "$${values[0]}" != yes || "$${values[1]}" != 0 ]]; then failed=1; fi; \
+	    for slack in "$${values[@]:5:4}"; do \
+	      if [[ ! "$$slack" =~ ^[0-9]+$$ ]]; then failed=1; fi; done; \
+	  done; } > $(PNR_DIR)/summary.txt; \
+	cat $(PNR_DIR)/summary.txt; \
 	exit $$failed
