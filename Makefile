@@ -111,6 +111,7 @@ help:
 	@echo "make measure  target measurements at the shipped sizes"
 	@echo "make synth  ASAP7 synthesis and slow-corner timing, unit by unit"
 	@echo "make pnr    ASAP7 layout of each unit at 512 sets, outside CI"
+	@echo "make gate   gate-level runs of the small Full-map netlist, outside CI"
 	@echo "make clean  remove $(BUILD_DIR)/"
 
 # Lint
@@ -249,4 +250,5 @@ clean:
 -include dv/mutants/Makefile.inc
 -include dv/formal/Makefile.inc
 -include dv/coverage/Makefile.inc
+-include dv/gate/Makefile.inc
 -include syn/syn.mk

@@ -186,4 +186,7 @@ module dhn_tb_perf
 
 endmodule
 
+// Reads RTL state, so not bound to a gate-level netlist
+`ifndef DHN_TB_GATE
 bind dhn_tb_top dhn_tb_perf #(.CFG(CFG)) u_perf ();
+`endif

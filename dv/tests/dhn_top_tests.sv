@@ -34,12 +34,27 @@ module dhn_top_tests #(
 
   localparam int unsigned WideWordBits = dir_payload_w(CFG) + secded_check_w(dir_payload_w(CFG));
 
+  // Invariants
+  //
+  // A gate-level netlist has none of the RTL state that the checks read, so
+  // there the checks are left out and each one that a test asks for is named
+  // in the log.
+`ifndef DHN_TB_GATE
   dhn_invariants #(
       .CFG(CFG)
   ) u_invariants (
       .clk_i (dhn_tb_top.clk),
       .rst_ni(dhn_tb_top.rst_n)
   );
+`endif
+
+  task automatic check_invariants(string when);
+`ifdef DHN_TB_GATE
+    $display("invariants not checked at gate level: %s", when);
+`else
+    u_invariants.check(when);
+`endif
+  endtask
 
   // Harness shorthands
   task automatic cycles(int unsigned count);
@@ -110,7 +125,9 @@ module dhn_top_tests #(
   task automatic restart();
     dhn_tb_top.reset_system(8);
     dhn_tb_top.wait_ready();
+`ifndef DHN_TB_GATE
     u_invariants.damaged_sets.delete();
+`endif
   endtask
 
   // Fresh lines, spread over the sets or in one chosen set
@@ -420,7 +437,7 @@ module dhn_top_tests #(
       load(2 % NumAgents, victim);
       clean(others);
       clean('{victim});
-      u_invariants.check($sformatf("after the victim sweep at offset %0d", offset));
+      check_invariants($sformatf("after the victim sweep at offset %0d", offset));
     end
     fixed_mesh(1);
     expect_crossing(crossing, count_before);
@@ -452,7 +469,11 @@ module dhn_top_tests #(
   // from each of them and one from D, and the fillers sit in sets at least
   // two bits away, so the tie-break by register index never decides.
   function automatic longint widen_hits(int variant);
+`ifdef DHN_TB_GATE
+    return 0;
+`else
     return (variant == 0) ? u_invariants.zero_and_widen_same : u_invariants.free_and_widen;
+`endif
   endfunction
 
   function automatic line_t widen_line(int round, int unsigned tag, int set);
@@ -490,7 +511,7 @@ module dhn_top_tests #(
       load(index % NumAgents, fillers[$]);
     end
     w = (variant == 0 || fillers.size() == 0) ? z ^ line_t'(1) : fillers[0] ^ line_t'(1);
-    u_invariants.check("with every region register in use");
+    check_invariants("with every region register in use");
 
     // V makes Z the victim, and the BI's snoop waits at agent 0
     hold_snoops[0] = 1'b1;
@@ -511,7 +532,7 @@ module dhn_top_tests #(
     settle();
     ref_model::close_finished_bi();
     tb_check(ref_model::bi_checked > bi_before, $sformatf("line %0h was not back-invalidated", z));
-    u_invariants.check($sformatf("after a BI completion beside a widening at offset %0d", offset));
+    check_invariants($sformatf("after a BI completion beside a widening at offset %0d", offset));
     clean('{z, v, d, w});
     clean(mates);
     clean(fillers);
@@ -545,7 +566,7 @@ module dhn_top_tests #(
       dhn_tb_top.start_traffic(arg_int("ops", 400), line_t'(1) << 28, arg_int("lines", 4 * CFG.NumSets * CFG.NumWays),
                                1'b0);
       settle();
-      u_invariants.check($sformatf("after random round %0d", round));
+      check_invariants($sformatf("after random round %0d", round));
     end
     tb_check(ref_model::bi_checked > bi_before, "random traffic caused no back-invalidation");
     tb_check(ref_model::retries_seen != 0, "random traffic caused no RetryAck");
@@ -576,7 +597,7 @@ module dhn_top_tests #(
                $sformatf("first REQ flit in cycle %0d, first REQ credit in cycle %0d", dhn_tb_top.first_req_flit,
                          dhn_tb_top.first_req_credit));
       settle();
-      u_invariants.check($sformatf("after reset %0d", round));
+      check_invariants($sformatf("after reset %0d", round));
     end
   endtask
 
@@ -590,7 +611,9 @@ module dhn_top_tests #(
     apb_write_reg(RegEccInject, 32'h7);
     load(0, line);
     apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
+`ifndef DHN_TB_GATE
     u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
+`endif
     load(1 % NumAgents, line);
     tb_check(ref_model::broadcasts > broadcasts, "a request on the damaged entry was not broadcast");
     tb_check(dhn_tb_top.irq === 1'b1, "irq_o is low after an uncorrectable error");
@@ -616,7 +639,7 @@ module dhn_top_tests #(
     apb_write_reg(RegEccLog, 32'h1);
     dhn_tb_top.start_traffic(100, line_t'(1) << 28, 4 * CFG.NumSets, 1'b0);
     settle();
-    u_invariants.check("after an uncorrectable error");
+    check_invariants("after an uncorrectable error");
   endtask
 
   // Single-bit errors in both arrays under traffic: every request completes,
@@ -647,7 +670,7 @@ module dhn_top_tests #(
     settle();
     apb_read(RegEccCorrCount, count);
     tb_check(count <= injections, $sformatf("%0d correctable errors counted for %0d injections", count, injections));
-    u_invariants.check("after single-bit errors");
+    check_invariants("after single-bit errors");
   endtask
 
   // Drain a way under traffic, let it power off, enable it again with its
@@ -674,7 +697,7 @@ module dhn_top_tests #(
     apb_read(RegEccUncorrCount, data);
     $display("drain: way %0d off and on again, %0d uncorrectable errors seen after a narrow double injection", way,
              data);
-    u_invariants.check("after a drain, a power cycle and a narrow rebuild");
+    check_invariants("after a drain, a power cycle and a narrow rebuild");
     dhn_tb_top.power_delay = 20;
   endtask
 
@@ -801,12 +824,14 @@ module dhn_top_tests #(
   longint region_lookups;
   longint region_misses;
 
+`ifndef DHN_TB_GATE
   always @(posedge dhn_tb_top.clk) begin
     if (count_lookups && dhn_tb_top.rst_n && dhn_tb_top.u_dut.u_poc.region_late_valid_q) begin
       region_lookups++;
       if (!dhn_tb_top.u_dut.u_poc.region_late_hit_q) region_misses++;
     end
   end
+`endif
 
   task automatic report_filtering(string workload, longint served[NumReqClasses]);
     longint unsigned narrow_bits;
