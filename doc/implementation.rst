@@ -10,26 +10,33 @@ that the Makefile includes, and two short OpenSTA scripts, ``sta.tcl`` for
 timing after synthesis and ``pnr_check.tcl`` for the sign-off check after
 layout. The flow reads the RTL through ``rtl/asap7.f`` in place of
 ``rtl/common.f``, so arrays over 4,096 bits become fakeram and fakeregfile
-macros and the clock gate becomes the platform's ICG cell.
+macros and the clock gate becomes the platform's ICG cell. The gate-level
+runs of a synthesized netlist are in ``dv/gate/``.
 
 Running the flow
 ================
 
-``make synth`` takes every unit through the flow's Yosys synthesis (slang
-front end, ``abc_speed`` mapped at the 1,739 ps clock) at full size, in both
-builds, and then times the netlist with OpenSTA at the slow corner (SS,
-0.63 V, 100 C). We synthesize unit by unit because the slice top level is not
-complete yet, and because the largest units alone (``dhn_poc`` at 153,000
-cells, ``dhn_sf_pipe`` at 105,000 and ``dhn_region_filter`` at 82,000) add up
-to far more than the 40,000 cells that the flow takes in one piece. ``make synth-<unit>``
-runs one unit. The target fails when a unit does not synthesize or has
-negative setup slack, after all units have run.
+``make synth`` takes every unit, and then the whole slice (``dhn_slice``),
+through the flow's Yosys synthesis (slang front end, ``abc_speed`` mapped at
+the 1,739 ps clock) at full size, in both builds, and then times each netlist
+with OpenSTA at the slow corner (SS, 0.63 V, 100 C). ``make synth-<unit>``
+runs one unit, and ``make synth-dhn_slice`` the slice alone. The target
+fails when a netlist is missing or has negative setup slack, after
+everything has run. The slice is about 450,000 cells in Full-map, which is
+far more than the flow can place and route here, so it is synthesized and
+timed but never laid out.
 
 ``make pnr`` runs each unit at 512 sets (``DhnFullPnrCfg``) through the whole
 flow to a routed and reported design, and then checks it: every net routed,
 no detailed-route DRC violation, and no negative setup or hold slack at the
-slow (WC) or fast (BC) corner with extracted parasitics. It runs outside CI.
-``make pnr-<unit>`` runs one unit.
+slow (WC) or fast (BC) corner with extracted parasitics. The POC and the
+region filter do not shrink with the sets and stay past 40,000 cells, so
+they are laid out in ``DhnFullPnrReducedCfg``, which has 16 POC entries and
+16 region registers and is otherwise ``DhnFullPnrCfg``. ``make pnr-<unit>``
+runs one unit, and ``make pnr-summary`` prints one line per unit from the
+check summaries (routing, DRC count, the four slacks, cells, macros, area and
+power at both corners). It fails when a unit has no summary, a summary lacks
+a figure, or a unit misses one of the conditions. None of this runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -50,6 +57,9 @@ slow (WC) or fast (BC) corner with extracted parasitics. It runs outside CI.
    * - ``PNR_CFG``
      - ``DhnFullPnrCfg``
      - Configuration for ``make pnr``
+   * - ``PNR_CFG_<unit>``
+     - ``DhnFullPnrReducedCfg`` for ``dhn_poc`` and ``dhn_region_filter``
+     - Configuration of one unit for ``make pnr``, in place of ``PNR_CFG``
    * - ``NUM_CORES``
      - 4
      - Threads given to OpenROAD
@@ -76,10 +86,18 @@ to a folder named after the configuration beside them.
    * - ``check_setup.rpt``
      - Unclocked registers, ports without delays and loops (empty when
        clean)
-   * - ``WC_setup.rpt`` and the like
-     - After layout, the worst paths at each corner
+   * - ``failing_paths.rpt``
+     - Every endpoint with negative setup slack, with its worst path's slack,
+       logic levels, start and end, and the instance (``u_*``) that each end
+       sits in
+   * - ``failing_cross_unit.rpt``
+     - The same for paths that start in one instance and end in another,
+       which in the slice are the paths between units
+   * - ``WC_setup.rpt``, ``WC_power.rpt`` and the like
+     - After layout, the worst paths and the power at each corner
 
-``build/syn/summary.txt`` holds one line per unit and configuration.
+``build/syn/summary.txt`` holds one line per unit and configuration, and
+``build/pnr/summary.txt`` the table of ``make pnr-summary``.
 
 A unit's top module is found by name under ``rtl/*/``, and its file list is
 the ``.f`` file named after its folder (``rtl/pm/pm.f`` for ``dhn_pm``).
@@ -109,6 +127,9 @@ neighbouring unit's share of a cycle, so a unit can be timed alone.
    * - Minimum output delay
      - 0 ps
      - No credit taken for the receiving flop's hold time
+   * - Reference of every port delay
+     - Clock pin of one of the unit's flops
+     - The flop across the port hangs off the same clock tree
    * - Input driver and output load
      - ``BUFx2``, 2.3 fF
      - About four gate inputs
@@ -116,6 +137,20 @@ neighbouring unit's share of a cycle, so a unit can be timed alone.
      -
      - The power switches answer asynchronously, and ``dhn_sync`` samples
        them
+
+The port delays count from the clock pin of one of our own flops (the first
+register that OpenSTA lists), not from the clock port. Before clock tree
+synthesis the clock is ideal, so this changes nothing. After it, the
+reference pin sits one insertion delay (140 to 160 ps at the fast corner in
+the memory master) after the clock port, and so does the flop in the
+neighbouring unit that launches or captures the data. Counted from the clock
+port, every input would have needed that much hold padding. The first layout
+of ``dhn_mem_master`` stopped in clock tree synthesis for that reason,
+with 3,225 inputs to flops short of hold by up to 178 ps after 4,178 hold
+buffers, when the repair hit its buffer limit. With the reference pin the
+same placement has no hold violation after clock tree synthesis. The
+reference ignores the skew between the two units, which a slice-level clock
+tree would have to keep within the 40 ps of the minimum input delay.
 
 ``rst_ni`` keeps the port delays, because inside the slice it comes from the
 reset synchronizer's flop. Until placement the reset net is unbuffered (one
@@ -423,19 +458,41 @@ bit of ``region_line_o`` is now on the second port, where the lookup
 scheduler's index selects one of the 64 entry lines. These paths must still
 be checked when the slice is timed whole or laid out.
 
+Whole slice
+===========
+
+``make synth-dhn_slice`` synthesizes the slice from ``rtl/dhn_full.f`` with
+the macros, in both builds, and times it like a unit. Before placement every
+net is ideal, so the unit port budgets play no part inside the slice, and a
+path between two units is timed whole. The slack of each path group goes to
+``summary.txt`` as for a unit, and ``failing_paths.rpt`` and
+``failing_cross_unit.rpt`` list every failing endpoint, the second only those
+whose path starts in one unit and ends in another.
+
+The Full-map synthesis was started with ``NUM_CORES=2`` on a machine shared
+with several simulation builds, and the flow's abc mapping of the flattened
+slice had not finished after 70 minutes of wall time (15 minutes of CPU
+time). The slice therefore has no figures yet, and the Pointer build, which
+runs after it, has not started. Until both have run, the bounds from the unit
+ports in the previous section are the only timing of the paths between units.
+
 Layout
 ======
 
 The layout flow uses the same configuration and SDC at 512 sets. The die is
 sized for 40% utilization, macros get a 2 um halo, and hold is repaired after
-clock tree synthesis against the 40 ps minimum input delay. Pins are placed
-one track apart, because a unit has thousands of ports on a small die (2,878
-on ``dhn_victim_bi``, whose die is 59 um square). The detailed router then
-needs extra iterations to clear the spacing between neighbouring pins at the
-die edge.
+clock tree synthesis. Pins are placed one track apart, because a unit has
+thousands of ports on a small die (2,878 on ``dhn_victim_bi``, whose die is
+59 um square). The detailed router then needs extra iterations to clear the
+spacing between neighbouring pins at the die edge.
+
+``pnr_check.tcl`` takes routing from the routed database, the DRC count from
+the router's own metric after its last iteration (``5_2_route.json``), and
+power from OpenSTA with its default activity on inputs and registers, so the
+power figures compare units rather than predict a workload.
 
 Measured by ``make pnr-dhn_victim_bi`` (``DhnFullPnrCfg``, extracted
-parasitics):
+parasitics), before the reference pin in the SDC:
 
 .. list-table::
    :header-rows: 1
@@ -460,7 +517,85 @@ parasitics):
 
 The worst setup path is the same one that synthesis found at the time
 (+295 ps), so the synthesis figures for this unit held up through layout.
-The layout predates the present victim count and has not been run again.
+The layout predates the present victim count and the set hash.
+
+``make pnr-dhn_mem_master`` with the present SDC passed clock tree synthesis
+with no setup or hold violation and was in global routing when this page was
+last updated. The other units not being changed (``dhn_data_buffer``,
+``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``, ``dhn_snoop`` and
+``dhn_victim_bi``) are queued behind it, one at a time, and ``make
+pnr-summary`` prints their table when the last one ends. The POC, the
+ingress, the pipeline and power and maintenance are being changed, and
+``dhn_region_filter`` is laid out only in ``DhnFullPnrReducedCfg``, which
+has not been run.
+
+Gate-level runs
+===============
+
+``make gate`` checks a synthesized netlist of the whole slice in simulation.
+The netlist is the small Full-map build (``DhnFullSmallCfg``, 4 agents, 16
+sets of 4 ways, 16 POC entries, 8 region registers), synthesized by Yosys's
+generic ``synth`` script through ``read_slang`` and flattened, with register
+initial values dropped as in the ASAP7 flow. It has 156,637 generic cells,
+of which 39,476 are flops. It is not the ASAP7 netlist, so it checks the
+front end, the synthesis of every construct and the reset behaviour, but not
+the ASAP7 cell mapping or the macros. The small build needs no macros in
+ASAP7 either, because every array is within the wrapper's 4,096 flop bits
+(the largest is a data-buffer bank of 16 lines of 256 bits).
+
+In the top-level testbench the netlist replaces ``dhn_slice`` behind a shell
+of the same ports (``dv/gate/dhn_slice.sv``). The define ``DHN_TB_GATE``
+leaves out what reads RTL state: the invariant checker (its state access in
+``dv/gate/dhn_check_paths.svh`` stops the run if a check asks for slice
+state, and each check a test asks for is named in the log), the
+measurement binds and the region lookup count. Everything that the testbench
+sees at the ports is checked as in RTL: the agents' reads against the
+reference model's shadow memory, the protocol and credit checks, the
+completion bound and the reset values. Runs are zero-delay, from random
+initial state (``+verilator+rand+reset+2``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Run
+     - Seed
+     - Result
+   * - ``gate_full_flows_read``
+     - 1
+     - 258 checks passed, 1 failed (outputs of ``io0`` and ``io1`` not at
+       their reset values at the second clock edge of the first reset)
+   * - ``gate_full_flows_read``
+     - 2
+     - 258 passed, 1 failed (the same check, ``io0`` only)
+   * - ``gate_full_flows_read``
+     - 3 and 4
+     - 259 passed, 0 failed
+   * - ``gate_full_mix``
+     - 1
+     - 104,733 passed, 1 failed (the same check, ``io0`` and ``io1``)
+
+The one failure is a property of zero-delay simulation from random state.
+When the slice's internal reset starts low, the falling ``rst_ni`` makes no
+edge on it, so a flop resets only at its first clock edge. The testbench
+allows for that by checking from the second edge of a reset. The I/O ports'
+flops sit behind their clock gates, whose enables are themselves flops that
+reset to on at the first edge, so the port flops reset one edge later. Real
+flops reset on the level of the reset, so the silicon is not affected. The
+check in the testbench must start one edge later for the gated units, and
+until then both runs are listed in ``dv/known_issues.txt``. The same can
+happen in RTL with another seed, because the same flops start at random
+there, but it has not been seen.
+
+``gate-reset`` runs the netlist in Icarus from all-X, with every input idle
+and every way powered. It asserts ``rst_ni`` for 10 cycles, releases it, and
+checks that every control output is known (0 or 1) at the end of reset and
+in each of the next 200 cycles: the link valids and credits, ``irq_o``,
+``way_power_off_o``, the valid and ready bits of the memory and both I/O
+ports, and the APB ``ready``. ``dv/gate/dhn_gate_controls.sv`` picks those
+bits out of the bus structs, because Icarus cannot read ``dhn_pkg``. Icarus
+took over 15 minutes of CPU time to compile the 340,000-line netlist on the
+shared machine and had not finished, so this check has no result yet.
 
 What has been run and what has not
 ==================================
@@ -478,11 +613,15 @@ new victim count, and power and maintenance with the walks). The
 ``dhn_region_filter`` rows of both builds come from a new
 ``make synth-dhn_region_filter``, which gave the same figures as before.
 The other Full-map rows predate those changes. The other Pointer rows were run with
-``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. The slice top level
-has not been synthesized. ``make pnr`` has been run on
-``dhn_victim_bi`` only. ``dhn_poc`` and ``dhn_region_filter`` do not shrink
-at 512 sets and stay past 40,000 cells, so they need a reduced layout
-configuration (fewer POC entries and region registers), which does not exist
-yet. The
-synthesized netlist has not been simulated, and no layout has been checked
-with KLayout DRC or LVS.
+``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. ``make synth-dhn_slice`` has been started but has not finished
+(Whole slice). ``make pnr`` has been run to the end on ``dhn_victim_bi``
+only, before the present victim count, set hash and SDC. The memory master
+has passed clock tree synthesis with the present SDC, and the other unchanged
+units are queued. ``dhn_poc`` and ``dhn_region_filter`` do not shrink at 512
+sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
+which neither has been laid out or synthesized yet. ``dhn_ingress``,
+``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
+changes. ``make gate`` has run the two top-level tests on the small Full-map
+netlist with the results in the table above, and its Icarus reset check has
+not finished. No layout has been checked with KLayout DRC or LVS, and no
+gate-level run has used the ASAP7 netlist or any timing.

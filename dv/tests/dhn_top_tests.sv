@@ -34,20 +34,16 @@ module dhn_top_tests #(
 
   localparam int unsigned WideWordBits = dir_payload_w(CFG) + secded_check_w(dir_payload_w(CFG));
 
-  // Invariants
-  //
-  // A gate-level netlist has none of the RTL state that the checks read, so
-  // there the checks are left out and each one that a test asks for is named
-  // in the log.
-`ifndef DHN_TB_GATE
   dhn_invariants #(
       .CFG(CFG)
   ) u_invariants (
       .clk_i (dhn_tb_top.clk),
       .rst_ni(dhn_tb_top.rst_n)
   );
-`endif
 
+  // A gate-level netlist has none of the RTL state that the invariant checks
+  // read, so there each check that a test asks for is named in the log and
+  // left out
   task automatic check_invariants(string when);
 `ifdef DHN_TB_GATE
     $display("invariants not checked at gate level: %s", when);
@@ -125,9 +121,7 @@ module dhn_top_tests #(
   task automatic restart();
     dhn_tb_top.reset_system(8);
     dhn_tb_top.wait_ready();
-`ifndef DHN_TB_GATE
     u_invariants.damaged_sets.delete();
-`endif
   endtask
 
   // Fresh lines, spread over the sets or in one chosen set
@@ -469,11 +463,7 @@ module dhn_top_tests #(
   // from each of them and one from D, and the fillers sit in sets at least
   // two bits away, so the tie-break by register index never decides.
   function automatic longint widen_hits(int variant);
-`ifdef DHN_TB_GATE
-    return 0;
-`else
     return (variant == 0) ? u_invariants.zero_and_widen_same : u_invariants.free_and_widen;
-`endif
   endfunction
 
   function automatic line_t widen_line(int round, int unsigned tag, int set);
@@ -611,9 +601,7 @@ module dhn_top_tests #(
     apb_write_reg(RegEccInject, 32'h7);
     load(0, line);
     apb_poll(RegEccInject, 32'h0, 32'h1, 2000);
-`ifndef DHN_TB_GATE
     u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
-`endif
     load(1 % NumAgents, line);
     tb_check(ref_model::broadcasts > broadcasts, "a request on the damaged entry was not broadcast");
     tb_check(dhn_tb_top.irq === 1'b1, "irq_o is low after an uncorrectable error");
