@@ -574,6 +574,9 @@ initial state (``+verilator+rand+reset+2``).
    * - ``gate_full_mix``
      - 1
      - 104,733 passed, 1 failed (the same check, ``io0`` and ``io1``)
+   * - ``gate_full_mix``
+     - 3
+     - 104,734 passed, 0 failed
 
 The one failure is a property of zero-delay simulation from random state.
 When the slice's internal reset starts low, the falling ``rst_ni`` makes no
@@ -622,6 +625,7 @@ sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
 which neither has been laid out or synthesized yet. ``dhn_ingress``,
 ``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
 changes. ``make gate`` has run the two top-level tests on the small Full-map
-netlist with the results in the table above, and its Icarus reset check has
+netlist at seed 1, and the other seeds in the table above were run with the
+same model and arguments (``SEED=<n>``), and its Icarus reset check has
 not finished. No layout has been checked with KLayout DRC or LVS, and no
 gate-level run has used the ASAP7 netlist or any timing.
