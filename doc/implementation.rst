@@ -22,9 +22,10 @@ the 1,739 ps clock) at full size, in both builds, and then times each netlist
 with OpenSTA at the slow corner (SS, 0.63 V, 100 C). ``make synth-<unit>``
 runs one unit, and ``make synth-dhn_slice`` the slice alone. The target
 fails when a netlist is missing or has negative setup slack, after
-everything has run. The slice is about 450,000 cells in Full-map, which is
-far more than the flow can place and route here, so it is synthesized and
-timed but never laid out.
+everything has run. The units of the Full-map slice add up to about 470,000
+cells in the tables below (the I/O port counted twice), far more than the
+flow can place and route here, so the slice is synthesized and timed but
+never laid out.
 
 ``make pnr`` runs each unit at 512 sets (``DhnFullPnrCfg``) through the whole
 flow to a routed and reported design, and then checks it: every net routed,
@@ -46,13 +47,13 @@ a figure, or a unit misses one of the conditions. None of this runs in CI.
      - Default
      - Meaning
    * - ``SYN_UNITS``
-     - all units
-     - Units for ``make synth``
+     - all units and ``dhn_slice``
+     - Tops for ``make synth``
    * - ``SYN_CFGS``
      - ``DhnFullCfg DhnPtrCfg``
      - Configurations from ``dhn_pkg`` for ``make synth``
    * - ``PNR_UNITS``
-     - ``SYN_UNITS``
+     - all units
      - Units for ``make pnr``
    * - ``PNR_CFG``
      - ``DhnFullPnrCfg``
