@@ -521,8 +521,10 @@ The worst setup path is the same one that synthesis found at the time
 The layout predates the present victim count and the set hash.
 
 ``make pnr-dhn_mem_master`` with the present SDC passed clock tree synthesis
-with no setup or hold violation and was in global routing when this page was
-last updated. The other units not being changed (``dhn_data_buffer``,
+with no setup or hold violation. After global routing the flow's own metrics
+(``5_1_grt.json``) give 20,876 instances, a worst setup slack of +353 ps and
+a worst hold slack of +41 ps, and detailed routing had started when this page
+was last updated, so the unit has no sign-off figures yet. The other units not being changed (``dhn_data_buffer``,
 ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``, ``dhn_snoop`` and
 ``dhn_victim_bi``) are queued behind it, one at a time, and ``make
 pnr-summary`` prints their table when the last one ends. The POC, the
@@ -620,8 +622,8 @@ The other Full-map rows predate those changes. The other Pointer rows were run w
 ``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. ``make synth-dhn_slice`` has been started but has not finished
 (Whole slice). ``make pnr`` has been run to the end on ``dhn_victim_bi``
 only, before the present victim count, set hash and SDC. The memory master
-has passed clock tree synthesis with the present SDC, and the other unchanged
-units are queued. ``dhn_poc`` and ``dhn_region_filter`` do not shrink at 512
+has passed global routing with the present SDC, and the other unchanged
+units are queued behind it. ``dhn_poc`` and ``dhn_region_filter`` do not shrink at 512
 sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
 which neither has been laid out or synthesized yet. ``dhn_ingress``,
 ``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
