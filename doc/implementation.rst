@@ -472,7 +472,7 @@ whose path starts in one unit and ends in another.
 
 The Full-map synthesis was started with ``NUM_CORES=2`` on a machine shared
 with several simulation builds, and the flow's abc mapping of the flattened
-slice had not finished after 70 minutes of wall time (15 minutes of CPU
+slice had not finished after 105 minutes of wall time (21 minutes of CPU
 time). The slice therefore has no figures yet, and the Pointer build, which
 runs after it, has not started. Until both have run, the bounds from the unit
 ports in the previous section are the only timing of the paths between units.
@@ -600,8 +600,11 @@ in each of the next 200 cycles: the link valids and credits, ``irq_o``,
 ``way_power_off_o``, the valid and ready bits of the memory and both I/O
 ports, and the APB ``ready``. ``dv/gate/dhn_gate_controls.sv`` picks those
 bits out of the bus structs, because Icarus cannot read ``dhn_pkg``. Icarus
-took over 15 minutes of CPU time to compile the 340,000-line netlist on the
-shared machine and had not finished, so this check has no result yet.
+took over 26 minutes of CPU time to compile the 340,000-line netlist on the
+shared machine and had not finished, so this check has no result yet. Icarus
+is known to be slow on vectors with many bit drivers, and a copy of the
+netlist with every internal vector split into bits (Yosys ``splitnets``) may
+compile faster, which has not been tried to the end.
 
 What has been run and what has not
 ==================================
