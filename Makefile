@@ -116,6 +116,7 @@ help:
 	@echo "make regress  random top-level tests on 20 seeds, outside CI"
 	@echo "make synth  ASAP7 synthesis and slow-corner timing, unit by unit"
 	@echo "make pnr    ASAP7 layout of each unit at 512 sets, outside CI"
+	@echo "make gate   gate-level runs of the small Full-map netlist, outside CI"
 	@echo "make clean  remove $(BUILD_DIR)/"
 
 # Lint
@@ -287,4 +288,5 @@ clean:
 -include dv/mutants/Makefile.inc
 -include dv/formal/Makefile.inc
 -include dv/coverage/Makefile.inc
+-include dv/gate/Makefile.inc
 -include syn/syn.mk

@@ -41,6 +41,17 @@ module dhn_top_tests #(
       .rst_ni(dhn_tb_top.rst_n)
   );
 
+  // A gate-level netlist has none of the RTL state that the invariant checks
+  // read, so there each check that a test asks for is named in the log and
+  // left out
+  task automatic check_invariants(string when);
+`ifdef DHN_TB_GATE
+    $display("invariants not checked at gate level: %s", when);
+`else
+    u_invariants.check(when);
+`endif
+  endtask
+
   // Harness shorthands
   task automatic cycles(int unsigned count);
     repeat (count) @(posedge dhn_tb_top.clk);
@@ -453,7 +464,7 @@ module dhn_top_tests #(
       load(2 % NumAgents, victim);
       clean(others);
       clean('{victim});
-      u_invariants.check($sformatf("after the victim sweep at offset %0d", offset));
+      check_invariants($sformatf("after the victim sweep at offset %0d", offset));
     end
     fixed_mesh(1);
     expect_crossing(crossing, count_before);
@@ -524,7 +535,7 @@ module dhn_top_tests #(
       load(index % NumAgents, fillers[$]);
     end
     w = (variant == 0 || fillers.size() == 0) ? z ^ line_t'(1) : fillers[0] ^ line_t'(1);
-    u_invariants.check("with every region register in use");
+    check_invariants("with every region register in use");
 
     // V makes Z the victim, and the BI's snoop waits at agent 0
     hold_snoops[0] = 1'b1;
@@ -545,7 +556,7 @@ module dhn_top_tests #(
     settle();
     ref_model::close_finished_bi();
     tb_check(ref_model::bi_checked > bi_before, $sformatf("line %0h was not back-invalidated", z));
-    u_invariants.check($sformatf("after a BI completion beside a widening at offset %0d", offset));
+    check_invariants($sformatf("after a BI completion beside a widening at offset %0d", offset));
     clean('{z, v, d, w});
     clean(mates);
     clean(fillers);
@@ -579,7 +590,7 @@ module dhn_top_tests #(
       dhn_tb_top.start_traffic(arg_int("ops", 400), line_t'(1) << 28, arg_int("lines", 4 * CFG.NumSets * CFG.NumWays),
                                1'b0);
       settle();
-      u_invariants.check($sformatf("after random round %0d", round));
+      check_invariants($sformatf("after random round %0d", round));
     end
     tb_check(ref_model::bi_checked > bi_before, "random traffic caused no back-invalidation");
     tb_check(ref_model::retries_seen != 0, "random traffic caused no RetryAck");
@@ -610,7 +621,7 @@ module dhn_top_tests #(
                $sformatf("first REQ flit in cycle %0d, first REQ credit in cycle %0d", dhn_tb_top.first_req_flit,
                          dhn_tb_top.first_req_credit));
       settle();
-      u_invariants.check($sformatf("after reset %0d", round));
+      check_invariants($sformatf("after reset %0d", round));
     end
   endtask
 
@@ -650,7 +661,7 @@ module dhn_top_tests #(
     apb_write_reg(RegEccLog, 32'h1);
     dhn_tb_top.start_traffic(100, line_t'(1) << 28, 4 * CFG.NumSets, 1'b0);
     settle();
-    u_invariants.check("after an uncorrectable error");
+    check_invariants("after an uncorrectable error");
   endtask
 
   // Single-bit errors in both arrays under traffic: every request completes,
@@ -681,7 +692,7 @@ module dhn_top_tests #(
     settle();
     apb_read(RegEccCorrCount, count);
     tb_check(count <= injections, $sformatf("%0d correctable errors counted for %0d injections", count, injections));
-    u_invariants.check("after single-bit errors");
+    check_invariants("after single-bit errors");
   endtask
 
   // Drain a way under traffic, let it power off, enable it again with its
@@ -708,7 +719,7 @@ module dhn_top_tests #(
     apb_read(RegEccUncorrCount, data);
     $display("drain: way %0d off and on again, %0d uncorrectable errors seen after a narrow double injection", way,
              data);
-    u_invariants.check("after a drain, a power cycle and a narrow rebuild");
+    check_invariants("after a drain, a power cycle and a narrow rebuild");
     dhn_tb_top.power_delay = 20;
     drain_hashed_set(way);
   endtask
@@ -837,12 +848,14 @@ module dhn_top_tests #(
   longint region_lookups;
   longint region_misses;
 
+`ifndef DHN_TB_GATE
   always @(posedge dhn_tb_top.clk) begin
     if (count_lookups && dhn_tb_top.rst_n && dhn_tb_top.u_dut.u_poc.region_late_valid_q) begin
       region_lookups++;
       if (!dhn_tb_top.u_dut.u_poc.region_late_hit_q) region_misses++;
     end
   end
+`endif
 
   task automatic report_filtering(string workload, longint served[NumReqClasses]);
     longint unsigned narrow_bits;

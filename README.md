@@ -48,7 +48,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 
 The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. The models are unchanged and their ten runs passed again on this tree.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. Layout (`make pnr`) has been run for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners. The other units have not been laid out.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners, before the present SDC. The other units have not been laid out to the end. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, with the one failure listed under Known issues.
 
 ## Known issues
 
@@ -65,6 +65,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL, so it is independent of the ALU's designer. |
 | Covergroup bins not reached | `top_full_ecc_walks` | Of 550 reachable bins, 535 were hit and 15 were not, each listed by name in `dv/known_issues.txt`. The five `cg_ecc` bins of errors found by a walk belong to `top_full_ecc_walks`, which failed in its first run because the invariant checker read the injected word raw. The test now has the checker skip that set, but it has not been run again. A CleanUnique or Evict that finds its region register freed (`cg_request.x_op_region` `clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe every flow that takes the owner's copy leaves the entry U or frees it, which a review should confirm. SnpShared is sent only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then (`cg_snoop_crossing` `shared` bins), nor an owner's Evict meeting the SnpOnce of an I/O read (`once_x_evict`). |
+| Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not yet at their reset values at the second clock edge of the first reset. When the internal reset starts low it makes no edge, so a flop resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge, so they reset one edge later than the check expects. Real flops reset on the level. Every other check passes (104,733 in the mix), seeds 3 and 4 pass `gate_full_flows_read` whole, and seed 3 passes `gate_full_mix` whole. The check must start one edge later for gated units. |
 | The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
 
 ## Repository
