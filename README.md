@@ -60,6 +60,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | A POC entry index is named by a second CompData while the CompAck of its first grant is still owed | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_coherent` | Seen since the CompAck table was added. The reference model reports a CompData that reuses an entry's `home_txn` (for example entry 5 in `top_full_reset_traffic`, cycle 15,567) while the agent still owes the CompAck of an earlier grant with the same `home_txn`. The cause is not yet found. |
 | RetryAck count after resets with the queue full, and CompAck slots with one spare per grant path | `top_full_reset_queue`, `top_full_cx_table_ways` | `reset_queue` counts 6 RetryAcks and no PCrdGrant for 4 requests beyond a full queue after the resets. `cx_table_ways` expects all four CompData of its case to name CompAck slots and sees three, because the RSP path keeps one of the four slots as its spare. Whether the test or the design changes is not yet settled. |
 | Read bandwidth is missed | `top_full_bandwidth_short`, `measure_bandwidth_aligned_8`, `measure_bandwidth_staggered_8`, `measure_bandwidth_aligned_4`, `measure_bandwidth_staggered_4` | 0.444 lines a cycle at 8 requests per agent and 0.394 at 4, against 0.45. At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass and about five more agent entries, or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit, and the slice's share of a read's and an Evict's round trips must fall by about 20 cycles. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
+| A CompData reuses a home transaction id whose CompAck is outstanding | `top_full_mix` | With the request queue and the CompAck table in, seed 11 of the Full-map mix sends agent 1 a CompData on home transaction 0 while the CompAck of line 0x100000f6 under that id is still outstanding (cycle 21,866). The same test passed with the set hash alone. |
 | Lint, test and elab take slightly over ten minutes | none | In the last run of `.ci/run` on a clean clone on 8 cores, lint took 20 s, the test step 575 s and elab 35 s, 10.5 minutes against an aim of about ten. Most of the test step is the compile of the five top-level builds. The whole run took 998 s, within its half-hour aim. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
