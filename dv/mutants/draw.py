@@ -288,6 +288,8 @@ def main():
     parser.add_argument("unit", help="folder under rtl/, e.g. region")
     parser.add_argument("count", type=int, help="rows to add")
     parser.add_argument("--test", help="catching test for a unit without a testbench of its own")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only in these files of the unit, by name (dhn_sf_banks.sv)")
     args = parser.parse_args()
 
     rows = read_table()
@@ -295,7 +297,13 @@ def main():
 
     # Candidate lines, outside rows already drawn
     pool = {"control": [], "data": []}
-    for path in sorted((ROOT / "rtl" / args.unit).glob("*.sv")):
+    paths = sorted((ROOT / "rtl" / args.unit).glob("*.sv"))
+    if args.files:
+        missing = set(args.files) - {p.name for p in paths}
+        if missing:
+            sys.exit(f"draw: no {', '.join(sorted(missing))} in rtl/{args.unit}")
+        paths = [p for p in paths if p.name in args.files]
+    for path in paths:
         relative = str(path.relative_to(ROOT))
         for candidate in candidates(path):
             if (relative, candidate["line"]) not in taken:
