@@ -8,17 +8,19 @@ waivers=$root/dv/mutants/waivers.tsv
 out=$root/build/mutants
 parallel=1
 limit=1800
+only=""
 
 usage() {
-  echo "usage: run.sh [-j parallel] [-o folder] [-t seconds] [unit...]" >&2
+  echo "usage: run.sh [-j parallel] [-o folder] [-t seconds] [-r first-last] [unit...]" >&2
   exit 2
 }
 
-while getopts "j:o:t:" option; do
+while getopts "j:o:t:r:" option; do
   case $option in
     j) parallel=$OPTARG ;;
     o) out=$OPTARG ;;
     t) limit=$OPTARG ;;
+    r) only=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -42,6 +44,18 @@ for unit in "$@"; do
   # shellcheck disable=SC2206
   ids+=(${unit_ids[$unit]:-})
 done
+
+# A range of rows (m37-m76), for a new draw
+if [[ -n $only ]]; then
+  [[ $only =~ ^m([0-9]+)-m([0-9]+)$ ]] || usage
+  first=$((10#${BASH_REMATCH[1]})) last=$((10#${BASH_REMATCH[2]}))
+  chosen=()
+  for id in "${ids[@]}"; do
+    number=$((10#${id#m}))
+    if [[ $number -ge $first && $number -le $last ]]; then chosen+=("$id"); fi
+  done
+  ids=("${chosen[@]}")
+fi
 
 declare -A waived=()
 if [[ -f $waivers ]]; then
