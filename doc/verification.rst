@@ -341,7 +341,7 @@ Mutation testing
 
 We plant one-line bugs in the RTL to check that the unit tests notice them.
 These are deliberate test bugs. The table ``dv/mutants/mutants.tsv`` holds
-32 mutants across the units, each with its file and line, old and new text,
+72 mutants across the units, each with its file and line, old and new text,
 kind and the test that must catch it. The first draw had 30 rows. Four of
 them left the table when their lines were rewritten (the ingress's refusal
 of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
@@ -352,6 +352,254 @@ until the I/O masters held B and R ready low in runs, and is now killed by
 it, and eqy proves m33 equivalent. A mutant is applied
 only to a copy of ``rtl/`` and ``dv/`` under ``build/mutants/``, never to the
 product.
+
+The third draw added m37 to m76, 40 rows over the units that had few rows
+so far. Files that were being rewritten at the time were left out with
+``draw.py --files``, so the draw covers the I/O port, queue and data path,
+the memory master, the snoop engine and DAT-in, the way control, registers
+and walks of power and maintenance, the pipeline's banks, write queue and
+lookup, the POC's atomics store and scheduler, the data buffer, victim
+selection and the atomics ALU. ``run.sh -r m37-m76`` runs such a range of
+rows alone. The results are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 14 22 27
+
+   * - Row
+     - Line
+     - Operator
+     - Test
+     - Result
+   * - m37
+     - ``dhn_io_data.sv:244``
+     - ``ne_to_eq``
+     - ``top_full_io_bursts``
+     - survived
+   * - m38
+     - ``dhn_io_pkg.sv:71``
+     - ``one_to_zero``
+     - ``top_full_io_bursts``
+     - killed by a failed check
+   * - m39
+     - ``dhn_io_queue.sv:353``
+     - ``and_to_or``
+     - ``top_full_io_bursts``
+     - killed by assertion ``a_written_write``
+   * - m40
+     - ``dhn_io_queue.sv:379``
+     - ``or_to_and``
+     - ``top_full_io_bursts``
+     - killed by the watchdog
+   * - m41
+     - ``dhn_mem_master.sv:121``
+     - ``one_to_zero``
+     - ``mem_master``
+     - killed by a failed check
+   * - m42
+     - ``dhn_mem_master.sv:136``
+     - ``and_to_or``
+     - ``mem_master``
+     - killed by assertion ``a_no_lost_job``
+   * - m43
+     - ``dhn_mem_master.sv:167``
+     - ``and_to_or``
+     - ``mem_master``
+     - not run
+   * - m44
+     - ``dhn_mem_master.sv:392``
+     - ``fill_zero_to_ones``
+     - ``eqy``
+     - equivalent (eqy)
+   * - m45
+     - ``dhn_dat_in.sv:58``
+     - ``plus_to_minus``
+     - ``snoop_dat_in``
+     - not run
+   * - m46
+     - ``dhn_snoop.sv:166``
+     - ``and_to_or``
+     - ``snoop_engine``
+     - not run
+   * - m47
+     - ``dhn_snoop.sv:336``
+     - ``zero_to_one``
+     - ``snoop_engine``
+     - not run
+   * - m48
+     - ``dhn_snoop.sv:362``
+     - ``or_to_and``
+     - ``snoop_engine``
+     - not run
+   * - m49
+     - ``dhn_snoop.sv:438``
+     - ``bitand_to_bitor``
+     - ``snoop_engine``
+     - not run
+   * - m50
+     - ``dhn_pm_regs.sv:311``
+     - ``fill_zero_to_ones``
+     - ``eqy``
+     - equivalent (eqy)
+   * - m51
+     - ``dhn_pm_walk.sv:85``
+     - ``eq_to_ne``
+     - ``pm_full``
+     - killed by a failed check
+   * - m52
+     - ``dhn_pm_walk.sv:206``
+     - ``eq_to_ne``
+     - ``pm_full``
+     - not run
+   * - m53
+     - ``dhn_pm_walk.sv:210``
+     - ``one_to_zero``
+     - ``pm_full``
+     - not run
+   * - m54
+     - ``dhn_pm_walk.sv:382``
+     - ``bitor_to_bitand``
+     - ``pm_full``
+     - not run
+   * - m55
+     - ``dhn_sf_banks.sv:212``
+     - ``ne_to_eq``
+     - ``sf_pipe_full``
+     - killed by a failed check
+   * - m56
+     - ``dhn_sf_banks.sv:220``
+     - ``one_to_zero``
+     - ``sf_pipe_full``
+     - killed by a failed check
+   * - m57
+     - ``dhn_sf_banks.sv:224``
+     - ``zero_to_one``
+     - ``sf_pipe_full``
+     - killed by a failed check
+   * - m58
+     - ``dhn_sf_lookup.sv:119``
+     - ``fill_zero_to_ones``
+     - ``sf_pipe_full``
+     - survived, waived
+   * - m59
+     - ``dhn_sf_lookup.sv:212``
+     - ``fill_zero_to_ones``
+     - ``sf_pipe_full``
+     - killed by a failed check
+   * - m60
+     - ``dhn_poc_atomic.sv:55``
+     - ``fill_zero_to_ones``
+     - ``eqy``
+     - equivalent (eqy)
+   * - m61
+     - ``dhn_poc_atomic.sv:83``
+     - ``or_to_and``
+     - ``poc_small``
+     - killed by a failed check
+   * - m62
+     - ``dhn_poc_atomic.sv:100``
+     - ``swap_arms``
+     - ``poc_small``
+     - killed by a failed check
+   * - m63
+     - ``dhn_poc_sched.sv:34``
+     - ``drop_invert``
+     - ``poc_small``
+     - not run
+   * - m64
+     - ``dhn_poc_sched.sv:57``
+     - ``one_to_zero``
+     - ``poc_small``
+     - not run
+   * - m65
+     - ``dhn_data_buffer.sv:148``
+     - ``and_to_or``
+     - ``buffer_data``
+     - killed by assertion ``a_taken_count``
+   * - m66
+     - ``dhn_data_buffer.sv:175``
+     - ``plus_to_minus``
+     - ``buffer_data``
+     - killed by a failed check
+   * - m67
+     - ``dhn_data_buffer.sv:177``
+     - ``drop_invert``
+     - ``buffer_data``
+     - killed by assertion ``a_one_place``
+   * - m68
+     - ``dhn_data_buffer.sv:264``
+     - ``eq_to_ne``
+     - ``buffer_data``
+     - not run
+   * - m69
+     - ``dhn_victim_bi.sv:135``
+     - ``swap_arms``
+     - ``victim_bi``
+     - not run
+   * - m70
+     - ``dhn_victim_bi.sv:353``
+     - ``one_to_zero``
+     - ``victim_bi``
+     - not run
+   * - m71
+     - ``dhn_victim_bi.sv:374``
+     - ``ne_to_eq``
+     - ``victim_bi``
+     - not run
+   * - m72
+     - ``dhn_victim_bi.sv:380``
+     - ``and_to_or``
+     - ``victim_bi``
+     - not run
+   * - m73
+     - ``dhn_atomic_alu.sv:98``
+     - ``swap_arms``
+     - ``atomic_alu``
+     - killed by assertion ``a_result_room``
+   * - m74
+     - ``dhn_atomic_alu.sv:100``
+     - ``plus_to_minus``
+     - ``atomic_alu``
+     - killed by assertion ``a_rd_stable``
+   * - m75
+     - ``dhn_atomic_alu.sv:105``
+     - ``and_to_or``
+     - ``atomic_alu``
+     - killed by assertion ``a_read_returns``
+   * - m76
+     - ``dhn_atomic_alu.sv:184``
+     - ``swap_arms``
+     - ``atomic_alu``
+     - killed by a failed check
+
+
+m44, m50 and m60 set a struct to a default whose every field is then
+assigned, like m33, so their test is ``eqy`` and eqy proves them
+equivalent. Two rows survived their test. m58 changes the exact pointer set
+that the Full-map lookup ties to zero. Its only reader, ``exact_holders``,
+ignores the set unless the directory is Pointer, and in the Pointer build the
+line is not elaborated, so no output of the slice can change. eqy cannot
+prove it at ``dhn_sf_lookup`` because the set is an output there, and a
+proof over the flattened ``dhn_sf_pipe`` did not finish in 15 minutes, so
+m58 is waived with that reason. m37 keeps the I/O data path's busy signal
+asserted while the port is idle. No data check can see that, because the
+only effect is that the port's clock is never stopped. The idle check of
+``top_full_clock_gates`` should catch it, but that run has not been done,
+so m37 still counts as a survivor.
+
+Rows marked "not run" were drawn and committed but not yet run. Their
+mutants are neither killed nor survivors.
+
+The new rows ran on a machine loaded to 15 to 40 by other work, three at a
+time. Under that load a top-level row took about 10 minutes (the
+``top_full_io_bursts`` build and run, and 21 for m40, which ran to the
+watchdog), a pipeline, POC or maintenance row
+about 4 to 5 minutes, and a memory, buffer or atomics row
+between half a minute and 2 minutes. The 21 simulated rows took 6,140 s of
+build and run time in all, and each eqy proof about 2 minutes. For
+comparison, ``make mutants`` took 328 s for the first 32 rows on an idle
+8-core machine. The four top-level rows are most of the new cost. We have
+not timed ``make mutants`` with the new rows on an idle machine.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
 source comes from ``dv/mutants/seed``, so a draw can be repeated. A line is
@@ -377,8 +625,9 @@ original at its default parameters, with every module below it as a black
 box, and counts the row as equivalent only when eqy proves it. The module's
 outputs are compared by temporal induction to depth 2, which is enough for
 the combinational rows we prove this way: ``m22``, a ``>`` turned into
-``>=`` where both arms are equal when the operands are, and ``m33``, a
-default that every field overwrites. No row is waived. Note that the
+``>=`` where both arms are equal when the operands are, and ``m33``,
+``m44``, ``m50`` and ``m60``, a default that every field overwrites. Note
+that the
 testbenches of the common
 library, the region filter and victim selection have no cycle watchdog, so a
 mutant that hangs them ends as a time-out.
