@@ -57,6 +57,32 @@ if [[ -n $only ]]; then
   ids=("${chosen[@]}")
 fi
 
+# Rows held out of the run until their test is settled, each with its reason.
+# They are reported, never counted as killed.
+held=$root/dv/mutants/held.tsv
+declare -A held_out=()
+if [[ -f $held ]]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ $id == \#* || $id == id || -z $id ]] && continue
+    if [[ -z $reason ]]; then
+      echo "held row $id has no reason" >&2
+      exit 1
+    fi
+    held_out[$id]=$reason
+  done < "$held"
+fi
+if [[ ${#held_out[@]} -gt 0 ]]; then
+  kept=()
+  for id in "${ids[@]}"; do
+    if [[ -n ${held_out[$id]:-} ]]; then
+      echo "$id held out, not run: ${held_out[$id]}"
+    else
+      kept+=("$id")
+    fi
+  done
+  ids=("${kept[@]}")
+fi
+
 declare -A waived=()
 if [[ -f $waivers ]]; then
   while IFS=$'\t' read -r id reason; do
@@ -279,7 +305,7 @@ for id in $(printf '%s\n' "${ids[@]}" | sort); do
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$result" "$detail" >> "$out/results.tsv"
 done
 
-echo "killed $killed, equivalent $equivalent, survived $survived, waived $waived_count, not counted $not_counted"
+echo "killed $killed, equivalent $equivalent, survived $survived, waived $waived_count, not counted $not_counted, held out ${#held_out[@]}"
 echo "results in $out/results.tsv"
 echo "$((killed + equivalent)) passed, $failed failed"
 [[ $failed -eq 0 && $((killed + equivalent)) -gt 0 ]]
