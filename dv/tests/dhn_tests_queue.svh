@@ -168,15 +168,19 @@
     tb_check(events_of(EvGrant, -1, step) == 0 && events_of(EvSnoop, -1, step) == 0,
              $sformatf("%s: a queued request was served with every entry waiting for a CompAck", when));
 
-    // Beyond the queue
+    // Beyond the queue. An agent near its capacity sends an Evict or a
+    // WriteBackFull to make room for its load, and that request is retried
+    // too, so we count the REQ flits rather than the loads.
     step = cycle;
     for (int unsigned index = 0; index < extra; index++) begin
       for (int agent = 0; agent < NumAgents; agent++) push_load(agent, spread_line());
     end
     cycles(300 + 20 * extra * NumAgents);
-    tb_check(events_of(EvRetry, -1, step) == extra * NumAgents && events_of(EvCredit, -1, step) == 0,
-             $sformatf("%s: %0d RetryAcks and %0d PCrdGrants for %0d requests beyond a full queue", when,
-                       events_of(EvRetry, -1, step), events_of(EvCredit, -1, step), extra * NumAgents));
+    tb_check(events_of(EvReq, -1, step) >= extra * NumAgents
+             && events_of(EvRetry, -1, step) == events_of(EvReq, -1, step) && events_of(EvCredit, -1, step) == 0,
+             $sformatf("%s: %0d RetryAcks and %0d PCrdGrants for %0d REQ flits (%0d loads) beyond a full queue", when,
+                       events_of(EvRetry, -1, step), events_of(EvCredit, -1, step), events_of(EvReq, -1, step),
+                       extra * NumAgents));
   endtask
 
   // Queue full: RetryAck, grants in round-robin order and every resend served
