@@ -5,7 +5,9 @@ Design review
 The slice architecture was reviewed before design work began by reviewers
 who had only the requirements and the plan, and who worked concrete cases
 through it. A second review of the integration plan added five cases that
-the interface specification had to settle. Every fault below was fixed in the
+the interface specification had to settle, and a third review, after the
+first bandwidth measurements, covered the hashed set index, the request
+queue and the bandwidth budget. Every fault below was fixed in the
 plan or in the specification. The last column names the test or run that
 covers it and its result, or says what is not yet covered.
 
@@ -227,11 +229,93 @@ Second review
      - Top-level tests ``way_enable_late`` and ``way_enable_never`` (power-good
        late or never, under traffic, pass) and the ``pm_full`` unit test.
 
+Review of the hashed set index and the bandwidth budget
+=======================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-13
+     - 16 agents with 8 requests each and full caches. Every new request is
+       retried once, so a line costs four REQ flits and five RSP flits, which
+       caps the slice at 0.25 lines a cycle.
+     - Target missed
+     - A request queue of 128 slots ahead of the POC, bypassed when empty,
+       with RetryAck only when it is full. An Evict's Comp needs no CompAck.
+     - Bandwidth runs (``make measure``, ``measure_bandwidth_aligned_8``
+       and the others): no REQ flit retried at 4 and 8 per agent, 8.6% at
+       16. ``queue_retry`` (queue full, RetryAck, round-robin grants and
+       resends, both builds, passes), ``reset_queue`` (passes), the message
+       model's queue runs (pass), and the ingress fairness proof of ``make
+       formal`` (bounded, depth 16, passes).
+   * - DR-14
+     - At 0.45 lines a cycle, reads, granted resends and Evicts waiting for
+       their CompAck need more than the 62 agent entries.
+     - Target missed
+     - A read-type entry frees when its CompData or Comp leaves, and a
+       CompAck table of 32 slots keeps the line's hazard. An Evict's entry
+       frees at its Comp.
+     - ``compack_order``, ``compack_full``, ``cx_table_hazard``,
+       ``cx_table_chain``, ``cx_table_victim`` and ``cx_table_ways`` (pass),
+       findings M-5 to M-7 and P-3 below, and the occupancy table of the
+       bandwidth runs (``doc/microarchitecture.rst``, Read bandwidth as
+       measured). At 8 per agent the entries are still the limit (61.1 of 62
+       in use), so the target is missed at 0.444.
+   * - DR-15
+     - With buffers 4 MiB apart the tag bits that separate agents flipped
+       only low set bits, so streams filled half the sets on all 16 ways,
+       automatic shutdown drained ways, and most allocations needed a victim.
+     - Target missed
+     - The set hash lets low tag bits flip high set bits, the partial tag
+       stays a fold of the unhashed tag, and automatic shutdown drains no way
+       until 4,096 cycles have passed without a victim.
+     - Per-set occupancy of the aligned streaming run: at most 9 of 16 ways
+       in any set (mean 7.98) and no victims (``measure_bandwidth_aligned_8``).
+       ``hash_set_fill`` and ``hash_pair`` on both builds (pass), and the
+       ``pm_full`` unit test of the victim window (passes). A top-level test
+       in which victims hold off a drain is not yet written;
+       ``measure_auto_ways_streaming`` ran only before its last change.
+   * - DR-16
+     - A buffer line reserved at allocation is held about 116 cycles, so
+       0.45 needs 52 of the 54 agent lines.
+     - Target at risk
+     - The floor and the point where a lookup-path read reserves its line
+       are to be set from measured occupancy.
+     - Measured: agent requests hold 53.6 of the 54 lines at 8 per agent,
+       about 121 cycles a line, so the buffer is full beside the entries.
+       Reserving after the directory pass is not yet built.
+   * - DR-17
+     - The link returns at most one credit a cycle, so withholding the
+       slice's own credit returns on 10% of cycles makes 0.45 a ceiling.
+     - Target unreachable as measured
+     - Backpressure is applied at the memory model's ready signals and at
+       each agent's own inputs behind the mesh's per-agent queues. The
+       credit-withholding variant is reported with its ceiling.
+     - Both variants in ``make measure``: 0.444 at 8 per agent, and 0.442
+       with the slice's credits withheld (98.1% of its 0.45 ceiling,
+       ``measure_bandwidth_credit_stall``).
+   * - Not adopted
+     - F0 could issue two operations of one set on consecutive cycles
+       because the lock vector is registered.
+     - None
+     - The POC keeps out the set it issued in the previous cycle, and every
+       entry carries its hashed set.
+     - ``hash_pair`` issues two lines of different agents that hash to one
+       set back to back, on both builds (passes), and the assertion
+       ``a_issue_new_set`` of ``dhn_poc_issue`` runs in every test.
+
 Protocol model findings
 =======================
 
-The protocol models confirmed cases 1, 2 and 4 above and found two more
-faults in the plan, recorded here in the same form.
+The protocol models confirmed cases 1, 2 and 4 above and found more faults
+in the plan, recorded here in the same form. M-5 to M-7 and P-3 were found
+when the request queue and the CompAck table were added to the models.
 
 .. list-table::
    :header-rows: 1
@@ -265,3 +349,31 @@ faults in the plan, recorded here in the same form.
        covering, below 65,531 when widened).
      - Run ``case_saturation`` of ``make -C model counterexamples``, and the
        saturation run of the ``region_filter`` unit test (passes).
+   * - M-5
+     - A's MakeUnique has its Comp in flight and its entry freed into the
+       CompAck table, then B requests the line. SnpSharedFwd overtakes A's
+       Comp, and B keeps a stale shared copy beside a writer.
+     - Data corruption
+     - A new request of a line in the table sleeps until that CompAck.
+     - Run ``case_table_hazard`` of ``make -C model counterexamples``, and
+       top-level test ``cx_table_hazard`` (passes).
+   * - M-6
+     - B's request already sleeps behind A's entry when the entry frees into
+       the table, and is woken by the hand-off.
+     - Data corruption
+     - The slot takes the entry's place at the head of the chain, and only
+       the CompAck wakes the next entry.
+     - Run ``case_table_chain``, and test ``cx_table_chain`` (passes).
+   * - M-7
+     - A line whose CompAck is in the table is chosen as a victim. The BI
+       snoop overtakes A's CompData, and A holds a line with no entry.
+     - Data corruption
+     - A slot keeps the entry's way out of victim choice, and the drain and
+       flush walks pass over it until the CompAck.
+     - Run ``case_table_victim``, and test ``cx_table_victim`` (passes).
+   * - P-3
+     - A read waits because every way of its set is held, one of them by a
+       table slot, and the slot's CompAck does not wake it.
+     - Hang
+     - A CompAck leaving the table also wakes the set's waiting allocations.
+     - Run ``case_table_wake``, and test ``cx_table_ways`` (passes).

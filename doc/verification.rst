@@ -405,7 +405,7 @@ rows alone. The results are below.
      - ``dhn_mem_master.sv:167``
      - ``and_to_or``
      - ``mem_master``
-     - not run
+     - killed by a failed check
    * - m44
      - ``dhn_mem_master.sv:392``
      - ``fill_zero_to_ones``
@@ -414,28 +414,28 @@ rows alone. The results are below.
    * - m45
      - ``dhn_dat_in.sv:58``
      - ``plus_to_minus``
-     - ``snoop_dat_in``
-     - not run
+     - ``eqy``
+     - equivalent (eqy)
    * - m46
      - ``dhn_snoop.sv:166``
      - ``and_to_or``
      - ``snoop_engine``
-     - not run
+     - killed by assertion ``a_no_overflow``
    * - m47
      - ``dhn_snoop.sv:336``
      - ``zero_to_one``
      - ``snoop_engine``
-     - not run
+     - killed by a failed check
    * - m48
      - ``dhn_snoop.sv:362``
      - ``or_to_and``
      - ``snoop_engine``
-     - not run
+     - killed by a failed check
    * - m49
      - ``dhn_snoop.sv:438``
      - ``bitand_to_bitor``
      - ``snoop_engine``
-     - not run
+     - killed by a failed check
    * - m50
      - ``dhn_pm_regs.sv:311``
      - ``fill_zero_to_ones``
@@ -450,17 +450,17 @@ rows alone. The results are below.
      - ``dhn_pm_walk.sv:206``
      - ``eq_to_ne``
      - ``pm_full``
-     - not run
+     - killed by a failed check
    * - m53
      - ``dhn_pm_walk.sv:210``
      - ``one_to_zero``
      - ``pm_full``
-     - not run
+     - killed by a failed check
    * - m54
      - ``dhn_pm_walk.sv:382``
      - ``bitor_to_bitand``
      - ``pm_full``
-     - not run
+     - killed by a failed check
    * - m55
      - ``dhn_sf_banks.sv:212``
      - ``ne_to_eq``
@@ -505,12 +505,12 @@ rows alone. The results are below.
      - ``dhn_poc_sched.sv:34``
      - ``drop_invert``
      - ``poc_small``
-     - not run
+     - killed by assertion ``a_mem_still_wanted``
    * - m64
      - ``dhn_poc_sched.sv:57``
      - ``one_to_zero``
      - ``poc_small``
-     - not run
+     - killed by assertion ``a_onehot_matches``
    * - m65
      - ``dhn_data_buffer.sv:148``
      - ``and_to_or``
@@ -530,27 +530,27 @@ rows alone. The results are below.
      - ``dhn_data_buffer.sv:264``
      - ``eq_to_ne``
      - ``buffer_data``
-     - not run
+     - killed by a failed check
    * - m69
      - ``dhn_victim_bi.sv:135``
      - ``swap_arms``
      - ``victim_bi``
-     - not run
+     - killed by assertion ``a_cost_exact``
    * - m70
      - ``dhn_victim_bi.sv:353``
      - ``one_to_zero``
      - ``victim_bi``
-     - not run
+     - killed by a failed check
    * - m71
      - ``dhn_victim_bi.sv:374``
      - ``ne_to_eq``
      - ``victim_bi``
-     - not run
+     - killed by a failed check
    * - m72
      - ``dhn_victim_bi.sv:380``
      - ``and_to_or``
      - ``victim_bi``
-     - not run
+     - killed by a failed check
    * - m73
      - ``dhn_atomic_alu.sv:98``
      - ``swap_arms``
@@ -585,10 +585,16 @@ m58 is waived with that reason. m37 keeps the I/O data path's busy signal
 asserted while the port is idle. No data check can see that, because the
 only effect is that the port's clock is never stopped. The idle check of
 ``top_full_clock_gates`` should catch it, but that run has not been done,
-so m37 still counts as a survivor.
+so m37 still counts as a survivor. It is held out of ``make mutants`` by
+``dv/mutants/held.tsv``, which lists such rows with their reasons. A held
+row is reported by ``run.sh`` and never counted as killed.
 
-Rows marked "not run" were drawn and committed but not yet run. Their
-mutants are neither killed nor survivors.
+m45 survived ``snoop_dat_in``. It turns the BI slot of a home transaction
+from ``home_txn - 64 + PocEntries`` into ``home_txn - 64 - PocEntries``,
+and the slot index has ``clog2(PocEntries + BiEntries)`` bits, so both give
+the same slot whenever PocEntries is half the index range, which holds at
+every shipped size. eqy proves it equivalent at the default parameters, and
+its test is now ``eqy``.
 
 The new rows ran on a machine loaded to 15 to 40 by other work, three at a
 time. Under that load a top-level row took about 10 minutes (the
