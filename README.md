@@ -46,7 +46,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 99.5% of line points and 99.2% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 535 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The 15 bins missed are known issues. In this run `top_full_io_write_bi` and `top_ptr_io_write_bi` hit their time-out on a loaded machine and are left out of these figures | `make coverage` (the passing top-level tests of both small builds and six unit tests, from the test step of `.ci/run`) |
 
-The protocol models (`make model`) pass ten runs of the message and pipeline models, and `make -C model counterexamples` reproduces each of the seven faults they found when its fix is removed. `doc/protocol_models.rst` says what each model leaves out. The models are unchanged and their ten runs passed again on this tree.
+The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
 Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners, before the present SDC. The other units have not been laid out to the end. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, with the one failure listed under Known issues.
 
@@ -56,18 +56,16 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| Read bandwidth is missed | `top_full_bandwidth_short` | 0.346 lines a cycle in the short form against 0.45, and 0.354 in the full run (`make measure`), with 16 requests per agent. The 62 agent POC entries are full. When every agent's stream starts at the same set, each line waits about 40 cycles for its directory pass behind the same position of the other streams, because the set interlock passes one operation of a set at a time. With the streams staggered the figure is 0.435. A receiver returns at most one credit a cycle and the measurement withholds it on 10% of cycles, so DAT-out carries at most 0.9 flits, which is 0.45 lines, a cycle. The target therefore has no margin as measured. Two attempts (a RetryAck queue and the early hand-back of entries waiting for CompAck) took the figure from 0.333 to 0.359. |
-| A POC entry index is named by a second CompData while the CompAck of its first grant is still owed | `top_full_mix`, `top_full_reset_traffic`, `top_full_reset_coherent` | Seen since the CompAck table was added. The reference model reports a CompData that reuses an entry's `home_txn` (for example entry 5 in `top_full_reset_traffic`, cycle 15,567) while the agent still owes the CompAck of an earlier grant with the same `home_txn`. The cause is not yet found. |
-| RetryAck count after resets with the queue full, and CompAck slots with one spare per grant path | `top_full_reset_queue`, `top_full_cx_table_ways` | `reset_queue` counts 6 RetryAcks and no PCrdGrant for 4 requests beyond a full queue after the resets. `cx_table_ways` expects all four CompData of its case to name CompAck slots and sees three, because the RSP path keeps one of the four slots as its spare. Whether the test or the design changes is not yet settled. |
-| Read bandwidth is missed | `top_full_bandwidth_short`, `measure_bandwidth_aligned_8`, `measure_bandwidth_staggered_8`, `measure_bandwidth_aligned_4`, `measure_bandwidth_staggered_4` | 0.444 lines a cycle at 8 requests per agent and 0.394 at 4, against 0.45. At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass and about five more agent entries, or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit, and the slice's share of a read's and an Evict's round trips must fall by about 20 cycles. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
-| A CompData reuses a home transaction id whose CompAck is outstanding | `top_full_mix` | With the request queue and the CompAck table in, seed 11 of the Full-map mix sends agent 1 a CompData on home transaction 0 while the CompAck of line 0x100000f6 under that id is still outstanding (cycle 21,866). The same test passed with the set hash alone. |
-| Lint, test and elab take slightly over ten minutes | none | In the last run of `.ci/run` on a clean clone on 8 cores, lint took 20 s, the test step 575 s and elab 35 s, 10.5 minutes against an aim of about ten. Most of the test step is the compile of the five top-level builds. The whole run took 998 s, within its half-hour aim. |
+| Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
+| Errors found by a walk break two invariant checks | `top_full_ecc_walks` | The test injects single- and double-bit errors into both arrays and runs the walks over them. Its own checks pass (267), but after the walks the invariant checker reports a line that agent 0 holds with no directory entry and a line whose region register does not cover it. Whether the walk loses the damaged entry or the checker reads the damaged word raw has not been settled, so this may be data corruption and blocks a release. |
+| Covergroup bins not reached | none | 15 of 550 reachable bins are not hit, each listed by name in `dv/known_issues.txt`. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
+| Victims holding off a drain are not tested at the top level | none | Automatic shutdown waits 4,096 cycles without a victim before it drains a way. The `pm_full` unit test checks this, and `auto_ways` waits the window out, but no top-level test keeps victims coming and checks that no way drains. `measure_auto_ways_streaming` ran only before its last change. |
+| Mutant m37 survives | none | It keeps the I/O data path busy while idle, so only the port's clock gate is affected. It survives `top_full_io_bursts`, has not been run against `top_full_clock_gates_units`, and is held out of `make mutants` (`dv/mutants/held.tsv`). |
+| Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
+| Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
-| The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL, so it is independent of the ALU's designer. |
-| Covergroup bins not reached | `top_full_ecc_walks` | Of 550 reachable bins, 535 were hit and 15 were not, each listed by name in `dv/known_issues.txt`. The five `cg_ecc` bins of errors found by a walk belong to `top_full_ecc_walks`, which failed in its first run because the invariant checker read the injected word raw. The test now has the checker skip that set, but it has not been run again. A CleanUnique or Evict that finds its region register freed (`cg_request.x_op_region` `clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe every flow that takes the owner's copy leaves the entry U or frees it, which a review should confirm. SnpShared is sent only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then (`cg_snoop_crossing` `shared` bins), nor an owner's Evict meeting the SnpOnce of an I/O read (`once_x_evict`). |
-| Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not yet at their reset values at the second clock edge of the first reset. When the internal reset starts low it makes no edge, so a flop resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge, so they reset one edge later than the check expects. Real flops reset on the level. Every other check passes (104,733 in the mix), seeds 3 and 4 pass `gate_full_flows_read` whole, and seed 3 passes `gate_full_mix` whole. The check must start one edge later for gated units. |
-| The pipeline, POC and ALU unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model is independent. |
+| The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
 
 ## Repository
 
