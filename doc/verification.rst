@@ -283,6 +283,51 @@ and fail when their target is missed.
        model served. An entry that sleeps at allocation looks the registers
        up again when it wakes, which is not seen there, so it counts as a
        hit. With 64 registers every placement must avoid 70%.
+   * - ``queue_retry``
+     - The request queue filled by every agent at once, so that RetryAcks,
+       round-robin PCrdGrants and credited resends happen. Every RetryAck is
+       checked against the queue rule, every grant against the round-robin
+       order, and every retried agent must complete. Both builds.
+   * - ``compack_order``
+     - An agent holds back its CompAck while a second agent requests the
+       line. No snoop or grant of the line may reach anyone before that
+       CompAck. Both builds.
+   * - ``compack_full``
+     - More CompAcks held back than the table has slots, then released,
+       with traffic completing after them.
+   * - ``reset_queue``
+     - Resets with the queue full and the table occupied, then an access in
+       the first cycle after each reset, and one RetryAck per REQ flit
+       beyond a full queue.
+   * - ``hash_set_fill``, ``hash_pair``
+     - One hashed set filled with its victims forced, and two lines of
+       different agents that hash to one set issued back to back. The lines
+       are placed with the testbench's own set hash, written from the
+       interface specification. Both builds.
+   * - ``cx_table_hazard``, ``cx_table_chain``, ``cx_table_victim``, ``cx_table_ways``
+     - The protocol models' CompAck table counterexamples MC-8 to MC-11
+       (``dv/tests/cases/model_counterexamples.rst``): a request meeting a
+       line in the table, a request asleep behind an entry that frees into
+       it, victim choice and walks with a line in the table, and an
+       allocation waiting for ways that the table holds.
+   * - ``bandwidth``, ``measure_bandwidth_*``
+     - Steady streaming with every read followed by an Evict, the memory's
+       ready signals and every agent's inputs held low on 10% of cycles, the
+       occupancy monitor and the per-set occupancy. ``top_full_bandwidth_short``
+       is its short form in ``make test``.
+   * - ``io_odd_bursts``, ``coarse_ops``, ``ecc_walks``
+     - Directed tests for covergroup bins: reserved burst types, sizes above
+       the bus and writes with no strobe, coarse Pointer entries meeting an
+       atomic and I/O requests, and errors found by the walks.
+
+Seed sweep
+==========
+
+``make regress`` runs every random top-level test (the mixes, the resets in
+traffic, the I/O order and burst tests, the walks under traffic, snoop
+accuracy and the clock-gate run) on 20 seeds, reusing each test's build. It
+is not part of CI. A failing seed becomes a test of its own with that seed
+or a listed known issue.
 
 Cover points
 ============
