@@ -419,8 +419,8 @@ rows alone. The results are below.
    * - m37
      - ``dhn_io_data.sv:244``
      - ``ne_to_eq``
-     - ``top_full_io_bursts``
-     - survived
+     - ``top_full_clock_gates_units``
+     - killed by a failed check
    * - m38
      - ``dhn_io_pkg.sv:71``
      - ``one_to_zero``
@@ -620,19 +620,21 @@ rows alone. The results are below.
 
 m44, m50 and m60 set a struct to a default whose every field is then
 assigned, like m33, so their test is ``eqy`` and eqy proves them
-equivalent. Two rows survived their test. m58 changes the exact pointer set
+equivalent. Three rows survived their first test (m37, m45 and m58). m58 changes the exact pointer set
 that the Full-map lookup ties to zero. Its only reader, ``exact_holders``,
 ignores the set unless the directory is Pointer, and in the Pointer build the
 line is not elaborated, so no output of the slice can change. eqy cannot
 prove it at ``dhn_sf_lookup`` because the set is an output there, and a
 proof over the flattened ``dhn_sf_pipe`` did not finish in 15 minutes, so
-m58 is waived with that reason. m37 keeps the I/O data path's busy signal
-asserted while the port is idle. No data check can see that, because the
-only effect is that the port's clock is never stopped. The idle check of
-``top_full_clock_gates`` should catch it, but that run has not been done,
-so m37 still counts as a survivor. It is held out of ``make mutants`` by
-``dv/mutants/held.tsv``, which lists such rows with their reasons. A held
-row is reported by ``run.sh`` and never counted as killed.
+m58 is waived with that reason.
+
+m37 survived ``top_full_io_bursts``. It keeps the I/O data path's busy
+signal asserted while the port is idle, so the only effect is that the
+port's clock is never stopped, which no data check can see. Its test is
+now ``top_full_clock_gates_units``, whose idle check finds the port's clock
+running through 400 idle cycles. ``dv/mutants/held.tsv`` lists rows held out
+of ``make mutants`` until they have been settled, each with its reason, and
+is empty. A held row is reported by ``run.sh`` and never counted as killed.
 
 m45 survived ``snoop_dat_in``. It turns the BI slot of a home transaction
 from ``home_txn - 64 + PocEntries`` into ``home_txn - 64 - PocEntries``,

@@ -39,8 +39,8 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped Full-map size, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test` | `make measure`, test `measure_latency_full`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
 | Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 4 and 8 requests per agent | Missed. 0.444 lines a cycle at 8 per agent with aligned buffers and 0.443 staggered, 0.394 at 4 per agent with either. Reported beside them: 0.441 at 16 per agent, 0.451 in the fill phase without Evicts, and 0.442 with the slice's own credit returns withheld on 10% of cycles (98.1% of that variant's 0.45 ceiling). The short form gave 0.442. These runs predate the reference model's knowledge of the CompAck table and also reported its errors on `home_txn` (see `doc/microarchitecture.rst`, Read bandwidth as measured). Pointer was not run | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_4`, `_staggered_4`, `_aligned_16`, `_fill`, `_credit_stall`; `make test`, test `top_full_bandwidth_short` (a listed known issue) |
 | Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.98), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
-| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.4% as 4 KiB pages scattered at random. These full runs predate the set hash. With the hash, the short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | At 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). All three runs passed before the set hash and have not been rerun since | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
+| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | At 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. The 16- and 32-register runs passed before the set hash and have not been rerun since | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,622 of 140,602 snoops (14.0%), measured before the set hash and the queue | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
@@ -60,7 +60,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Errors found by a walk break two invariant checks | `top_full_ecc_walks` | The test injects single- and double-bit errors into both arrays and runs the walks over them. Its own checks pass (267), but after the walks the invariant checker reports a line that agent 0 holds with no directory entry and a line whose region register does not cover it. Whether the walk loses the damaged entry or the checker reads the damaged word raw has not been settled, so this may be data corruption and blocks a release. |
 | Covergroup bins not reached | none | 15 of 550 reachable bins are not hit, each listed by name in `dv/known_issues.txt`. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
 | Victims holding off a drain are not tested at the top level | none | Automatic shutdown waits 4,096 cycles without a victim before it drains a way. The `pm_full` unit test checks this, and `auto_ways` waits the window out, but no top-level test keeps victims coming and checks that no way drains. `measure_auto_ways_streaming` ran only before its last change. |
-| Mutant m37 survives | none | It keeps the I/O data path busy while idle, so only the port's clock gate is affected. It survives `top_full_io_bursts`, has not been run against `top_full_clock_gates_units`, and is held out of `make mutants` (`dv/mutants/held.tsv`). |
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
 | Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
