@@ -342,10 +342,13 @@ module dhn_tb_top;
 
   // From random initial state the slice's internal reset can start low, so the
   // falling rst_n makes no edge on it and the flops reset only at the first
-  // clock edge. The check therefore starts at the second edge of a reset.
+  // clock edge. Flops behind a clock gate whose latch starts closed see their
+  // first edge one cycle later, once the gate's reset enable has opened it.
+  // The check therefore starts at the third edge of a reset. Real flops reset
+  // on the level.
   always @(posedge clk) begin
     edges_in_reset <= rst_n ? 0 : edges_in_reset + 1;
-    if ((!rst_n && edges_in_reset >= 1) || (rst_n && edge_count <= 2)) begin
+    if ((!rst_n && edges_in_reset >= 2) || (rst_n && edge_count <= 2)) begin
       automatic string loud = loud_outputs();
       reset_checks++;
       tb_check(loud == "", $sformatf("outputs not at reset values %s(cycle %0d):%s", rst_n ? "" : "under reset ",
