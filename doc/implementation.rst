@@ -520,17 +520,40 @@ The worst setup path is the same one that synthesis found at the time
 (+295 ps), so the synthesis figures for this unit held up through layout.
 The layout predates the present victim count and the set hash.
 
-``make pnr-dhn_mem_master`` with the present SDC passed clock tree synthesis
-with no setup or hold violation. After global routing the flow's own metrics
-(``5_1_grt.json``) give 20,876 instances, a worst setup slack of +353 ps and
-a worst hold slack of +41 ps, and detailed routing had started when this page
-was last updated, so the unit has no sign-off figures yet. The other units not being changed (``dhn_data_buffer``,
-``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``, ``dhn_snoop`` and
-``dhn_victim_bi``) are queued behind it, one at a time, and ``make
-pnr-summary`` prints their table when the last one ends. The POC, the
-ingress, the pipeline and power and maintenance are being changed, and
-``dhn_region_filter`` is laid out only in ``DhnFullPnrReducedCfg``, which
-has not been run.
+Measured by ``make pnr-dhn_mem_master`` (``DhnFullPnrCfg``, the present
+SDC with port delays from a flop's clock pin). The memory master does not
+depend on the set count, so this is its full configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 19,816, no macros, 2,818 um2
+   * - Routing
+     - Every net routed, no DRC violation
+   * - Setup slack, WC
+     - +411 ps, ``poc_job_i`` to the read tracker's ``read_home_txn_q``
+   * - Hold slack, WC
+     - +37 ps
+   * - Setup slack, BC
+     - +859 ps
+   * - Hold slack, BC
+     - +38 ps
+   * - Power, WC and BC
+     - 11.18 mW and 17.95 mW
+
+The other units have not been laid out with the present RTL and SDC:
+``dhn_data_buffer``, ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``,
+``dhn_snoop``, ``dhn_victim_bi`` (whose layout above predates the set hash),
+the POC, the ingress with its request queue, the pipeline and power and
+maintenance. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
+their full configuration and are to be laid out in ``DhnFullPnrReducedCfg``,
+which has not been run. The whole-slice synthesis of ``make synth`` has not
+finished a run: one was stopped in technology mapping after more than two
+hours on a machine shared with other builds.
 
 Gate-level runs
 ===============

@@ -48,7 +48,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_victim_bi` only, to every net routed with no DRC violation and positive setup and hold slack at both corners, before the present SDC. The other units have not been laid out to the end. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, with the one failure listed under Known issues.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, with the one failure listed under Known issues.
 
 ## Known issues
 
