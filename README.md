@@ -93,7 +93,7 @@ make coverage COVERAGE=1
 
 This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the time of each step. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing).
 
-In the last run of `.ci/run`, on a clean clone on an otherwise idle 8-core machine, lint took 20 s, the test step 575 s, elab 35 s, the mutants 328 s, formal 33 s and coverage 3 s, 998 s in all. Lint, test and elab together stay slightly above the ten-minute aim. The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+The last run of `.ci/run` on a clean clone shared its 8-core machine with a layout and the seed sweep, so its step times are not given as figures. Its test step passed 103 tests. The run before the request queue, the CompAck table, the covergroups, the new proofs and the new mutant rows, on an otherwise idle machine, took 998 s in all (lint 20 s, test 575 s, elab 35 s, mutants 328 s, formal 33 s, coverage 3 s), and these additions lengthen the test, mutant and formal steps. The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter, the region filter's counting invariant, the buffer's free list and accounting and the SECDED codec at the arrays' widths with SymbiYosys at small sizes, and checks the POC's line chains, the ingress's grant fairness and the atomics ALU against the specification's function to a stated depth, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
