@@ -44,7 +44,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,622 of 140,602 snoops (14.0%), measured before the set hash and the queue | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
-| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 99.5% of line points and 99.2% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 535 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The 15 bins missed are known issues. In this run `top_full_io_write_bi` and `top_ptr_io_write_bi` hit their time-out on a loaded machine and are left out of these figures | `make coverage` (the passing top-level tests of both small builds and six unit tests, from the test step of `.ci/run`) |
+| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 532 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The 18 bins missed are listed known issues | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step) |
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
@@ -93,7 +93,7 @@ make coverage COVERAGE=1
 
 This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the time of each step. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing).
 
-The last run of `.ci/run` on a clean clone shared its 8-core machine with a layout and the seed sweep, so its step times are not given as figures. Its test step passed 103 tests. The run before the request queue, the CompAck table, the covergroups, the new proofs and the new mutant rows, on an otherwise idle machine, took 998 s in all (lint 20 s, test 575 s, elab 35 s, mutants 328 s, formal 33 s, coverage 3 s), and these additions lengthen the test, mutant and formal steps. The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+The last run of `.ci/run` on a clean clone shared its 8-core machine with a layout and the seed sweep, so its step times (lint 28 s, test 2,473 s, elab 49 s, mutants 986 s, formal 38 s, coverage 6 s, 3,587 s in all) are far above what an idle machine gives. Its test step passed 103 tests, and its mutant step killed or proved equivalent every row but the waived m58. The run before the request queue, the CompAck table, the covergroups, the new proofs and the new mutant rows, on an otherwise idle machine, took 998 s in all (lint 20 s, test 575 s, elab 35 s, mutants 328 s, formal 33 s, coverage 3 s), and these additions lengthen the test, mutant and formal steps. The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter, the region filter's counting invariant, the buffer's free list and accounting and the SECDED codec at the arrays' widths with SymbiYosys at small sizes, and checks the POC's line chains, the ingress's grant fairness and the atomics ALU against the specification's function to a stated depth, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
