@@ -725,13 +725,34 @@ module dhn_top_tests #(
   endtask
 
   // A full set whose lines differ in their index bits, so only the set hash
-  // puts them together. A drain of one way takes exactly the line in it.
+  // puts them together. The traffic before leaves entries in the set, and a
+  // load into a full set takes a victim that may be one of our lines, so we
+  // flush first. The loads then take no victim, one of our lines sits in the
+  // drained way, and the drain must take that entry alone.
   task automatic drain_hashed_set(int way);
     logic [ApbDataW-1:0] all_ways = (32'h1 << CFG.NumWays) - 1;
     int set = $urandom_range(CFG.NumSets - 1, 0);
     line_t lines[$];
+    bit held[line_t];
+    int unsigned set_entries = 0;
+    int unsigned left;
     int unsigned valid_ways = 0;
     int unsigned lost = 0;
+    longint unsigned bi_before;
+    longint unsigned bi_loaded;
+    longint unsigned bi_drained;
+
+    // Empty directory
+    void'(model_entries(held));
+    foreach (held[line]) set_entries += (line_set(line) == set);
+    run_flush($sformatf("flush before the drain of hashed set %0d", set));
+    settle();
+    left = model_entries(held);
+    tb_check(left == 0, $sformatf("%0d entries left after the flush before the drain", left));
+    $display("drain: set %0d held %0d entries before the flush", set, set_entries);
+
+    // Fill the set
+    counter_read(CounterBiEntries, bi_before);
     for (int index = 0; index < CFG.NumWays; index++) begin
       lines.push_back(fresh(set));
       load(index % NumAgents, lines[$]);
@@ -740,13 +761,21 @@ module dhn_top_tests #(
     for (int index = 0; index < CFG.NumWays; index++) valid_ways += u_invariants.narrow_valid(set, index);
     tb_check(valid_ways == CFG.NumWays, $sformatf("%0d of %0d ways of set %0d valid before its drain", valid_ways,
                                                  CFG.NumWays, set));
+    counter_read(CounterBiEntries, bi_loaded);
+    tb_check(bi_loaded == bi_before && lines_held(lines) == CFG.NumWays,
+             $sformatf("filling empty set %0d took %0d victims, %0d of its lines held", set, bi_loaded - bi_before,
+                       lines_held(lines)));
 
+    // Drain one way
     apb_write_reg(RegWayEnable, all_ways & ~(32'h1 << way));
     apb_poll(RegWayPower, 32'h1 << way, 32'h1 << way, 5000);
     settle();
+    counter_read(CounterBiEntries, bi_drained);
     foreach (lines[index]) lost += !holders.exists(lines[index]);
-    tb_check(lost == 1 && !u_invariants.narrow_valid(set, way),
-             $sformatf("the drain of way %0d took %0d lines of hashed set %0d", way, lost, set));
+    tb_check(lost == 1 && bi_drained == bi_loaded + 1 && !u_invariants.narrow_valid(set, way),
+             $sformatf("the drain of way %0d took %0d lines of hashed set %0d in %0d BI entries", way, lost, set,
+                       bi_drained - bi_loaded));
+    check_occupancy($sformatf("after a drain of hashed set %0d", set));
     apb_write_reg(RegWayEnable, all_ways);
     apb_poll(RegWayStatus, all_ways, all_ways, 5000);
     u_invariants.check($sformatf("after a drain of hashed set %0d", set));
