@@ -329,6 +329,52 @@ accuracy and the clock-gate run) on 20 seeds, reusing each test's build. It
 is not part of CI. A failing seed becomes a test of its own with that seed
 or a listed known issue.
 
+The sweep's tests other than its I/O tests were last run on seeds 1 to 20,
+each seed started as ``make regress`` starts it, with the check of outputs
+under reset beginning at the third edge. Every run passed. The I/O tests
+(``mix``, ``reset_traffic``, ``reset_io``, ``io_order``, ``io_bursts``,
+``io_bursts_queue`` and ``clock_gates_units``, and ``mix`` in the small
+Pointer build) were not part of that run, and the README's Known issues
+gives their last results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 15 15 15
+
+   * - Test
+     - Build
+     - Runs
+     - Passed
+     - Failed
+   * - ``mix_coherent``, ``reset_coherent``, ``accuracy``, ``flush``,
+       ``drain``, ``flush_traffic``, ``drain_traffic``
+     - Full-map, small
+     - 140
+     - 140
+     - 0
+   * - ``mix_coherent``, ``flush_traffic``, ``drain_traffic``
+     - Pointer, small
+     - 60
+     - 60
+     - 0
+   * - ``mix_wide`` (``top_ptr64_mix``)
+     - Pointer, 64 agents
+     - 20
+     - 20
+     - 0
+
+Before that run, ``drain`` failed on 13 of the 20 seeds (1 to 4, 7 to 10,
+13, 14, 16, 17 and 19) in its last step, which fills one hashed set with
+lines of its own and drains a way. The traffic earlier in the test had
+left two to four entries in that set, so the loads took victims, and a
+victim could be one of the test's lines. This is allowed, because the specification lets
+the victim be any valid entry of the set with the fewest holders, so the
+fault was in the test. The step now flushes first, checks that filling the
+empty set allocates no BI entry (counter BI_ENTRIES) and that the set holds
+every line, and then expects the drain to take one of them in a single BI
+entry, with the way's narrow valid bit clear and OCCUPANCY matching the
+reference model.
+
 Cover points
 ============
 
