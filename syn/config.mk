@@ -62,3 +62,8 @@ export MACRO_PLACE_HALO = 2 2
 # Units have thousands of ports on a small die, so pins go one track apart.
 # The router needs extra iterations to clear the pins' spacing at the edge.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold is repaired 20 ps past zero, because the repair after clock tree
+# synthesis and global routing sees estimated wires, and the ingress's first
+# layout ended 1 ps short of hold at a macro's address pin once routed.
+export HOLD_SLACK_MARGIN ?= 20
