@@ -42,11 +42,11 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | At 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. The 16- and 32-register runs passed before the set hash and have not been rerun since | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
-| Snoops to non-holders, Pointer | reported | 19,622 of 140,602 snoops (14.0%), measured before the set hash and the queue | `make measure`, test `measure_accuracy_ptr` |
+| Snoops to non-holders, Pointer | reported | 19,995 of 140,288 snoops (14.3%) with the set hash and the request queue. Under `make measure` the run reached the 600 s limit and failed (Known issues), so the figure comes from its binary and arguments run again with a longer limit, where it passed | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 532 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The 18 bins missed are listed known issues | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step) |
 
-`measure_latency_ptr` was rerun at the shipped Pointer size on the design with the request queue, the set hash and the drain test's flush, before the hand-off of reads served from memory.
+`measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size on the design with the request queue, the set hash and the drain test's flush, before the hand-off of reads served from memory.
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
@@ -64,6 +64,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit, each listed by name in `dv/known_issues.txt`. Four of them (an atomic CompareSwap and Max on a coarse Pointer entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were hit by `top_ptr_coarse_ops` and the mixes before the set hash and the request queue were merged and are not hit since, which has not been looked into. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
 | Victims holding off a drain are not tested at the top level | none | Automatic shutdown waits 4,096 cycles without a victim before it drains a way. The `pm_full` unit test checks this, and `auto_ways` waits the window out, but no top-level test keeps victims coming and checks that no way drains. `measure_auto_ways_streaming` ran only before its last change. |
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
+| The Pointer accuracy measurement outruns its time limit | `measure_accuracy_ptr` (`make measure`) | The run needs 667 s of CPU time (250,053 cycles at the shipped Pointer size), and the test has no time limit of its own, so the default of 600 s of wall time stops it before it prints. On a shared machine it took 1,547 s. Its binary and arguments run alone with a 3,000 s limit passed every check (1,250,133). A limit of its own in `dv/tests/Makefile.inc`, as the tag-read runs have, would settle it. |
 | Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
