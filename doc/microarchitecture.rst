@@ -401,10 +401,8 @@ partial tag and reads no wide way, and an Evict reads the one wide way of its
 line. The narrow word is read for every request and costs 120 of the 992
 baseline bits in Full-map, so no workload can pass 87.9% this way.
 
-The table was measured before the set hash. Those runs failed one invariant
-check in the reset after the pages stream, because the check ran while the
-init walk was still clearing the filter, and it now waits for the first REQ
-credit after a reset. With the set hash, ``measure_filter_r64`` passes with
+The table was measured before the set hash. With the hash,
+``measure_filter_r64`` passes with
 85.2%, 85.2% and 84.3% on private streaming and 82.0% on the other two
 workloads, and its region misses are 0.1% on private streaming, 5.3% on
 producer-consumer and 0.9% on the table. The 32- and 16-register runs have
