@@ -402,12 +402,12 @@ line. The narrow word is read for every request and costs 120 of the 992
 baseline bits in Full-map, so no workload can pass 87.9% this way.
 
 The table was measured before the set hash. With the hash,
-``measure_filter_r64`` passes with
-85.2%, 85.2% and 84.3% on private streaming and 82.0% on the other two
-workloads, and its region misses are 0.1% on private streaming, 5.3% on
-producer-consumer and 0.9% on the table. The 32- and 16-register runs have
-not been repeated to the end with the set hash, because each takes more than
-half an hour at the shipped set count on a shared machine.
+``measure_filter_r64`` passes with 85.2%, 85.2% and 84.3% on private
+streaming and 82.0% on the other two workloads, and its region misses are
+0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table.
+The 32- and 16-register runs have not been repeated to the end with the set
+hash, because each takes more than half an hour at the shipped set count on
+a shared machine.
 
 Victims and back-invalidation
 =============================
