@@ -92,9 +92,9 @@ module dhn_poc_formal #(
   // CompAck slots. A retiring entry may hand its chain place to one, and its
   // CompAck frees the slot and wakes the next entry.
   logic [Slots-1:0] slot_valid_q;
-  logic [LineW-1:0] slot_line_q[Slots];
+  logic [Slots-1:0][LineW-1:0] slot_line_q;
   logic [Slots-1:0] slot_next_valid_q;
-  logic [IdxW-1:0] slot_next_q[Slots];
+  logic [Slots-1:0][IdxW-1:0] slot_next_q;
   logic [Slots-1:0] slot_behind;
   logic free_slot;
   logic behind_slot;
@@ -170,21 +170,28 @@ module dhn_poc_formal #(
   );
 
   dhn_poc_check #(
-      .N  (Entries),
-      .BiN(BiEntries)
+      .N    (Entries),
+      .BiN  (BiEntries),
+      .SlotN(Slots)
   ) u_check (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_nq),
-      .entry_valid_o  (entry_valid),
-      .entry_line_o   (entry_line),
-      .prev_valid_o   (prev_valid),
-      .bi_head_o      (bi_head),
-      .next_valid_q   (u_store.next_valid_q),
-      .next_idx_q     (u_store.next_idx_q),
-      .bi_valid_i     (bi_valid_q),
-      .bi_line_i      (bi_line_q),
-      .bi_next_valid_q(u_store.bi_next_valid_q),
-      .bi_next_idx_q  (u_store.bi_next_idx_q)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_nq),
+      .entry_valid_o    (entry_valid),
+      .entry_line_o     (entry_line),
+      .prev_valid_o     (prev_valid),
+      .bi_head_o        (bi_head),
+      .next_valid_q     (u_store.next_valid_q),
+      .next_idx_q       (u_store.next_idx_q),
+      .bi_valid_i       (bi_valid_q),
+      .bi_line_i        (bi_line_q),
+      .bi_next_valid_q  (u_store.bi_next_valid_q),
+      .bi_next_idx_q    (u_store.bi_next_idx_q),
+      .bi_done_valid_i  (bi_done_valid_i),
+      .bi_done_idx_i    (bi_done_idx_i),
+      .slot_active_q    (slot_valid_q),
+      .slot_line_q      (slot_line_q),
+      .slot_next_valid_q(slot_next_valid_q),
+      .slot_next_q      (slot_next_q)
   );
 
   always_ff @(posedge clk_i or negedge rst_nq) begin
