@@ -765,7 +765,8 @@ The same checker runs as concurrent SVA in Verilator under ``make test``:
      - Bound into every region filter of ``region_filter`` and every data
        buffer of ``buffer_data``
    * - ``dhn_poc_check``, ``dhn_ingress_check``
-     - Bound into the POC entry table and the ingress of ``poc_small``,
+     - Bound into the POC, where the line-chain checker sees both the entry
+       table and the CompAck table, and into the ingress, in ``poc_small``,
        ``poc_ptr_small`` and ``poc_full``
    * - ``dhn_atomic_check``
      - ``atomic_spec``, one tracked job at a time, picked at random
@@ -852,11 +853,15 @@ and sampled-value functions, are left out of the proofs.
      - ``dhn_poc_store`` with 4 entries and 2 BI entries, lines of one bit,
        and models of the BI tracker and of two CompAck slots
      - No two entries of one line are heads, that is valid with no entry, BI
-       entry or slot ahead of them. ``dhn_poc_entry`` keeps an entry with a
-       predecessor asleep (``has_prev_i``), which this proof does not cover.
-       Every chain
-       link of an entry or a BI entry points to a valid entry of the same
-       line that has a predecessor, and no entry is linked from two places.
+       entry or CompAck slot ahead of them, and no entry is a head while a
+       slot holds its line. Every entry that has a predecessor is linked from
+       exactly one entry, BI entry or slot, so every sleeper has something
+       that will wake it (``a_prev_linked``). Every chain link of an entry, a
+       BI entry or a slot points to a valid entry of the same line that has a
+       predecessor. A BI entry counts as linked through the cycle of its
+       completion, in which it wakes its next entry. ``dhn_poc_entry`` keeps
+       an entry with a predecessor asleep (``has_prev_i``), which this proof
+       does not cover.
    * - ``ingress``
      - ``dhn_ingress`` with 3 agents and a 2-slot request queue, agents that
        resend only on a grant they hold and keep at most 4 RetryAcks
@@ -894,7 +899,8 @@ from reset to a stated depth.
      - 10 cycles
      - Nine cycles after reset of any mix of allocations, BI entries,
        retirements, slot hand-offs and CompAcks, enough to build and undo a
-       chain of every entry.
+       chain of every entry. A run to depth 20 had reached only step 13
+       after about 10 minutes, so the depth stays at 10.
    * - ``ingress``
      - ``abc bmc3``
      - 16 cycles
@@ -902,9 +908,9 @@ from reset to a stated depth.
        first reachable in cycle 11 (cover ``c_passed_over``), so a third
        grant to others would show within the depth.
 
-The last ``make -j3 formal`` run passed all 14 tasks and used 124 CPU
-seconds in all, the longest task being ``region`` at 46. The process times
-that SymbiYosys reported are below.
+The last ``make -j3 formal`` run passed all 14 tasks and used 125 CPU
+seconds in all, the longest task being ``region`` at 63, on a machine shared
+with other builds. The process times that SymbiYosys reported are below.
 
 .. list-table::
    :header-rows: 1
@@ -929,7 +935,7 @@ that SymbiYosys reported are below.
    * - ``region``
      - ``abc pdr``
      - unbounded
-     - 46
+     - 63
    * - ``buffer``
      - ``abc pdr``
      - unbounded
@@ -945,11 +951,11 @@ that SymbiYosys reported are below.
    * - ``poc``
      - ``abc bmc3``
      - 10 cycles
-     - 3
+     - 5
    * - ``ingress``
      - ``abc bmc3``
      - 16 cycles
-     - 10
+     - 11
 
 The target fails on any status other than PASS, on a model with no assertion
 in it, and on a proof that runs past ``FORMAL_TIMEOUT`` (900 s). The proofs do
@@ -961,7 +967,10 @@ A third bit flipped into the decoder's input when both flip positions are
 equal, and a single flip expected to raise ``double_err_o``, each fail the
 SECDED proof. An ingress whose grant arbiter never advances fails
 ``a_bounded_wait`` at cycle 13, and a function that compares AtomicMin as
-signed whatever the request says fails ``a_line`` at cycle 6.
+signed whatever the request says fails ``a_line`` at cycle 6. A POC
+entry table whose hand-off forgets a newcomer of the same cycle (the
+``retire_tail_match`` term dropped from ``handoff_next_valid_o``) fails
+``a_prev_linked`` at step 7.
 
 The ALU proof keeps the operands and line data of untracked jobs at zero,
 which keeps the solver's work to one job's arithmetic. A leak of another
@@ -973,12 +982,46 @@ matching the ALU's word select against ours under a 64-bit add, which
 otherwise took minutes per cycle of depth. ``atomic_spec`` checks every job
 against the whole function without these limits.
 
-The POC proof covers the entry table against models of its neighbours. The
+The POC proof covers the entry table against models of its neighbours,
+and its two CompAck slots are the wrapper's model. The RTL CompAck table is
+checked against the same properties only by simulation, in the POC unit
+tests. The
 region proof checks the filter against the choice pipeline as we model it in
 the wrapper, not against ``dhn_sf_pipe`` itself. The snoop-filter pipeline,
 the snoop engine, the memory master and the I/O ports are not proved
 formally. They are checked by simulation only, by the unit tests and the
 top-level invariant checkers.
+
+Gate-level runs
+===============
+
+``make gate`` runs ``top_full_flows_read`` and ``top_full_mix`` on a generic
+Yosys netlist of the small Full-map build in Verilator, and runs the netlist
+from all-X in Icarus (``gate-reset``). ``doc/implementation.rst`` (Gate-level
+runs) describes the netlist and gives the results.
+
+Every top-level test checks the slice's control outputs during reset and in
+cycles 0 to 2 after it. The outputs checked are the valids of SNP, RSP and
+DAT out, the credits of REQ, RSP and DAT in, the valids and readies of the
+memory port and of both I/O ports, the whole APB response, ``irq_o`` and
+``way_power_off_o``, and each must be 0. In the gate runs the check starts at
+the first clock edge that samples ``rst_ni`` low, which is what flops with a
+level-sensitive reset give.
+
+A netlist flop is an ``always @(posedge clk or negedge rst)`` block, and from
+random initial state the slice's synchronized reset can start low, so the
+falling ``rst_ni`` makes no edge on it. The gate build therefore uses
+Verilator's ``--x-initial-edge``, which gives a signal that starts at 0 the
+negedge that an event-driven simulator gives on X to 0. Every flop whose reset
+starts low is reset at time zero, and every other flop at the fall of its
+reset, so no flop waits for a clock edge, gated or not.
+
+The check samples at clock edges in a zero-delay run, so it says nothing
+about the time between the assertion of ``rst_ni`` and the next edge, nor
+about glitches. Payload fields (flits, addresses, read data) are not checked
+under reset. The RTL builds do not use the option, and their check still
+starts at the third edge of a reset. ``gate-reset`` checks only that every
+control output is known, not that it is 0.
 
 Coverage
 ========

@@ -64,7 +64,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
 | Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
-| The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
 
 ## Repository
