@@ -562,8 +562,8 @@ Gate-level runs
 The netlist is the small Full-map build (``DhnFullSmallCfg``, 4 agents, 16
 sets of 4 ways, 16 POC entries, 8 region registers), synthesized by Yosys's
 generic ``synth`` script through ``read_slang`` and flattened, with register
-initial values dropped as in the ASAP7 flow. It has 156,637 generic cells,
-of which 39,476 are flops. It is not the ASAP7 netlist, so it checks the
+initial values dropped as in the ASAP7 flow. It has 162,817 generic cells,
+of which 40,789 are flops. It is not the ASAP7 netlist, so it checks the
 front end, the synthesis of every construct and the reset behaviour, but not
 the ASAP7 cell mapping or the macros. The small build needs no macros in
 ASAP7 either, because every array is within the wrapper's 4,096 flop bits
@@ -580,6 +580,16 @@ reference model's shadow memory, the protocol and credit checks, the
 completion bound and the reset values. Runs are zero-delay, from random
 initial state (``+verilator+rand+reset+2``).
 
+The gate build uses Verilator's ``--x-initial-edge`` and checks the reset
+values from the first edge of a reset (``doc/verification.rst``, Gate-level
+runs). Without the option, seeds 1 and 2 of both runs failed that check.
+When the synchronized reset started low, the falling ``rst_ni`` made no edge
+on it, and the I/O ports' flops, which sit behind their clock gates, reset
+only at their first gated clock edge, one edge after the check began. Real
+flops reset on the level, so the silicon is not affected. The option also
+fires every ``always @(event)`` block once at time zero, so the two such
+blocks that a gate build contains wait on their event in a process instead.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 12 64
@@ -587,34 +597,28 @@ initial state (``+verilator+rand+reset+2``).
    * - Run
      - Seed
      - Result
+   * - ``gate_full_flows_read``, ``gate_full_mix``
+     - 1 to 4
+     - Not run with the option yet. The build with it was still compiling
+       when these figures were written.
    * - ``gate_full_flows_read``
-     - 1
+     - 1 and 2, without the option
      - 258 checks passed, 1 failed (outputs of ``io0`` and ``io1`` not at
        their reset values at the second clock edge of the first reset)
    * - ``gate_full_flows_read``
-     - 2
-     - 258 passed, 1 failed (the same check, ``io0`` only)
-   * - ``gate_full_flows_read``
-     - 3 and 4
+     - 3 and 4, without the option
      - 259 passed, 0 failed
    * - ``gate_full_mix``
-     - 1
+     - 1, without the option
      - 104,733 passed, 1 failed (the same check, ``io0`` and ``io1``)
    * - ``gate_full_mix``
-     - 3
+     - 3, without the option
      - 104,734 passed, 0 failed
 
-The one failure is a property of zero-delay simulation from random state.
-When the slice's internal reset starts low, the falling ``rst_ni`` makes no
-edge on it, so a flop resets only at its first clock edge. The testbench
-allows for that by checking from the second edge of a reset. The I/O ports'
-flops sit behind their clock gates, whose enables are themselves flops that
-reset to on at the first edge, so the port flops reset one edge later. Real
-flops reset on the level of the reset, so the silicon is not affected. The
-check in the testbench must start one edge later for the gated units, and
-until then both runs are listed in ``dv/known_issues.txt``. The same can
-happen in RTL with another seed, because the same flops start at random
-there, but it has not been seen.
+The runs without the option were made on an earlier netlist, before the
+bandwidth tests' occupancy monitor left the gate build unable to compile.
+That monitor reads RTL state and is now left out of gate builds as the other
+binds are.
 
 ``gate-reset`` runs the netlist in Icarus from all-X, with every input idle
 and every way powered. It asserts ``rst_ni`` for 10 cycles, releases it, and
@@ -623,11 +627,11 @@ in each of the next 200 cycles: the link valids and credits, ``irq_o``,
 ``way_power_off_o``, the valid and ready bits of the memory and both I/O
 ports, and the APB ``ready``. ``dv/gate/dhn_gate_controls.sv`` picks those
 bits out of the bus structs, because Icarus cannot read ``dhn_pkg``. Icarus
-took over 26 minutes of CPU time to compile the 340,000-line netlist on the
-shared machine and had not finished, so this check has no result yet. Icarus
-is known to be slow on vectors with many bit drivers, and a copy of the
-netlist with every internal vector split into bits (Yosys ``splitnets``) may
-compile faster, which has not been tried to the end.
+elaborates a vector with thousands of single-bit drivers very slowly, and
+took over 26 minutes on the netlist as written without finishing. It now
+reads a copy with every internal vector split into bits (Yosys
+``splitnets``), which had not finished compiling after 20 minutes on the
+shared machine either, so this check still has no result.
 
 What has been run and what has not
 ==================================
@@ -653,8 +657,8 @@ units are queued behind it. ``dhn_poc`` and ``dhn_region_filter`` do not shrink 
 sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
 which neither has been laid out or synthesized yet. ``dhn_ingress``,
 ``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
-changes. ``make gate`` has run the two top-level tests on the small Full-map
-netlist at seed 1, and the other seeds in the table above were run with the
-same model and arguments (``SEED=<n>``), and its Icarus reset check has
-not finished. No layout has been checked with KLayout DRC or LVS, and no
+changes. ``make gate`` ran the two top-level tests on the small Full-map
+netlist before the gate build took ``--x-initial-edge``, at the seeds in the
+table above (``SEED=<n>``), and has not run them with it. Its Icarus reset
+check has not finished. No layout has been checked with KLayout DRC or LVS, and no
 gate-level run has used the ASAP7 netlist or any timing.

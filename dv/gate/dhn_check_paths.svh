@@ -85,4 +85,9 @@
   int scramble_way = -1;
   event scramble_now;
 
-  always @(scramble_now) no_state("the wide array");
+  // Wait in a process, because --x-initial-edge fires an always @(event)
+  // block once at time zero
+  always begin
+    @(scramble_now);
+    no_state("the wide array");
+  end

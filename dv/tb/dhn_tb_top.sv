@@ -269,7 +269,12 @@ module dhn_tb_top;
     end
 
     always @(posedge clk) agent_idle[agent] <= u_agent.model.idle();
-    always @(final_checks) u_agent.model.final_checks();
+    // A process rather than always @(final_checks), which --x-initial-edge
+    // in the gate build would fire once at time zero
+    always begin
+      @(final_checks);
+      u_agent.model.final_checks();
+    end
   end
 
   // Memory
@@ -340,15 +345,23 @@ module dhn_tb_top;
   longint reset_checks;
   int unsigned edges_in_reset;
 
+`ifdef DHN_TB_LEVEL_RESET
+  // Built with --x-initial-edge, so a reset that starts low still gives every
+  // flop its edge and the check starts at the first edge of a reset
+  localparam int unsigned UncheckedResetEdges = 0;
+`else
   // From random initial state the slice's internal reset can start low, so the
   // falling rst_n makes no edge on it and the flops reset only at the first
   // clock edge. Flops behind a clock gate whose latch starts closed see their
   // first edge one cycle later, once the gate's reset enable has opened it.
   // The check therefore starts at the third edge of a reset. Real flops reset
   // on the level.
+  localparam int unsigned UncheckedResetEdges = 2;
+`endif
+
   always @(posedge clk) begin
     edges_in_reset <= rst_n ? 0 : edges_in_reset + 1;
-    if ((!rst_n && edges_in_reset >= 2) || (rst_n && edge_count <= 2)) begin
+    if ((!rst_n && edges_in_reset >= UncheckedResetEdges) || (rst_n && edge_count <= 2)) begin
       automatic string loud = loud_outputs();
       reset_checks++;
       tb_check(loud == "", $sformatf("outputs not at reset values %s(cycle %0d):%s", rst_n ? "" : "under reset ",

@@ -96,16 +96,22 @@
     longint unsigned counted;
     longint unsigned bi_entries;
     apb_write_reg(RegCounterCtrl, 32'h2);
+`ifndef DHN_TB_GATE
     dhn_tb_top.u_perf.clear();
     dhn_tb_top.u_perf.sampling = 1'b1;
+`endif
     from = cycle;
     cycles(length);
+`ifndef DHN_TB_GATE
     dhn_tb_top.u_perf.sampling = 1'b0;
+`endif
     to = cycle;
     lines = pairs_between(from, to);
     rate = real'(lines) / real'(to - from);
     $display("read bandwidth, %s: %0.3f lines a cycle (%0d lines in %0d cycles)", what, rate, lines, to - from);
+`ifndef DHN_TB_GATE
     dhn_tb_top.u_perf.report();
+`endif
     report_counters(counted, bi_entries);
     victims = longint'(bi_entries);
     tb_check(counted >= longint'(length), $sformatf("%s: counters covered %0d cycles of %0d", what, counted, length));
