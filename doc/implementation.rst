@@ -589,6 +589,13 @@ only at their first gated clock edge, one edge after the check began. Real
 flops reset on the level, so the silicon is not affected. The option also
 fires every ``always @(event)`` block once at time zero, so the two such
 blocks that a gate build contains wait on their event in a process instead.
+It also fires the testbench's clocked blocks once at time zero, while
+``rst_ni`` is still high, and the port monitors then see the netlist's random
+outputs as flits and a first REQ credit in cycle 0. Every failure of the runs
+with the option comes from that edge. No reset-value failure was printed
+after time zero, but the runs with more than 20 failures print only the
+first 20. Starting ``rst_n`` low in the gate build would keep the monitors
+out of time zero, and has not been tried.
 
 .. list-table::
    :header-rows: 1
@@ -597,10 +604,15 @@ blocks that a gate build contains wait on their event in a process instead.
    * - Run
      - Seed
      - Result
-   * - ``gate_full_flows_read``, ``gate_full_mix``
+   * - ``gate_full_flows_read``
      - 1 to 4
-     - Not run with the option yet. The build with it was still compiling
-       when these figures were written.
+     - 261 or 262 checks passed, and 9 to 28 failed, every failure printed
+       at time zero (20 are printed, the rest only counted). Seed 2 failed
+       only at time zero (9).
+   * - ``gate_full_mix``
+     - 1 to 4
+     - 102,584 to 103,294 passed, 9 to 28 failed, the same failures at time
+       zero as ``flows_read`` at each seed.
    * - ``gate_full_flows_read``
      - 1 and 2, without the option
      - 258 checks passed, 1 failed (outputs of ``io0`` and ``io1`` not at
@@ -615,7 +627,8 @@ blocks that a gate build contains wait on their event in a process instead.
      - 3, without the option
      - 104,734 passed, 0 failed
 
-The runs without the option were made on an earlier netlist, before the
+The runs with the option took 6 to 8 s for ``flows_read`` and 30 to 37 s
+for ``mix``. The runs without the option were made on an earlier netlist, before the
 bandwidth tests' occupancy monitor left the gate build unable to compile.
 That monitor reads RTL state and is now left out of gate builds as the other
 binds are.
@@ -630,8 +643,8 @@ bits out of the bus structs, because Icarus cannot read ``dhn_pkg``. Icarus
 elaborates a vector with thousands of single-bit drivers very slowly, and
 took over 26 minutes on the netlist as written without finishing. It now
 reads a copy with every internal vector split into bits (Yosys
-``splitnets``), which had not finished compiling after 20 minutes on the
-shared machine either, so this check still has no result.
+``splitnets``), which had not finished compiling after 55 minutes on the
+shared machine either and was stopped, so this check still has no result.
 
 What has been run and what has not
 ==================================
@@ -658,7 +671,7 @@ sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
 which neither has been laid out or synthesized yet. ``dhn_ingress``,
 ``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
 changes. ``make gate`` ran the two top-level tests on the small Full-map
-netlist before the gate build took ``--x-initial-edge``, at the seeds in the
-table above (``SEED=<n>``), and has not run them with it. Its Icarus reset
-check has not finished. No layout has been checked with KLayout DRC or LVS, and no
+netlist with and without ``--x-initial-edge`` at the seeds in the table
+above (``SEED=<n>``), and both fail today. Its Icarus reset check has not
+finished. No layout has been checked with KLayout DRC or LVS, and no
 gate-level run has used the ASAP7 netlist or any timing.

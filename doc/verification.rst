@@ -1060,7 +1060,10 @@ falling ``rst_ni`` makes no edge on it. The gate build therefore uses
 Verilator's ``--x-initial-edge``, which gives a signal that starts at 0 the
 negedge that an event-driven simulator gives on X to 0. Every flop whose reset
 starts low is reset at time zero, and every other flop at the fall of its
-reset, so no flop waits for a clock edge, gated or not.
+reset, so no flop waits for a clock edge, gated or not. The option also
+fires the testbench's clocked blocks once at time zero, before the first
+reset, which makes the gate runs fail today (``doc/implementation.rst``,
+Gate-level runs).
 
 The check samples at clock edges in a zero-delay run, so it says nothing
 about the time between the assertion of ``rst_ni`` and the next edge, nor

@@ -48,7 +48,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they have been run with the level reset.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
 
 ## Known issues
 
@@ -61,7 +61,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The seed sweep finds failing seeds | `top_full_mix_seed1` | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures (all 40 of Pointer and 103 of Full-map) were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state. That check now starts at the third edge of a reset, and the 119 failing Full-map runs were rerun with it: 103 pass. Of the 16 that still failed, seed 1 of `mix` and seed 17 of `reset_traffic`, in which the reference model sees an I/O write answered before its memory write (kept as `top_full_mix_seed1`), and seed 17 of `io_order`, in which a request never completed, may be data corruption or a hang and block a release. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, so the loads could take the test's own lines as victims. That was a fault of the test, which now flushes first. The other random tests of the sweep, in both small builds and the 64-agent Pointer build, were then run on seeds 1 to 20 with the corrected check (220 runs), and all passed (`doc/verification.rst`, Seed sweep). Its eight I/O tests (seven in Full-map and the Pointer `mix`) were not part of that run. |
 | Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit, each listed by name in `dv/known_issues.txt`. Four of them (an atomic CompareSwap and Max on a coarse Pointer entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were hit by `top_ptr_coarse_ops` and the mixes before the set hash and the request queue were merged and are not hit since, which has not been looked into. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
 | Victims holding off a drain are not tested at the top level | none | Automatic shutdown waits 4,096 cycles without a victim before it drains a way. The `pm_full` unit test checks this, and `auto_ways` waits the window out, but no top-level test keeps victims coming and checks that no way drains. `measure_auto_ways_streaming` ran only before its last change. |
-| Gate-level runs have no result with a level reset | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | Seeds 1 and 2 of both runs failed the reset-value check. From random initial state the synchronized reset can start low, so a zero-delay flop resets only at a clock edge, and the I/O ports' flops behind their clock gates reset one edge after the check began. Real flops reset on the level. The gate build now takes Verilator's `--x-initial-edge`, which resets every such flop at time zero, and checks from the first edge of a reset, but it has not been run with it yet. The Icarus run from X (`gate-reset`) has no result, because Icarus has not finished compiling the netlist. |
+| Gate-level runs have no result with a level reset | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | Seeds 1 and 2 of both runs failed the reset-value check. From random initial state the synchronized reset can start low, so a zero-delay flop resets only at a clock edge, and the I/O ports' flops behind their clock gates reset one edge after the check began. Real flops reset on the level. The gate build now takes Verilator's `--x-initial-edge`, which resets every such flop at time zero, and checks from the first edge of a reset. With it, seeds 1 to 4 of both runs fail only on errors printed at time zero (9 to 28 each), because the option also fires the testbench's clocked monitors once then, before the first reset, and they see the netlist's random outputs. No reset-value failure was printed after time zero. The Icarus run from X (`gate-reset`) has no result, because Icarus has not finished compiling the netlist. |
 | Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
