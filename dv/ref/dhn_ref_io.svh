@@ -205,6 +205,21 @@
       return -1;
     endfunction
 
+    // Whether the line's open service can take a memory write of one of its
+    // pending I/O writes, as write_service decides
+    static function bit io_write_expected(line_t line);
+      ref_line record = line_of(line);
+      ref_service last;
+      if (!io_writes_pending.exists(line) || record.services.size() == 0) return 1'b0;
+      last = record.services[$];
+      if (last.complete || last.closed || last.writes != 0 || last.kind == SvcBi) return 1'b0;
+      foreach (io_writes_pending[line][index]) begin
+        int id = io_writes_pending[line][index];
+        if (last.request == id || (last.kind == SvcUnknown && compatible(last, requests[id], -1))) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Responses come back in request order per port
     static function void ref_port_io_r(int port, io_r_t beat);
       io_burst_t burst;

@@ -206,8 +206,14 @@
           if (last.kind == SvcBi && last.home_txn == home_txn) return last;
         end else if (last.kind != SvcBi) begin
           if (is_read && last.reads == 0 && last.writes == 0) return last;
-          if (!is_read && last.writes == 0 && (last.home_txn < 0 || last.home_txn == home_txn)
-              && snoop_fits(last, target, op)) begin
+
+          // A request snoops before it reads memory, so a snoop after a read
+          // belongs to the next request. An I/O read completes once its data
+          // is in, and the next request may snoop before its R beats have
+          // left. An all-present broadcast may follow a region-miss read, so
+          // the old match stays while damage is possible.
+          if (!is_read && last.writes == 0 && (last.reads == 0 || damage_possible)
+              && (last.home_txn < 0 || last.home_txn == home_txn) && snoop_fits(last, target, op)) begin
             return last;
           end
         end
@@ -1004,9 +1010,13 @@
       int carrier;
       memory_writes_checked++;
 
+      // A merged I/O write whose bytes the line already holds writes the
+      // latest value unchanged. We count it as that write when the line's
+      // open service can be an I/O write's.
       if (strobes == '1 && data === latest) begin
+        carrier = io_write_expected(line) ? io_write_applies(line, data, strobes) : -1;
         tb_pass();
-        return -1;
+        return carrier;
       end
       if (atomics_pending.exists(line)) begin
         foreach (atomics_pending[line][index]) begin
