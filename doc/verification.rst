@@ -317,8 +317,41 @@ and fail when their target is missed.
        is its short form in ``make test``.
    * - ``io_odd_bursts``, ``coarse_ops``, ``ecc_walks``
      - Directed tests for covergroup bins: reserved burst types, sizes above
-       the bus and writes with no strobe, coarse Pointer entries meeting an
-       atomic and I/O requests, and errors found by the walks.
+       the bus and writes with no strobe, coarse Pointer entries meeting
+       Swap, CompareSwap, Max, an I/O read and both kinds of I/O write, an S
+       entry of one sharer meeting a full-line I/O write, and errors found
+       by the walks. The full set of coarse entries is checked in the
+       narrow array to share its hashed set.
+   * - ``region_freed``
+     - A CleanUnique or an Evict waits behind another agent's atomic or I/O
+       write that takes the line's only entry, so its region register frees.
+       The holder keeps that request's snoop back until its own request is
+       in. While it waits, another line takes the freed register, or takes
+       it and fills the last one, or nothing happens, so the CleanUnique
+       finds a miss, a widening or a reused register. It is served as
+       ReadUnique and the agent takes CompData, and the Evict gets Comp.
+       Both builds.
+   * - ``snoop_crossing``
+     - SnpShared from the error broadcast of a ReadShared crossing the
+       holder's Evict and its WriteBackFull, after a wide double-bit error
+       is injected into the line's entry, and an owner's Evict crossing the
+       SnpOnce of an I/O read. The holder keeps the snoop back until its
+       request is in. Both builds.
+   * - ``auto_victims``
+     - Automatic way control with occupancy far below LOW_WM x E while
+       loads into one full set take a victim every few hundred cycles for
+       three windows of 4,096 cycles. No way may drain. Once the loads stop,
+       the highest way must drain between 16 cycles before and 256 cycles
+       after the window has passed since the last BI snoop. Both builds.
+   * - ``dr21_drain_damaged``
+     - A wide double-bit error in the entry of a line that an agent holds
+       Modified, then a drain of its way by software, and in a second phase
+       automatic drains down to MIN_WAYS = 1 with the entry in the top way.
+       Each drain must put the damaged way's WAY_ENABLE bit back, set
+       WAY_DAMAGED and STATUS.WALK_DAMAGED, never power the way off, keep
+       the entry and its register, and automatic mode must not choose the
+       way again. Another agent then reads the line and gets the owner's
+       data (design review DR-21). Both builds.
 
 Seed sweep
 ==========

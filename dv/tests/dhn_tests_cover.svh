@@ -140,11 +140,27 @@
     end
   endtask
 
-  // A coarse Pointer entry (five holders) met by a far atomic, an I/O read and
-  // a full-line I/O write, and a set of coarse entries that must give up one
-  // of them as a clean victim
+  // A coarse Pointer entry (five holders) met by each kind of far atomic, an
+  // I/O read and both kinds of I/O write, an S entry of one sharer met by a
+  // full-line I/O write, and a set of coarse entries that must give up one of
+  // them as a clean victim
   task automatic make_coarse(line_t line);
     for (int agent = 0; agent < 5; agent++) load(agent, line);
+  endtask
+
+  task automatic coarse_atomic(line_t line, req_op_e op, bit signed_compare);
+    longint snoops_before;
+    longint applied = ref_model::atomics_applied;
+    logic [63:0] old_value;
+    make_coarse(line);
+    old_value = dhn_ref_pkg::atomic_old_value(shadow_line(line), 6'd16, 1'b1);
+    snoops_before = snp_flits_out;
+    push_atomic(5, line, 16, op, {$urandom, $urandom}, old_value, 1'b1, signed_compare);
+    settle();
+    tb_check(ref_model::atomics_applied == applied + 1, $sformatf("%s on a coarse entry did not take effect once",
+                                                                  op.name()));
+    tb_check(snp_flits_out - snoops_before >= 5, $sformatf("%s on a coarse entry sent %0d snoops", op.name(),
+                                                           snp_flits_out - snoops_before));
   endtask
 
   task automatic test_coarse_ops();
@@ -154,14 +170,18 @@
     logic [7:0] data[$];
     resp_err_e resp;
     longint snoops_before;
+    longint count_before;
+    longint bi_before;
+    int unsigned valid_ways = 0;
     line_data_t expected;
 
-    make_coarse(line);
-    snoops_before = snp_flits_out;
-    push_atomic(5, line, 0, ReqAtomicSwap, {$urandom, $urandom});
-    settle();
-    tb_check(snp_flits_out - snoops_before >= 5,
-             $sformatf("an atomic on a coarse entry sent %0d snoops", snp_flits_out - snoops_before));
+    if (!CFG.PointerDir) begin
+      tb_error("the coarse test needs the Pointer build");
+      return;
+    end
+    coarse_atomic(line, ReqAtomicSwap, 1'b0);
+    coarse_atomic(line, ReqAtomicCompare, 1'b0);
+    coarse_atomic(line, ReqAtomicMax, 1'b1);
 
     make_coarse(line);
     expected = memory_line(line);
@@ -178,13 +198,38 @@
     tb_check(snp_flits_out - snoops_before >= 5,
              $sformatf("a full-line I/O write on a coarse entry sent %0d snoops", snp_flits_out - snoops_before));
 
-    // Every way of the set coarse, then one more line
+    make_coarse(line);
+    snoops_before = snp_flits_out;
+    io_wait(io_write_submit(0, line, 8, 24), resp, data);
+    tb_check(resp == RespOkay, $sformatf("partial I/O write of a coarse line answered %0d", resp));
+    tb_check(snp_flits_out - snoops_before >= 5,
+             $sformatf("a partial I/O write on a coarse entry sent %0d snoops", snp_flits_out - snoops_before));
+
+    // The owner's Evict turns the O entry into S with the other agent alone
+    count_before = row_count("I/O full write S");
+    load(0, line);
+    load(1, line);
+    push_evict(0, line);
+    settle();
+    io_wait(io_write_submit(1, line, 0, LineBytes), resp, data);
+    tb_check(resp == RespOkay, $sformatf("full-line I/O write of a one-sharer line answered %0d", resp));
+    expect_row("I/O full write S", count_before);
+
+    // Every way of the set coarse, then one more line. The lines are placed
+    // through the set hash, so we check that they really share the set.
     repeat (CFG.NumWays) begin
       lines.push_back(fresh(set));
       make_coarse(lines[$]);
     end
+    foreach (lines[index]) valid_ways += u_invariants.narrow_valid(set, index);
+    tb_check(valid_ways == CFG.NumWays && plain_sets(lines) > 1,
+             $sformatf("%0d of %0d ways of set %0d valid, lines from %0d unhashed sets", valid_ways, CFG.NumWays, set,
+                       plain_sets(lines)));
     snoops_before = snp_flits_out;
+    bi_before = ref_model::bi_checked;
     load(6, fresh(set));
+    ref_model::close_finished_bi();
+    tb_check(ref_model::bi_checked > bi_before, $sformatf("a full set %0d of coarse entries gave up no victim", set));
     tb_check(snp_flits_out - snoops_before >= 5,
              $sformatf("a full set of coarse entries gave up a victim with %0d snoops", snp_flits_out - snoops_before));
     u_invariants.check("after the coarse flows");
