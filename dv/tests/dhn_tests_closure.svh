@@ -344,7 +344,7 @@
   // automatic mode. The drain must take the way's clean entries, put its
   // WAY_ENABLE bit back, leave the damaged entry and its register alone, and
   // the agent that holds the line Modified must still serve it afterwards.
-  localparam logic [ApbAddrW-1:0] RegWayDamaged = 12'h02C;
+  localparam logic [ApbAddrW-1:0] RegDamagedWays = 12'h02C;
   localparam logic [ApbDataW-1:0] StatusWalkDamaged = 32'h10;
   localparam logic [ApbDataW-1:0] StatusWalkBusy = StatusFlushBusy | StatusDrainBusy | StatusWayInitBusy;
 
@@ -397,7 +397,7 @@
     tb_check(data == AllWays, $sformatf("software drain of damaged way %0d: WAY_ENABLE %0h", way, data));
     apb_read(RegWayStatus, data);
     tb_check(data == AllWays, $sformatf("software drain of damaged way %0d: WAY_STATUS %08h", way, data));
-    apb_read(RegWayDamaged, data);
+    apb_read(RegDamagedWays, data);
     tb_check(data == (32'h1 << way), $sformatf("software drain of damaged way %0d: WAY_DAMAGED %0h", way, data));
     apb_read(RegStatus, data);
     tb_check((data & StatusWalkDamaged) != 0, $sformatf("software drain of damaged way %0d: STATUS %08h", way, data));
@@ -446,7 +446,7 @@
     apb_read(RegWayStatus, data);
     tb_check(data == (32'h1 << top_way), $sformatf("automatic drains over damaged way %0d: WAY_STATUS %08h", top_way,
                                                   data));
-    apb_read(RegWayDamaged, data);
+    apb_read(RegDamagedWays, data);
     tb_check(data == (32'h1 << top_way), $sformatf("automatic drains over damaged way %0d: WAY_DAMAGED %0h", top_way,
                                                   data));
     tb_check(powered_off_downward(top_way - 1, top_way) && dhn_tb_top.way_power_off[top_way] === 1'b0,
