@@ -75,14 +75,18 @@ SIM_MAKEFLAGS := -j $(VERILATOR_JOBS) $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT)) \
   $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
 
 # Under make -j the model's own make draws its jobs from the same pool rather
-# than adding VERILATOR_JOBS of its own, and each model is cut into
-# SIM_GROUPS files, so that a long top-level build can spread over the cores
-# that the unit builds leave idle.
-SIM_GROUPS ?= 8
+# than adding VERILATOR_JOBS of its own, so that a long top-level build can
+# spread over the cores that the unit builds leave idle.
 ifneq ($(filter -j%,$(MAKEFLAGS)),)
 SIM_MAKEFLAGS := $(filter-out -j $(VERILATOR_JOBS),$(SIM_MAKEFLAGS))
-SIM_FLAGS += --output-groups $(SIM_GROUPS)
 endif
+
+# Verilator would otherwise merge a model's files into as many as it has
+# build jobs. We keep every generated file on its own, with or without -j, so
+# that a model is built the same way by every make, and a one-line RTL change
+# recompiles only the few files whose text it changes (ccache hits the rest).
+SIM_GROUPS ?= 0
+SIM_FLAGS += --output-groups $(SIM_GROUPS)
 # An empty --MAKEFLAGS would take the next option as its value
 ifneq ($(strip $(SIM_MAKEFLAGS)),)
 SIM_FLAGS += --MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))"
@@ -185,7 +189,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Tests
 # Builds: a test compiles on its own unless it names a shared <test>_BUILD,
-# which is compiled once from the first test that names it
+# which is compiled once from the first test that names it. Each build and
+# each run leaves its user, system and wall seconds in build.time or run.time.
 build_of = $(or $($(1)_BUILD),$(1))
 SIM_BUILDS := $(sort $(foreach t,$(TESTS),$(call build_of,$(t))))
 first_test_of = $(firstword $(foreach t,$(TESTS),$(if $(filter $(1),$(call build_of,$(t))),$(t))))
@@ -194,11 +199,11 @@ define build_rule
 sim-$(1):
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/build_ok
-	@if $(VERILATOR) $(SIM_FLAGS) $(LINT_CONFIG) --Mdir $(BUILD_DIR)/$(1)/obj \
+	@TIMEFORMAT='%U %S %R'; { time if $(VERILATOR) $(SIM_FLAGS) $(LINT_CONFIG) --Mdir $(BUILD_DIR)/$(1)/obj \
 	    --top-module $$($(2)_TOP) $$($(2)_VFLAGS) $$($(2)_SOURCES) -o sim \
 	    > $(BUILD_DIR)/$(1)/build.log 2>&1; then \
 	  touch $(BUILD_DIR)/$(1)/build_ok; \
-	fi
+	fi; } 2> $(BUILD_DIR)/$(1)/build.time
 endef
 $(foreach b,$(SIM_BUILDS),$(eval $(call build_rule,$(b),$(call first_test_of,$(b)))))
 
@@ -206,11 +211,12 @@ define test_rule
 test-$(1): sim-$(2)
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/result $(BUILD_DIR)/$(1)/coverage.dat
-	@if [[ ! -f $(BUILD_DIR)/$(2)/build_ok ]]; then \
+	@TIMEFORMAT='%U %S %R'; \
+	if [[ ! -f $(BUILD_DIR)/$(2)/build_ok ]]; then \
 	  echo "FAIL $(1) (build, see $(BUILD_DIR)/$(2)/build.log)"; \
 	  echo FAIL > $(BUILD_DIR)/$(1)/result; \
-	elif ! (cd $(BUILD_DIR)/$(1) && timeout $$(or $$($(1)_TIMEOUT),600) $(abspath $(BUILD_DIR))/$(2)/obj/sim \
-	    $(SIM_ARGS) $$($(1)_ARGS) < /dev/null > run.log 2>&1); then \
+	elif ! { time (cd $(BUILD_DIR)/$(1) && timeout $$(or $$($(1)_TIMEOUT),600) $(abspath $(BUILD_DIR))/$(2)/obj/sim \
+	    $(SIM_ARGS) $$($(1)_ARGS) < /dev/null > run.log 2>&1); } 2> $(BUILD_DIR)/$(1)/run.time; then \
 	  echo "FAIL $(1) (simulation exit status, see $(BUILD_DIR)/$(1)/run.log)"; \
 	  echo FAIL > $(BUILD_DIR)/$(1)/result; \
 	elif ! grep -E "^[0-9]+ passed, [0-9]+ failed" $(BUILD_DIR)/$(1)/run.log | tail -1 \
@@ -228,8 +234,12 @@ $(foreach t,$(TESTS),$(eval $(call test_rule,$(t),$(call build_of,$(t)))))
 # issues in the README. They run and are reported, but do not fail the target.
 KNOWN_ISSUES := $(strip $(file < dv/known_issues.txt))
 
-# Top-level builds take longest, so under make -j they start first
-test: $(addprefix test-,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)))
+# Top-level builds take longest, so under make -j they start first. Among
+# their tests, those given a longer time-out run first, because the longest
+# of them bounds the whole target.
+LONG_TOP_TESTS = $(foreach t,$(filter top_%,$(TESTS)),$(if $($(t)_TIMEOUT),$(t)))
+test: $(addprefix test-,$(LONG_TOP_TESTS) $(filter-out $(LONG_TOP_TESTS),$(filter top_%,$(TESTS))) \
+  $(filter-out top_%,$(TESTS)))
 	@passed=0; failed=0; known=0; \
 	for t in $(TESTS); do \
 	  if [[ -f $(BUILD_DIR)/$$t/result && $$(cat $(BUILD_DIR)/$$t/result) == PASS ]]; then \

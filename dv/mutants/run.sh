@@ -255,12 +255,14 @@ run_one() {
   esac
 }
 
+# Each item leaves its user, system and wall seconds in <item>.time
 pool() {
+  local TIMEFORMAT='%U %S %R'
   for item in "$@"; do
     while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
       wait -n || true
     done
-    run_one "$item" &
+    { time run_one "$item" 2>&3; } 3>&2 2> "$out/${item/:/-}.time" &
   done
   wait
 }
@@ -272,11 +274,13 @@ if [[ ${#ids[@]} -eq 0 ]]; then
 fi
 
 # Unchanged copies first, because a test that fails as it is kills every
-# mutant. The mutants do not wait for them, since the summary below counts a
-# mutant of a failing test as an error.
+# mutant. A copy builds its test as make test does, so its build fills the
+# compiler cache, and a mutant then recompiles only the files its line
+# changes. The mutants wait for all of them for that reason.
 tests=$(for id in "${ids[@]}"; do cut -f7 <<< "${rows[$id]}"; done | grep -vx eqy | awk '!seen[$0]++' || true)
 # shellcheck disable=SC2046
-pool $(for test in $tests; do echo "base:$test"; done) "${ids[@]}"
+pool $(for test in $tests; do echo "base:$test"; done)
+pool "${ids[@]}"
 
 # Summary in table order
 killed=0 equivalent=0 survived=0 waived_count=0 failed=0 not_counted=0
