@@ -82,11 +82,13 @@ SIM_MAKEFLAGS := $(filter-out -j $(VERILATOR_JOBS),$(SIM_MAKEFLAGS))
 endif
 
 # Verilator would otherwise merge a model's files into as many as it has
-# build jobs. We keep every generated file on its own, with or without -j, so
-# that a model is built the same way by every make, and a one-line RTL change
-# recompiles only the few files whose text it changes (ccache hits the rest).
+# build jobs, and move variables between the model's header, which every file
+# includes, and the locals of functions as their uses change. We turn both
+# off, so that a one-line RTL change recompiles only the few files whose text
+# it changes and ccache serves the rest. Every make builds a model the same
+# way, with or without -j.
 SIM_GROUPS ?= 0
-SIM_FLAGS += --output-groups $(SIM_GROUPS)
+SIM_FLAGS += --output-groups $(SIM_GROUPS) -fno-localize
 # An empty --MAKEFLAGS would take the next option as its value
 ifneq ($(strip $(SIM_MAKEFLAGS)),)
 SIM_FLAGS += --MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))"
