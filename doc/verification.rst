@@ -651,8 +651,7 @@ about 4 to 5 minutes, and a memory, buffer or atomics row
 between half a minute and 2 minutes. The 21 simulated rows took 6,140 s of
 build and run time in all, and each eqy proof about 2 minutes. For
 comparison, ``make mutants`` took 328 s for the first 32 rows on an idle
-8-core machine. The four top-level rows are most of the new cost. We have
-not timed ``make mutants`` with the new rows on an idle machine.
+8-core machine. The four top-level rows are most of the new cost.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
 source comes from ``dv/mutants/seed``, so a draw can be repeated. A line is
@@ -685,34 +684,28 @@ testbenches of the common
 library, the region filter and victim selection have no cycle watchdog, so a
 mutant that hangs them ends as a time-out.
 
-Most of the time of a mutant goes into compiling its simulator, so the
-mutant builds differ from the test builds in three ways. The model's
-fast-path C++ is compiled at ``-O1`` (``MUTANT_OPT``) instead of Verilator's
-``-Os``. Each simulation gets ``+stop_on_fail``, which makes the testbench's
+Most of the time of a mutant goes into compiling its simulator, so a mutant
+copy builds its test exactly as ``make test`` builds it, with the same
+options and the same ``COVERAGE`` setting (CI gives ``COVERAGE=1`` to both).
+Verilator then writes the same C++ for every part of the model that the
+mutated line does not reach, and ccache serves those files from the test
+step's build, so only the few files that changed are compiled again (see
+Build time). The unchanged copies all run before the first mutant, so that
+their builds are in the cache even when no test step has run before. Each simulation gets ``+stop_on_fail``, which makes a unit testbench's
 ``check`` function end the run with ``$fatal`` at the first failed check, so
-a killed mutant does not run its test to the end. Mutants run ``nproc / 2``
-at a time (``MUTANT_JOBS``), each build compiling on two cores. Every build,
-test or mutant, goes through ccache when it is installed, which saves
-compiling Verilator's run-time library again in every build (a
-``common_fifo`` build takes 5 CPU seconds with it and 15 without).
+a killed mutant does not run its test to the end. The top-level testbench
+has no such switch, and a top-level row runs until its test ends or its
+watchdog fires. Rows run ``nproc`` at a time (``MUTANT_JOBS``), each build
+on two jobs, and ``run.sh`` leaves the user, system and wall seconds of each
+row in ``<row>.time`` beside the row's folder.
 
-The level was chosen on the region filter test, the longest unit test. Its
-fast path compiles in 131 CPU seconds at ``-Os``, 113 at ``-O1`` and 31 at
-``-O0``, and its simulation takes 37 CPU seconds at ``-Os`` and 88 at
-``-O0``. ``-O0`` would be cheaper still for this test, but the POC test ran
-about 18 times slower at ``-O0`` (111 s against 6 s, side by side on the
-same machine), which puts the longer baselines near the 600 s limit of a
-test, so we use ``-O1``. The test builds stay at ``-Os``. We have not
-measured whether ``-O1`` would shorten ``make test`` as a whole.
-
-We measured the change on the region filter's share of the table (its
-baseline and four mutants, one at a time, on a machine shared with other
-heavy jobs, so the wall-clock figures are loose). The four mutant builds
-took 361 s each on average against 497 s before, and a killed mutant now
-stops at its first failed check instead of running the 98 s test to the
-end. The whole share took 651 CPU seconds and 2,215 s against 812 CPU
-seconds and 4,211 s before, and m07, which ran past the 1,800 s limit
-before and counted as a time-out, is now killed at its first failed check.
+On the common library's three rows, after ``make test`` had built their
+tests, the three unchanged copies and the three mutants took 28 CPU seconds
+in all, against 83 for building and running the three tests, and 25 of the
+28 compiler calls were served by ccache. Before this, the mutant builds were compiled at
+``-O1`` with Verilator's own file merging, so they reused little beyond the
+run-time library, and ``make mutants`` took 1,373 s of the last
+2,668 s CI run on an idle 8-core machine.
 
 Far-atomics unit test
 =====================
@@ -1188,11 +1181,26 @@ before the change come from the tree just before it.
 
 Under ``make -j``, the make that Verilator runs for each model takes its
 jobs from the same pool as the outer make instead of ``VERILATOR_JOBS`` of
-its own, and Verilator groups each model into ``SIM_GROUPS`` (8) files, so
-that a top-level build can use the cores that the unit builds leave idle.
-The top-level tests come first in the list of ``make test``, so their
-builds start first. A plain ``make test`` compiles each model on
-``VERILATOR_JOBS`` (2) cores as before.
+its own, so that a top-level build can use the cores that the unit builds
+leave idle. The top-level tests come first in the list of ``make test``, so
+their builds start first, and the tests given a longer time-out come first
+among them. These are the two ``io_write_bi`` tests, whose runs of up to 4
+million cycles are the longest of the suite and bound the step on many
+cores. A plain ``make test`` compiles each model on ``VERILATOR_JOBS`` (2)
+cores.
+
+Every make builds a model the same way, with each generated file on its own
+(``--output-groups 0``) and every variable kept in the model's header
+(``-fno-localize``). Verilator would otherwise merge the files into as many
+as it has build jobs, and move a variable between the header and a
+function's locals when a change alters its uses. Every file includes the
+header, so either would make a one-line RTL change recompile the whole
+model. With both turned off, the I/O queue row m34 changes 2 of the 97
+generated files of the small Full-map model. With the merging alone turned
+off, it changed 7 files, the header among them, and the region filter row
+m04 changed 7 of 38. The mutants depend on this (see Mutation testing).
+Neither option changes a simulation, because Verilator draws each
+variable's random initial value from the variable's own name and scope.
 
 ``make test COVERAGE=1`` compiles the builds of the coverage tests with
 coverage on, and ``make coverage COVERAGE=1`` then merges and reports the
@@ -1206,11 +1214,54 @@ it. On 3 of the 8 cores of the shared machine, ``make -j3 test COVERAGE=1``
 took 1,466 s (2,880 CPU seconds), and ``make coverage COVERAGE=1`` after it
 took 4 s and gave the figures quoted in the README.
 
-Mutants run unit by unit in the order of ``MUTANT_UNITS``, the units with
-the most generated C++ first (region filter 16.9 MB, snoop-filter pipeline
+Mutants run unit by unit in the order of ``MUTANT_UNITS``. The I/O rows
+come first, because they build the small Full-map model, and then the units
+with the most generated C++ (region filter 16.9 MB, snoop-filter pipeline
 8.6 MB, memory master 8.3 MB, POC 7.5 MB, power and maintenance 5.1 MB), so
-that their long builds do not come last. The unchanged copies share the
-pool with the mutants instead of all finishing before the first mutant
-starts. The mutant builds are split like the test builds. A run of the
-common library's and the ALU's rows in this order killed all five mutants,
-but the time of ``make mutants`` as a whole has not been measured since.
+that their long builds do not come last. In CI the unchanged copies find
+every generated file of their tests in the cache that the test step filled,
+and each mutant compiles only what its line changes.
+
+The figures below were taken on the shared 8-core machine while seven other
+engineers' builds and a layout kept its load average between 20 and 40, so
+they are CPU seconds (user and system), which the load inflates less than
+wall time. The small Full-map build took 709 CPU seconds there against 247
+in the table above, so we take the load to inflate CPU time about
+threefold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Measurement
+     - CPU seconds
+   * - Small Full-map build from a clean folder, files merged into 8 groups
+     - 709
+   * - Verilator's front end alone on the same model
+     - 131
+   * - The two files that m34 changes, compiled at ``-Os``
+     - 6.5
+   * - The model's two precompiled headers
+     - 21
+   * - The smallest generated file with the precompiled header
+     - 0.8
+   * - The 57 runs of the small Full-map tests (``top_full_io_write_bi``
+       238, ``top_full_region_widen`` 39, every other run under 10)
+     - 404
+   * - ``victim_bi`` build and run with coverage
+     - 56
+   * - Its unchanged copy after that, and its seven mutants
+     - 5 and 9 to 44, 111 in all
+   * - The region filter's unchanged copy and m04, built the old way
+       (``-O1``, merged files)
+     - 364
+
+So the compile of the top-level models is most of ``make test``, and
+the runs are short beside it except the two ``io_write_bi`` tests. A
+top-level mutant now costs about the front end, the changed files and the
+link, instead of a whole model. Keeping every generated file on its own
+costs the precompiled header once per file, which adds about 150 CPU
+seconds to the small Full-map coverage build (197 files) under this load.
+In the ``victim_bi`` share, 107 of 128 compiler calls were served from the
+cache, and ``victim_bi`` killed all seven mutants as before (m69 by the
+assertion ``a_cost_exact``, the others by failed checks).

@@ -62,7 +62,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit, each listed by name in `dv/known_issues.txt`. Four of them (an atomic CompareSwap and Max on a coarse Pointer entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were hit by `top_ptr_coarse_ops` and the mixes before the set hash and the request queue were merged and are not hit since, which has not been looked into. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
 | Victims holding off a drain are not tested at the top level | none | Automatic shutdown waits 4,096 cycles without a victim before it drains a way. The `pm_full` unit test checks this, and `auto_ways` waits the window out, but no top-level test keeps victims coming and checks that no way drains. `measure_auto_ways_streaming` ran only before its last change. |
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
-| Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
+| Lint, test and elab may take over ten minutes | none | The last measured run took 1,221 s for the three steps on an idle 8-core machine, before the longest tests were moved to the front and the mutants were made to reuse the test builds. We estimate 9 to 11 minutes now, which has not been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
@@ -86,14 +86,26 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 make -j8 lint
 make -j8 test COVERAGE=1
 make -j8 elab
-make mutants
+make mutants COVERAGE=1
 make -j8 formal
 make coverage COVERAGE=1
 ```
 
-This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the time of each step. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing).
+This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check (`doc/verification.rst`, Build time and Mutation testing).
 
-The last run of `.ci/run` on a clean clone shared its 8-core machine with a layout and the seed sweep, so its step times (lint 28 s, test 2,473 s, elab 49 s, mutants 986 s, formal 38 s, coverage 6 s, 3,587 s in all) are far above what an idle machine gives. Its test step passed 103 tests, and its mutant step killed or proved equivalent every row but the waived m58. The run before the request queue, the CompAck table, the covergroups, the new proofs and the new mutant rows, on an otherwise idle machine, took 998 s in all (lint 20 s, test 575 s, elab 35 s, mutants 328 s, formal 33 s, coverage 3 s), and these additions lengthen the test, mutant and formal steps. The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), took 2,668 s. Since then every mutant is built like its test, so that it recompiles only the generated files that its line changes, and the longest tests start first. We could not measure the whole run again on an idle machine. A run on 2 cores (`taskset -c 0,1 .ci/run`) shared the machine with seven other engineers' builds and a layout, at a load average of 20 to 40, and had not finished its test step by the time this was written. Its lint step took about two minutes. The estimates below take the CPU seconds of single builds, runs and mutant rows measured under that load, divide them by three for the load (the small Full-map build took 709 CPU seconds against 247 on a quieter machine), and add the front ends and the longest run, which do not spread over cores.
+
+| Step | Idle, 8 cores, before | Estimate, idle, 8 cores | Estimate, idle, 2 cores |
+|---|---|---|---|
+| lint | 27 s | 27 s | 1 min |
+| test | 1,141 s | 7 to 9 min | 27 to 30 min |
+| elab | 53 s | 53 s | 1.5 min |
+| mutants | 1,373 s | 5 to 6 min | 15 to 17 min |
+| formal | 61 s | 1 min | 1 min |
+| coverage | 6 s | 6 s | 6 s |
+| total | 2,668 s | 15 to 18 min | 45 to 55 min |
+
+The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter, the region filter's counting invariant, the buffer's free list and accounting and the SECDED codec at the arrays' widths with SymbiYosys at small sizes, and checks the POC's line chains, the ingress's grant fairness and the atomics ALU against the specification's function to a stated depth, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
