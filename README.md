@@ -62,7 +62,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit, each listed by name in `dv/known_issues.txt`. Four of them (an atomic CompareSwap and Max on a coarse Pointer entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were hit by `top_ptr_coarse_ops` and the mixes before the set hash and the request queue were merged and are not hit since, which has not been looked into. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
 | Victims holding off a drain are not tested at the top level | none | Automatic shutdown waits 4,096 cycles without a victim before it drains a way. The `pm_full` unit test checks this, and `auto_ways` waits the window out, but no top-level test keeps victims coming and checks that no way drains. `measure_auto_ways_streaming` ran only before its last change. |
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
-| Lint, test and elab may take over ten minutes | none | The last measured run took 1,221 s for the three steps on an idle 8-core machine, before the longest tests were moved to the front and the mutants were made to reuse the test builds. We estimate 9 to 11 minutes now, which has not been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
+| Lint, test and elab may take over ten minutes | none | The last measured run took 1,221 s for the three steps on an idle 8-core machine, before the build changes. We estimate 8 to 10 minutes now, which has not been measured (Building and testing). The estimate assumes that the shipped-size runs (`top_full_tags_*`, `top_full_bandwidth_short`) are no longer than `top_full_io_write_bi`, which we did not time. Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
