@@ -49,7 +49,8 @@ SLANG_LINT := $(SLANG) -q -Werror -Wunassigned-variable
 #   fifo_basic_SOURCES := -f rtl/common.f dv/unit/common/tb_dhn_fifo.sv
 #   fifo_basic_VFLAGS := -GDepth=3           (optional Verilator options)
 #   fifo_basic_ARGS := +cycles=20000         (optional plusargs)
-#   fifo_basic_TIMEOUT := 1800               (optional, seconds of simulation)
+#   fifo_basic_TIMEOUT := 1800               (optional, seconds of simulation;
+#                                             top-level tests with one run first)
 #   fifo_basic_BUILD := fifo                 (optional, a build shared by tests)
 # A test passes when the simulation exits with status 0 and its last summary
 # line reads "N passed, 0 failed" with N above zero.
@@ -89,6 +90,7 @@ endif
 # way, with or without -j.
 SIM_GROUPS ?= 0
 SIM_FLAGS += --output-groups $(SIM_GROUPS) -fno-localize
+
 # An empty --MAKEFLAGS would take the next option as its value
 ifneq ($(strip $(SIM_MAKEFLAGS)),)
 SIM_FLAGS += --MAKEFLAGS "$(strip $(SIM_MAKEFLAGS))"
