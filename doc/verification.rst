@@ -691,20 +691,21 @@ Verilator then writes the same C++ for every part of the model that the
 mutated line does not reach, and ccache serves those files from the test
 step's build, so only the few files that changed are compiled again (see
 Build time). The unchanged copies all run before the first mutant, so that
-their builds are in the cache even when no test step has run before. Each simulation gets ``+stop_on_fail``, which makes a unit testbench's
-``check`` function end the run with ``$fatal`` at the first failed check, so
-a killed mutant does not run its test to the end. The top-level testbench
-has no such switch, and a top-level row runs until its test ends or its
-watchdog fires. Rows run ``nproc`` at a time (``MUTANT_JOBS``), each build
-on two jobs, and ``run.sh`` leaves the user, system and wall seconds of each
-row in ``<row>.time`` beside the row's folder.
+their builds are in the cache even when no test step has run before. Each
+simulation gets ``+stop_on_fail``, which makes a unit testbench's ``check``
+function end the run with ``$fatal`` at the first failed check, so a killed
+mutant does not run its test to the end. The top-level testbench has no such
+switch, and a top-level row runs until its test ends or its watchdog fires.
+Rows run ``nproc`` at a time (``MUTANT_JOBS``), each build on two jobs, and
+``run.sh`` leaves the user, system and wall seconds of each row in
+``<row>.time`` beside the row's folder.
 
 On the common library's three rows, after ``make test`` had built their
 tests, the three unchanged copies and the three mutants took 28 CPU seconds
 in all, against 83 for building and running the three tests, and 25 of the
-28 compiler calls were served by ccache. Before this, the mutant builds were compiled at
-``-O1`` with Verilator's own file merging, so they reused little beyond the
-run-time library, and ``make mutants`` took 1,373 s of the last
+28 compiler calls were served by ccache. Before this, the mutant builds were
+compiled at ``-O1`` with Verilator's own file merging, so they reused little
+beyond the run-time library, and ``make mutants`` took 1,373 s of the last
 2,668 s CI run on an idle 8-core machine.
 
 Far-atomics unit test
@@ -1196,11 +1197,12 @@ as it has build jobs, and move a variable between the header and a
 function's locals when a change alters its uses. Every file includes the
 header, so either would make a one-line RTL change recompile the whole
 model. With both turned off, the I/O queue row m34 changes 2 of the 97
-generated files of the small Full-map model. With the merging alone turned
-off, it changed 7 files, the header among them, and the region filter row
-m04 changed 7 of 38. The mutants depend on this (see Mutation testing).
-Neither option changes a simulation, because Verilator draws each
-variable's random initial value from the variable's own name and scope.
+generated files of the small Full-map model (without coverage). With the
+merging alone turned off, it changed 7 files, the header among them, and the
+region filter row m04 changed 7 of 38. The mutants depend on this (see
+Mutation testing). Neither option changes a simulation, because Verilator
+draws each variable's random initial value from the variable's own name and
+scope.
 
 ``make test COVERAGE=1`` compiles the builds of the coverage tests with
 coverage on, and ``make coverage COVERAGE=1`` then merges and reports the
@@ -1256,12 +1258,12 @@ threefold.
        (``-O1``, merged files)
      - 364
 
-So the compile of the top-level models is most of ``make test``, and
-the runs are short beside it except the two ``io_write_bi`` tests. A
-top-level mutant now costs about the front end, the changed files and the
-link, instead of a whole model. Keeping every generated file on its own
-costs the precompiled header once per file, which adds about 150 CPU
-seconds to the small Full-map coverage build (197 files) under this load.
-In the ``victim_bi`` share, 107 of 128 compiler calls were served from the
-cache, and ``victim_bi`` killed all seven mutants as before (m69 by the
-assertion ``a_cost_exact``, the others by failed checks).
+So compiling the top-level models is most of ``make test``, and the runs are
+short beside it except the two ``io_write_bi`` tests. A top-level mutant now
+costs about the front end, the changed files and the link, instead of a
+whole model. Keeping every generated file on its own costs the precompiled
+header once per file, which adds about 150 CPU seconds to the small Full-map
+coverage build (197 files) under this load. In the ``victim_bi`` share, 107
+of 128 compiler calls were served from the cache, and ``victim_bi`` killed
+all seven mutants as before (m69 by the assertion ``a_cost_exact``, the
+others by failed checks).
