@@ -1202,7 +1202,9 @@ merging alone turned off, it changed 7 files, the header among them, and the
 region filter row m04 changed 7 of 38. The mutants depend on this (see
 Mutation testing). Neither option changes a simulation, because Verilator
 draws each variable's random initial value from the variable's own name and
-scope.
+scope. The logs of ``victim_bi`` and of the three common library tests were
+the same line for line with ``-fno-localize`` and without it, and so were
+their build times within the scatter of the shared machine.
 
 ``make test COVERAGE=1`` compiles the builds of the coverage tests with
 coverage on, and ``make coverage COVERAGE=1`` then merges and reports the
