@@ -93,7 +93,7 @@ make coverage COVERAGE=1
 
 This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check (`doc/verification.rst`, Build time and Mutation testing).
 
-The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s, and its mutant step killed or proved equivalent every row of the table but the waived m58. Since then every mutant is built like its test, so that it recompiles only the generated files that its line changes, and the longest tests start first. We could not measure the whole run again on an idle machine. A run on 2 cores (`taskset -c 0,1 .ci/run`) shared the machine with seven other engineers' builds and a layout, at a load average of 20 to 40, and had not finished its test step by the time this was written. Its lint step took about two minutes. The estimates below take the CPU seconds of single builds, runs and mutant rows measured under that load, divide them by three for the load (the small Full-map build took 709 CPU seconds against 247 on a quieter machine), and add the front ends and the longest run, which do not spread over cores.
+The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s, and its mutant step killed or proved equivalent every row of the table but the waived m58. Since then every mutant is built like its test, so that it recompiles only the generated files that its line changes, and the longest tests start first. We could not measure the whole run again on an idle machine. A run on 2 cores (`taskset -c 0,1 .ci/run`) shared the machine with seven other engineers' builds and a layout, at a load average of 20 to 40. Its lint step took about two minutes, and we stopped it after 43 minutes, in which it had used 1,916 CPU seconds (three quarters of one core) and was still compiling the first two top-level builds. The estimates below take the CPU seconds of single builds, runs and mutant rows measured under that load, divide them by three for the load (the small Full-map build took 709 CPU seconds against 247 on a quieter machine), and add the front ends and the longest run, which do not spread over cores.
 
 | Step | Idle, 8 cores, before | Estimate, idle, 8 cores | Estimate, idle, 2 cores |
 |---|---|---|---|
