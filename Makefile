@@ -83,13 +83,13 @@ SIM_MAKEFLAGS := $(filter-out -j $(VERILATOR_JOBS),$(SIM_MAKEFLAGS))
 endif
 
 # Verilator would otherwise merge a model's files into as many as it has
-# build jobs, and move variables between the model's header, which every file
-# includes, and the locals of functions as their uses change. We turn both
-# off, so that a one-line RTL change recompiles only the few files whose text
-# it changes and ccache serves the rest. Every make builds a model the same
-# way, with or without -j.
+# build jobs. We keep every generated file on its own, so that a one-line RTL
+# change recompiles only the files whose text it changes and ccache serves the
+# rest. Every make builds a model the same way, with or without -j. Do not add
+# -fno-localize to keep the model's header stable as well, because with it the
+# I/O ports of the top-level tests stopped answering.
 SIM_GROUPS ?= 0
-SIM_FLAGS += --output-groups $(SIM_GROUPS) -fno-localize
+SIM_FLAGS += --output-groups $(SIM_GROUPS)
 
 # An empty --MAKEFLAGS would take the next option as its value
 ifneq ($(strip $(SIM_MAKEFLAGS)),)

@@ -735,16 +735,17 @@ copy builds its test exactly as ``make test`` builds it, with the same
 options and the same ``COVERAGE`` setting (CI gives ``COVERAGE=1`` to both).
 Verilator then writes the same C++ for every part of the model that the
 mutated line does not reach, and ccache serves those files from the test
-step's build, so only the few files that changed are compiled again (see
-Build time). The unchanged copies all run before the first mutant, so that
-their builds are in the cache even when no test step has run before. Each
-simulation gets ``+stop_on_fail``, which makes a unit testbench's ``check``
-function end the run with ``$fatal`` at the first failed check, so a killed
-mutant does not run its test to the end. The top-level testbench has no such
-switch, and a top-level row runs until its test ends or its watchdog fires.
-Rows run ``nproc`` at a time (``MUTANT_JOBS``), each build on two jobs, and
-``run.sh`` leaves the user, system and wall seconds of each row in
-``<row>.time`` beside the row's folder.
+step's build, so only the few files that changed are compiled again. A
+top-level row gains little from this (see Build time). The unchanged copies
+all run before the first mutant, so that their builds are in the cache even
+when no test step has run before. Each simulation gets ``+stop_on_fail``,
+which makes a unit testbench's ``check`` function end the run with
+``$fatal`` at the first failed check, so a killed mutant does not run its
+test to the end. The top-level testbench has no such switch, and a top-level
+row runs until its test ends or its watchdog fires. Rows run ``nproc`` at a
+time (``MUTANT_JOBS``), each build on two jobs, and ``run.sh`` leaves the
+user, system and wall seconds of each row in ``<row>.time`` beside the row's
+folder.
 
 On the common library's three rows, after ``make test`` had built their
 tests, the three unchanged copies and the three mutants took 28 CPU seconds
@@ -1237,20 +1238,20 @@ cores. A plain ``make test`` compiles each model on ``VERILATOR_JOBS`` (2)
 cores.
 
 Every make builds a model the same way, with each generated file on its own
-(``--output-groups 0``) and every variable kept in the model's header
-(``-fno-localize``). Verilator would otherwise merge the files into as many
-as it has build jobs, and move a variable between the header and a
-function's locals when a change alters its uses. Every file includes the
-header, so either would make a one-line RTL change recompile the whole
-model. With both turned off, the I/O queue row m34 changes 2 of the 97
-generated files of the small Full-map model (without coverage). With the
-merging alone turned off, it changed 7 files, the header among them, and the
-region filter row m04 changed 7 of 38. The mutants depend on this (see
-Mutation testing). Neither option changes a simulation, because Verilator
-draws each variable's random initial value from the variable's own name and
-scope. The logs of ``victim_bi`` and of the three common library tests were
-the same line for line with ``-fno-localize`` and without it, and so were
-their build times within the scatter of the shared machine.
+(``--output-groups 0``). Verilator would otherwise merge the files into as
+many as it has build jobs, and a one-line RTL change would recompile a whole
+merged file. The region filter row m04 changes 7 of the 38 generated files
+of its model. A top-level row gains little, because Verilator moves a
+variable between the model's header and a function's locals when a change
+alters its uses, and every file includes the header. The I/O queue row m34
+changes 7 of the 97 files of the small Full-map model (without coverage),
+the header among them, so it compiles nearly the whole model again. Keeping
+every variable in the header (``-fno-localize``) left m34 with 2 changed
+files, but in that build the I/O ports of the small Full-map model answered
+no request, and ``top_full_mix``, ``top_full_reset_traffic``,
+``top_full_io_bursts`` and ``top_full_clock_gates_units`` failed on their
+progress checks and watchdogs, so we do not use it. The mutants depend on
+the separate files (see Mutation testing).
 
 ``make test COVERAGE=1`` compiles the builds of the coverage tests with
 coverage on, and ``make coverage COVERAGE=1`` then merges and reports the
@@ -1289,8 +1290,6 @@ threefold.
      - 709
    * - Verilator's front end alone on the same model
      - 131
-   * - The two files that m34 changes, compiled at ``-Os``
-     - 6.5
    * - The model's two precompiled headers
      - 21
    * - The smallest generated file with the precompiled header
@@ -1307,11 +1306,10 @@ threefold.
      - 364
 
 So compiling the top-level models is most of ``make test``, and the runs are
-short beside it except the two ``io_write_bi`` tests. A top-level mutant now
-costs about the front end, the changed files and the link, instead of a
-whole model. Keeping every generated file on its own costs the precompiled
-header once per file, which adds about 150 CPU seconds to the small Full-map
-coverage build (197 files) under this load. In the ``victim_bi`` share, 107
-of 128 compiler calls were served from the cache, and ``victim_bi`` killed
-all seven mutants as before (m69 by the assertion ``a_cost_exact``, the
-others by failed checks).
+short beside it except the two ``io_write_bi`` tests. A top-level mutant
+still compiles nearly a whole model. Keeping every generated file on its own
+costs the precompiled header once per file, which adds about 150 CPU seconds
+to the small Full-map coverage build (197 files) under this load. In the
+``victim_bi`` share, 107 of 128 compiler calls were served from the cache,
+and ``victim_bi`` killed all seven mutants as before (m69 by the assertion
+``a_cost_exact``, the others by failed checks).

@@ -93,17 +93,17 @@ make coverage COVERAGE=1
 
 This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check (`doc/verification.rst`, Build time and Mutation testing).
 
-The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s, and its mutant step killed or proved equivalent every row of the table but the waived m58. Since then every mutant is built like its test, so that it recompiles only the generated files that its line changes, and the longest tests start first. We could not measure the whole run again on an idle machine. A run on 2 cores (`taskset -c 0,1 .ci/run`) shared the machine with seven other engineers' builds and a layout, at a load average of 20 to 40. Its lint step took about two minutes, and we stopped it after 43 minutes, in which it had used 1,916 CPU seconds (three quarters of one core) and was still compiling the first two top-level builds. The estimates below take the CPU seconds of single builds, runs and mutant rows measured under that load, divide them by three for the load (the small Full-map build took 709 CPU seconds against 247 on a quieter machine), and add the front ends and the longest run, which do not spread over cores.
+The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s, and its mutant step killed or proved equivalent every row of the table but the waived m58. Since then every mutant is built like its test, so that a unit mutant recompiles only the generated files that its line changes, and the longest tests start first. We could not measure the whole run again on an idle machine. A run on 2 cores (`taskset -c 0,1 .ci/run`) shared the machine with seven other engineers' builds and a layout, at a load average of 20 to 40. Its lint step took about two minutes, and we stopped it after 43 minutes, in which it had used 1,916 CPU seconds (three quarters of one core) and was still compiling the first two top-level builds. The estimates below take the CPU seconds of single builds, runs and mutant rows measured under that load, divide them by three for the load (the small Full-map build took 709 CPU seconds against 247 on a quieter machine), and add the front ends and the longest run, which do not spread over cores.
 
 | Step | Idle, 8 cores, before | Estimate, idle, 8 cores | Estimate, idle, 2 cores |
 |---|---|---|---|
 | lint | 27 s | 27 s | 1 min |
 | test | 1,141 s | 7 to 9 min | 27 to 30 min |
 | elab | 53 s | 53 s | 1.5 min |
-| mutants | 1,373 s | 5 to 6 min | 15 to 17 min |
+| mutants | 1,373 s | 6 to 8 min | 25 to 30 min |
 | formal | 61 s | 1 min | 1 min |
 | coverage | 6 s | 6 s | 6 s |
-| total | 2,668 s | 15 to 18 min | 45 to 55 min |
+| total | 2,668 s | 16 to 20 min | 55 to 65 min |
 
 The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
