@@ -1244,7 +1244,7 @@ merged file. The region filter row m04 changes 7 of the 38 generated files
 of its model. A top-level row gains little, because Verilator moves a
 variable between the model's header and a function's locals when a change
 alters its uses, and every file includes the header. The I/O queue row m34
-changes 7 of the 97 files of the small Full-map model (without coverage),
+changes 7 of the 96 files of the small Full-map model (without coverage),
 the header among them, so it compiles nearly the whole model again. Keeping
 every variable in the header (``-fno-localize``) left m34 with 2 changed
 files, but in that build the I/O ports of the small Full-map model answered
