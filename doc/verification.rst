@@ -1251,7 +1251,11 @@ files, but in that build the I/O ports of the small Full-map model answered
 no request, and ``top_full_mix``, ``top_full_reset_traffic``,
 ``top_full_io_bursts`` and ``top_full_clock_gates_units`` failed on their
 progress checks and watchdogs, so we do not use it. The mutants depend on
-the separate files (see Mutation testing).
+the separate files (see Mutation testing). Keeping the files apart changes
+no simulation. The logs of ``top_full_mix``, ``top_full_reset_traffic``,
+``top_full_io_bursts``, ``top_full_clock_gates_units`` and
+``top_full_flows_read`` were the same line for line as from the build with 8
+merged files.
 
 ``make test COVERAGE=1`` compiles the builds of the coverage tests with
 coverage on, and ``make coverage COVERAGE=1`` then merges and reports the
