@@ -63,7 +63,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
 | A drain over a damaged wide entry does not end as specified | `top_full_dr21_drain_damaged`, `top_ptr_dr21_drain_damaged` | The specification (Way power) now asks that a drain that cannot empty a way because of a damaged wide entry set the way's WAY_ENABLE bit again, record the way in WAY_DAMAGED and end with STATUS.WALK_DAMAGED set, and that automatic mode never choose that way again until a reset (design review DR-21). The RTL on main predates this. After a software drain of the damaged way, WAY_ENABLE keeps the bit clear and WAY_STATUS shows the way draining while STATUS.DRAIN_BUSY reads 0, and WAY_DAMAGED answers PSLVERR. In automatic mode with MIN_WAYS = 1 the controller passes over the damaged way and drains all the others (WAY_ENABLE 0x1 where 0x8 is expected). The line's data and the invariants were right in both phases, because the damaged way was never powered off. Both tests pass (417 and 429 checks) on the RTL change that implements the rule, which has not reached main yet. |
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
-| Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
+| Lint, test and elab may take over ten minutes | none | The last measured run took 1,221 s for the three steps on an idle 8-core machine, before the build changes. We estimate 8 to 10 minutes now, which has not been measured (Building and testing). The estimate assumes that the shipped-size runs (`top_full_tags_*`, `top_full_bandwidth_short`) are no longer than `top_full_io_write_bi`, which we did not time. Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
@@ -87,14 +87,26 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 make -j8 lint
 make -j8 test COVERAGE=1
 make -j8 elab
-make mutants
+make mutants COVERAGE=1
 make -j8 formal
 make coverage COVERAGE=1
 ```
 
-This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the time of each step. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. Mutant builds compile at `-O1` through ccache and stop at the first failed check, which cut the region filter's mutant builds by about a quarter in our measurement (`doc/verification.rst`, Mutation testing).
+This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check (`doc/verification.rst`, Build time and Mutation testing).
 
-The last run of `.ci/run` on a clean clone shared its 8-core machine with a layout and the seed sweep, so its step times (lint 28 s, test 2,473 s, elab 49 s, mutants 986 s, formal 38 s, coverage 6 s, 3,587 s in all) are far above what an idle machine gives. Its test step passed 103 tests, and its mutant step killed or proved equivalent every row but the waived m58. The run before the request queue, the CompAck table, the covergroups, the new proofs and the new mutant rows, on an otherwise idle machine, took 998 s in all (lint 20 s, test 575 s, elab 35 s, mutants 328 s, formal 33 s, coverage 3 s), and these additions lengthen the test, mutant and formal steps. The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s, and its mutant step killed or proved equivalent every row of the table but the waived m58. Since then every mutant is built like its test, so that a unit mutant recompiles only the generated files that its line changes, and the longest tests start first. We could not measure the whole run again on an idle machine. A run on 2 cores (`taskset -c 0,1 .ci/run`) shared the machine with seven other engineers' builds and a layout, at a load average of 20 to 40. Its lint step took about two minutes, and we stopped it after 43 minutes, in which it had used 1,916 CPU seconds (three quarters of one core) and was still compiling the first two top-level builds. The estimates below take the CPU seconds of single builds, runs and mutant rows measured under that load, divide them by three for the load (the small Full-map build took 709 CPU seconds against 247 on a quieter machine), and add the front ends and the longest run, which do not spread over cores.
+
+| Step | Idle, 8 cores, before | Estimate, idle, 8 cores | Estimate, idle, 2 cores |
+|---|---|---|---|
+| lint | 27 s | 27 s | 1 min |
+| test | 1,141 s | 7 to 9 min | 27 to 30 min |
+| elab | 53 s | 53 s | 1.5 min |
+| mutants | 1,373 s | 6 to 8 min | 25 to 30 min |
+| formal | 61 s | 1 min | 1 min |
+| coverage | 6 s | 6 s | 6 s |
+| total | 2,668 s | 16 to 20 min | 55 to 65 min |
+
+The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter, the region filter's counting invariant, the buffer's free list and accounting and the SECDED codec at the arrays' widths with SymbiYosys at small sizes, and checks the POC's line chains, the ingress's grant fairness and the atomics ALU against the specification's function to a stated depth, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
