@@ -1304,6 +1304,14 @@ O entry. Otherwise any holders form an S entry. With no holder no entry is
 written. WriteBackFull and Evict write nothing. Later requests for that line
 hit the exact entry and take the normal flows.
 
+A flush or drain walk that meets a damaged way cannot tell which line it
+holds, so it keeps the entry valid, sends no snoop for it and decrements no
+region register. A count that leaks this way only keeps its register from
+freeing, whereas a wrong decrement could free a register that still covers
+a held line. The walk moves every other entry as usual, records the way in
+WAY_DAMAGED and ends with STATUS.WALK_DAMAGED set. `Way power`_ gives what
+happens to the way afterwards.
+
 Memory errors
 -------------
 
@@ -1415,9 +1423,28 @@ synchronizer, the walk engine writes invalid entries into that way in every
 set (NumSets/NumBanks cycles, 1,024 at full size). The way takes no reads,
 writes or allocations from the power-off until that walk ends. Setting the
 bit of a way that is still draining stops the drain, and the way takes
-allocations again with the entries it still holds. A damaged entry cannot be
-drained, so a way that holds one stays in WAY_STATUS.DRAINING and is never
-powered off.
+allocations again with the entries it still holds.
+
+A drain cannot empty a way that holds a damaged entry. When the drain walk
+has passed every set, the slice sets that way's WAY_ENABLE bit again, and the
+way takes allocations with the entries it still holds, as if software had set
+the bit during the drain. It is not powered off, and no way init walk runs
+over it, so the damaged entry stays valid and keeps covering its lines. The
+way's WAY_DAMAGED bit is set, and the walk ends with STATUS.WALK_DAMAGED set.
+The other ways of the same drain end as usual. STATUS.DRAIN_BUSY clears only
+after the way is back in WAY_STATUS.ENABLED, so software that reads
+DRAIN_BUSY = 0 finds WAY_ENABLE, WAY_STATUS, WAY_DAMAGED and
+STATUS.WALK_DAMAGED already updated. If software writes WAY_ENABLE in the
+cycle in which the slice sets the bit again, the bit is set after the write.
+Software may clear the bit again, and the drain then runs and ends the same
+way.
+
+For example, suppose way 15 holds a damaged entry and 40 clean ones, and
+software writes 0x7FFF to WAY_ENABLE. The drain back-invalidates the 40
+clean entries, WAY_ENABLE reads 0xFFFF again, WAY_STATUS reads 0x0000FFFF,
+WAY_DAMAGED reads 0x8000 and STATUS.WALK_DAMAGED is 1. An agent that held
+the damaged entry's line still holds it, and a later request for that line
+takes the damaged-entry flow of `Filter ECC`_.
 
 A flush walk back-invalidates every valid entry of every enabled or draining
 way, except damaged entries, and comes back to entries whose line has a
@@ -1425,8 +1452,11 @@ request in progress by the same rule as a drain. Traffic goes on meanwhile,
 so entries created behind the walk stay. STATUS.FLUSH_BUSY clears, and
 IRQ_STATUS.FLUSH_DONE is set, when the walk has passed every set and its BI
 entries have completed. With no traffic the directory then holds no valid
-entry except damaged ones, every region count is zero and every region
-register is free.
+entry except damaged ones, every region register that no damaged entry
+points to is free, and the registers that damaged entries point to keep one
+count for each of them. A flush that met a damaged entry sets its way's
+WAY_DAMAGED bit and ends with STATUS.WALK_DAMAGED set, and its ways keep
+taking allocations throughout.
 
 The walks (init, flush, drain and way init) run one at a time, in the order
 they were asked for. Drains asked for by one write to WAY_ENABLE form one
@@ -1436,12 +1466,14 @@ write while CTRL.AUTO_WAYS is set.
 
 In automatic mode (CTRL.AUTO_WAYS = 1) the controller acts whenever no walk
 is running or queued and every way is where WAY_ENABLE puts it, so no way is
-draining or waiting for power-good. A way held by a damaged entry counts as
-being where a clear bit puts it. Let E be the number of set bits of
+draining or waiting for power-good. Let E be the number of set bits of
 WAY_ENABLE and N the value of OCCUPANCY. If N < LOW_WM x E, E > MIN_WAYS,
-and no allocation has taken a victim in the last 4,096 cycles, it clears the
-highest set bit of WAY_ENABLE. Otherwise, if N > HIGH_WM x E
-and E < NumWays, it sets the lowest clear bit. Values of MIN_WAYS below 1 act as 1. LOW_WM and HIGH_WM are thus
+no allocation has taken a victim in the last 4,096 cycles, and some set bit
+of WAY_ENABLE has its WAY_DAMAGED bit clear, it clears the highest such
+bit. Otherwise, if N > HIGH_WM x E
+and E < NumWays, it sets the lowest clear bit. A way in WAY_DAMAGED is
+therefore never chosen for draining again until a reset, though it still
+counts in E. Values of MIN_WAYS below 1 act as 1. LOW_WM and HIGH_WM are thus
 entries per enabled way, and software must keep LOW_WM below HIGH_WM. For
 example, with LOW_WM = 10, HIGH_WM = 20 and MIN_WAYS = 12, an occupancy of 100
 drains ways 15, 14, 13 and 12 one after the other. An occupancy of 241 then
@@ -1515,6 +1547,11 @@ outside the map get PSLVERR.
      - RO
      - 0
      - Power-off outputs and synchronized power-good inputs
+   * - 0x02C
+     - WAY_DAMAGED
+     - RO
+     - 0
+     - Ways in which a walk found a damaged entry
    * - 0x030
      - LOW_WM
      - RW
@@ -1696,6 +1733,13 @@ write clears the register).
      - 3
      - RO
      - A powered-on way is waiting for power-good or being initialized.
+   * - STATUS
+     - WALK_DAMAGED
+     - 4
+     - RO
+     - The last flush or drain walk to end left a damaged entry in place.
+       Written at the end of every flush or drain walk, before its
+       FLUSH_BUSY or DRAIN_BUSY clears, and cleared by reset.
    * - WAY_ENABLE
      - WAYS
      - NumWays-1:0
@@ -1710,7 +1754,8 @@ write clears the register).
      - DRAINING
      - 31:16
      - RO
-     - Way is draining, or drained but held by a damaged entry.
+     - Way is draining or queued for a drain, or drained and waiting for
+       the end of its walk.
    * - WAY_POWER
      - POWER_OFF
      - 15:0
@@ -1721,6 +1766,13 @@ write clears the register).
      - 31:16
      - RO
      - ``way_power_good_i`` after its synchronizer.
+   * - WAY_DAMAGED
+     - WAYS
+     - 15:0
+     - RO
+     - Bit *w* is set when a flush or drain walk meets a damaged entry in way
+       *w*, and only a reset clears it. A damaged entry that only requests
+       have met does not set it.
    * - LOW_WM
      - VALUE
      - 15:0

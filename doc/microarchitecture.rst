@@ -334,7 +334,9 @@ when a BI entry completes for a victim, drain or flush entry. A victim's
 count is therefore still held while its BI runs, so its line stays covered.
 The invariant is that each count equals the directory entries plus the active
 BI entries that point to the register, and every such entry's line is covered
-by it. A damaged way keeps its count until the next reset.
+by it. A damaged way keeps its count until the next reset, so with damaged
+entries present a count can only be higher than the invariant says, by at
+most one for each damaged entry, and never lower.
 
 Filtering as measured
 ---------------------
@@ -803,8 +805,16 @@ damaged ways. The engine sorts each result into one of two small queues:
 The sweep sends set 0 to NumSets - 1 when neither queue has a set to send.
 Passes in flight plus sets in both queues never exceed eight, so a returning
 pass always finds room. A sweep that meets eight held sets stops until a
-round has cleared some of them. Damaged ways are never retried. A flush goes
-past them, and a drain that found one leaves its way in WAY_STATUS.DRAINING.
+round has cleared some of them.
+
+A damaged way is never movable, because F4 flags its double error and F5
+builds the walk's move from the movable ways only, so no BI entry is made
+for it and no decrement can follow. F5 reports it in the damaged vector
+instead, the engine does not retry it, and it ORs every damaged vector of the
+walk into one mask, which it hands to way control together with the
+passes-done pulse. We leave the entry where it is on purpose. Its line is
+unknown, so any snoop or decrement would be a guess, and a guess that frees
+the wrong register lets a later request of a held line skip the directory.
 
 A set with k movable entries therefore takes k passes, and a flush of a full
 directory is limited by the BI tracker rather than by the walk: eight entries
@@ -845,8 +855,9 @@ writes.
    * - Draining
      - Its drain walk is running. Setting its bit again returns it to On.
    * - Held
-     - The drain found a damaged entry. The way stays readable and never
-       powers off.
+     - The drain found a damaged entry. The way stays readable and takes no
+       allocations for the two or three cycles until its WAY_ENABLE bit is
+       set again, then goes to On.
    * - Fenced
      - The drain has moved every entry out. The way is closed and waits for
        the end of the walk.
@@ -864,6 +875,19 @@ behind, which the narrow rebuild after an uncorrectable error would later
 trust, so a returning way is written only after power-good. ECC errors are
 acted on only in ways whose narrow valid bit is set, except while the narrow
 word itself is being rebuilt, so a powered-off way never raises one.
+
+A drain that ends with a way in the damaged mask sends that way to Held
+rather than Fenced. Held asks the register block to set the way's WAY_ENABLE
+bit, and the way returns to On through the usual path for a bit that is set
+during a drain, with all its entries and without a way init walk. Writing
+invalid entries over it would erase the damaged entry while its agent may
+still hold the line, and another agent's ReadUnique would then miss and be
+granted the line from memory. Way control counts Held as busy in STATUS.DRAIN_BUSY and as unsettled
+for the automatic controller, so neither software nor the controller sees
+the way half returned. At the same passes-done pulse the register block
+ORs the mask into WAY_DAMAGED and writes STATUS.WALK_DAMAGED, for a flush as
+well as a drain. Both are reset only by ``rst_ni``, whose init walk is the
+only thing that clears a damaged word.
 
 Walk requests wait in one slot per way and one for the flush. An age matrix
 records, for each waiting slot, which other slots were already waiting when
@@ -894,6 +918,13 @@ F5 reports each victim it moves in ``pipe_event_t.victim``, which clears a
 13-bit counter in ``dhn_pm_auto``, and the counter saturates at the window.
 It leaves reset full, because no allocation has taken a victim yet, so an
 idle slice drains as before. Adding ways is not held back by victims.
+
+The controller picks the highest way that is enabled and not in WAY_DAMAGED.
+Without that mask a way with a damaged entry would be chosen again at once,
+since the failed drain puts its bit back and occupancy stays low, and the
+controller would drain it over and over. A way in the mask still counts
+toward E and MIN_WAYS, and when every enabled way is in it the controller
+drains nothing.
 
 Clock gates
 -----------
