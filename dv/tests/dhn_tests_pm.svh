@@ -3,6 +3,7 @@
 
   localparam logic [ApbAddrW-1:0] RegBuild0 = 12'h004;
   localparam logic [ApbAddrW-1:0] RegBuild1 = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegWayDamaged = 12'h02C;
   localparam logic [ApbAddrW-1:0] RegLowWm = 12'h030;
   localparam logic [ApbAddrW-1:0] RegHighWm = 12'h034;
   localparam logic [ApbAddrW-1:0] RegMinWays = 12'h038;
@@ -63,6 +64,7 @@
     map.push_back('{"WAY_ENABLE", RegWayEnable, AccessRw, AllWays, AllWays});
     map.push_back('{"WAY_STATUS", RegWayStatus, AccessRo, 32'h0, 32'h0});
     map.push_back('{"WAY_POWER", RegWayPower, AccessRo, 32'h0, 32'h0});
+    map.push_back('{"WAY_DAMAGED", RegWayDamaged, AccessRo, 32'h0, 32'h0});
     map.push_back('{"LOW_WM", RegLowWm, AccessRw, 32'h0, 32'hFFFF});
     map.push_back('{"HIGH_WM", RegHighWm, AccessRw, 32'hFFFF, 32'hFFFF});
     map.push_back('{"MIN_WAYS", RegMinWays, AccessRw, 32'h1, 32'h1F});

@@ -120,6 +120,10 @@ module dhn_pm #(
   logic [MinWaysW-1:0] min_ways;
   logic [NumWays-1:0] auto_clear;
   logic [NumWays-1:0] auto_set;
+  logic [NumWays-1:0] way_restore;
+  logic passes_done;
+  logic [NumWays-1:0] damaged;
+  logic [NumWays-1:0] way_damaged;
   logic [NumWays-1:0] status_enabled;
   logic [NumWays-1:0] status_draining;
   logic counter_freeze;
@@ -155,6 +159,10 @@ module dhn_pm #(
       .min_ways_o      (min_ways),
       .auto_clear_i    (auto_clear),
       .auto_set_i      (auto_set),
+      .way_restore_i   (way_restore),
+      .passes_done_i   (passes_done),
+      .walk_damaged_i  (damaged),
+      .way_damaged_o   (way_damaged),
       .init_done_i     (init_done_o),
       .flush_busy_i    (flush_busy),
       .flush_done_i    (flush_done),
@@ -188,8 +196,6 @@ module dhn_pm #(
   logic [NumWays-1:0] start_ways;
   logic start_ready;
   logic [NumWays-1:0] pass_ways;
-  logic passes_done;
-  logic [NumWays-1:0] damaged;
   logic walk_done;
 
   // Pass results and the tracker's free flag come out of F5 logic, so they
@@ -278,6 +284,7 @@ module dhn_pm #(
       .passes_done_i    (passes_done),
       .damaged_i        (damaged),
       .walk_done_i      (walk_done),
+      .way_restore_o    (way_restore),
       .way_enable_o     (way_enable_o),
       .way_draining_o   (way_draining_o),
       .way_power_off_o  (way_power_off_o),
@@ -304,6 +311,7 @@ module dhn_pm #(
       .auto_i     (auto_ways),
       .settled_i  (settled),
       .want_i     (way_want),
+      .damaged_i  (way_damaged),
       .occupancy_i(occupancy),
       .low_wm_i   (low_wm),
       .high_wm_i  (high_wm),

@@ -1,10 +1,11 @@
 // Automatic way control. While the ways are settled and no flush is in
-// progress, it drains the highest enabled way when occupancy falls below
-// LOW_WM entries per enabled way and no allocation has taken a victim for
-// VictimWindow cycles, and enables the lowest disabled way when occupancy
-// rises above HIGH_WM entries per enabled way. The two limits are registered
-// products, one cycle behind WAY_ENABLE, which is harmless because the ways
-// stay unsettled for many cycles after every change.
+// progress, it drains the highest enabled way that no walk has found damaged
+// when occupancy falls below LOW_WM entries per enabled way and no
+// allocation has taken a victim for VictimWindow cycles, and it enables the
+// lowest disabled way when occupancy rises above HIGH_WM entries per enabled
+// way. The two limits are registered products, one cycle behind WAY_ENABLE,
+// which is harmless because the ways stay unsettled for many cycles after
+// every change.
 module dhn_pm_auto #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned NumWays = CFG.NumWays,
@@ -17,6 +18,7 @@ module dhn_pm_auto #(
     input logic auto_i,
     input logic settled_i,
     input logic [NumWays-1:0] want_i,
+    input logic [NumWays-1:0] damaged_i,
     input logic [OccupancyW-1:0] occupancy_i,
     input logic [WmW-1:0] low_wm_i,
     input logic [WmW-1:0] high_wm_i,
@@ -71,6 +73,12 @@ module dhn_pm_auto #(
 
   assign quiet = quiet_q == WindowFull;
 
+  // Drain candidates. A way that a walk found damaged would come straight
+  // back from its drain, so it is never picked again.
+  logic [NumWays-1:0] drainable;
+
+  assign drainable = want_i & ~damaged_i;
+
   // Decision
   logic below;
   logic above;
@@ -80,10 +88,10 @@ module dhn_pm_auto #(
   assign below = CompareW'(occupancy_i) < CompareW'(low_limit_q);
   assign above = CompareW'(occupancy_i) > CompareW'(high_limit_q);
   assign shrink = auto_i && settled_i && below && quiet && MinWaysW'(enabled) > min_ways
-      && enabled > CountW'(1);
+      && enabled > CountW'(1) && drainable != '0;
   assign grow = auto_i && settled_i && !shrink && above && enabled < CountW'(NumWays);
 
-  // Highest enabled and lowest disabled way
+  // Highest drainable and lowest disabled way
   logic [NumWays-1:0] highest;
   logic [NumWays-1:0] lowest;
   logic [NumWays-1:0] above_mask;
@@ -92,9 +100,9 @@ module dhn_pm_auto #(
   always_comb begin
     above_mask = '0;
     below_mask = '0;
-    for (int w = NumWays - 2; w >= 0; w--) above_mask[w] = above_mask[w+1] || want_i[w+1];
+    for (int w = NumWays - 2; w >= 0; w--) above_mask[w] = above_mask[w+1] || drainable[w+1];
     for (int unsigned w = 1; w < NumWays; w++) below_mask[w] = below_mask[w-1] || !want_i[w-1];
-    highest = want_i & ~above_mask;
+    highest = drainable & ~above_mask;
     lowest  = ~want_i & ~below_mask;
   end
 
@@ -108,6 +116,7 @@ module dhn_pm_auto #(
 
   a_one_action: assert property ($onehot0({clear_o, set_o}));
   a_clear_enabled: assert property ((clear_o & ~want_i) == '0);
+  a_clear_undamaged: assert property ((clear_o & damaged_i) == '0);
   a_set_disabled: assert property ((set_o & want_i) == '0);
   a_keep_one: assert property (clear_o != '0 |-> $countones(want_i) > 1);
   a_quiet_bound: assert property (quiet_q <= WindowFull);

@@ -10,6 +10,7 @@ package dhn_pm_pkg;
   localparam logic [11:0] RegWayEnable = 12'h020;
   localparam logic [11:0] RegWayStatus = 12'h024;
   localparam logic [11:0] RegWayPower = 12'h028;
+  localparam logic [11:0] RegWayDamaged = 12'h02C;
   localparam logic [11:0] RegLowWm = 12'h030;
   localparam logic [11:0] RegHighWm = 12'h034;
   localparam logic [11:0] RegMinWays = 12'h038;

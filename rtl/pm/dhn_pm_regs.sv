@@ -46,6 +46,12 @@ module dhn_pm_regs #(
     input  logic [ NumWays-1:0] auto_clear_i,
     input  logic [ NumWays-1:0] auto_set_i,
 
+    // Ways a drain could not empty, and the damage the walks found
+    input  logic [NumWays-1:0] way_restore_i,
+    input  logic               passes_done_i,
+    input  logic [NumWays-1:0] walk_damaged_i,
+    output logic [NumWays-1:0] way_damaged_o,
+
     // Status
     input logic                  init_done_i,
     input logic                  flush_busy_i,
@@ -164,11 +170,13 @@ module dhn_pm_regs #(
   assign way_enable_taken = write_way_enable && !auto_ways_q && wdata[NumWays-1:0] != '0;
 
   // The automatic controller sets or clears one bit at a time, and it acts
-  // only in automatic mode, when software writes are dropped
+  // only in automatic mode, when software writes are dropped. A way that its
+  // drain could not empty gets its bit back, even over a write in the same
+  // cycle.
   logic [NumWays-1:0] way_want_d;
 
-  assign way_want_d = way_enable_taken ? wdata[NumWays-1:0]
-      : (way_want_q & ~auto_clear_i) | auto_set_i;
+  assign way_want_d = (way_enable_taken ? wdata[NumWays-1:0]
+      : (way_want_q & ~auto_clear_i) | auto_set_i) | way_restore_i;
 
   assign freeze_d = write_counter_ctrl ? wdata[CounterFreeze] : freeze_q;
 
@@ -241,6 +249,23 @@ module dhn_pm_regs #(
       status_init_done_q <= init_done_i;
     end
   end
+
+  // Damage left by the walks. Only reset clears WAY_DAMAGED, because only
+  // the init walk rewrites a damaged word.
+  logic [NumWays-1:0] way_damaged_q;
+  logic walk_damaged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_damaged_q  <= '0;
+      walk_damaged_q <= 1'b0;
+    end else if (passes_done_i) begin
+      way_damaged_q  <= way_damaged_q | walk_damaged_i;
+      walk_damaged_q <= walk_damaged_i != '0;
+    end
+  end
+
+  assign way_damaged_o = way_damaged_q;
 
   //--------------------------------------------------------------------------
   // Error events, registered on arrival
@@ -472,7 +497,11 @@ module dhn_pm_regs #(
         read_data[CtrlSkipDisable] = skip_disable_q;
         read_data[CtrlAutoWays] = auto_ways_q;
       end
-      RegStatus: read_data[3:0] = {way_init_busy_i, drain_busy_i, flush_busy_i, status_init_done_q};
+      RegStatus: begin
+        read_data[4:0] = {
+          walk_damaged_q, way_init_busy_i, drain_busy_i, flush_busy_i, status_init_done_q
+        };
+      end
       RegWayEnable: read_data[NumWays-1:0] = way_want_q;
       RegWayStatus: begin
         read_data[NumWays-1:0] = way_enable_i;
@@ -482,6 +511,7 @@ module dhn_pm_regs #(
         read_data[NumWays-1:0] = way_power_off_i;
         read_data[16+:NumWays] = way_power_good_i;
       end
+      RegWayDamaged: read_data[NumWays-1:0] = way_damaged_q;
       RegLowWm: read_data[WmW-1:0] = low_wm_q;
       RegHighWm: read_data[WmW-1:0] = high_wm_q;
       RegMinWays: read_data[MinWaysW-1:0] = min_ways_q;
@@ -562,6 +592,10 @@ module dhn_pm_regs #(
   a_irq_follows: assert property (irq_o == $past((irq_status_q & irq_enable_q) != '0));
   a_way_want_nonzero: assert property (way_want_q != '0);
   a_auto_only: assert property ((auto_clear_i | auto_set_i) != '0 |-> auto_ways_q);
+  a_damaged_only_at_pass_end: assert property ((way_damaged_q & ~$past(way_damaged_q)) == '0
+      || $past(passes_done_i));
+  a_restore_kept: assert property (way_restore_i != '0
+      |=> (way_want_q & $past(way_restore_i)) == $past(way_restore_i));
   // verilog_format: on
 `endif
 

@@ -26,6 +26,7 @@ module dhn_pm_ways #(
     input  logic                              walk_done_i,
 
     // Way state
+    output logic [NumWays-1:0] way_restore_o,
     output logic [NumWays-1:0] way_enable_o,
     output logic [NumWays-1:0] way_draining_o,
     output logic [NumWays-1:0] way_power_off_o,
@@ -70,6 +71,7 @@ module dhn_pm_ways #(
   way_state_e state_d[NumWays];
   logic flush_pending_q;
   logic flush_running_q;
+  logic drain_running_q;
 
   // Per-way views
   logic [NumWays-1:0] is_on;
@@ -229,6 +231,7 @@ module dhn_pm_ways #(
       for (int unsigned w = 0; w < NumWays; w++) state_q[w] <= WayOff;
       flush_pending_q <= 1'b0;
       flush_running_q <= 1'b0;
+      drain_running_q <= 1'b0;
     end else begin
       started_q <= started_q || init_done_i;
       if (started_q || init_done_i) begin
@@ -240,8 +243,16 @@ module dhn_pm_ways #(
       end else if (walk_done_i) begin
         flush_running_q <= 1'b0;
       end
+      if (start_fire && start_kind_o == dhn_pkg::WalkDrain) begin
+        drain_running_q <= 1'b1;
+      end else if (walk_done_i) begin
+        drain_running_q <= 1'b0;
+      end
     end
   end
+
+  // A way that its drain could not empty asks for its WAY_ENABLE bit back
+  assign way_restore_o = held;
 
   // Readable ways are looked up, and draining ones take no allocations
   assign way_enable_o = is_on | drain_queued | draining | held;
@@ -252,12 +263,12 @@ module dhn_pm_ways #(
   assign status_enabled_o = is_on;
   assign status_draining_o = drain_queued | draining | held | fenced;
   assign flush_busy_o = flush_pending_q || flush_running_q;
-  assign drain_busy_o = (drain_queued | draining | fenced) != '0;
+  // A drain stopped by WAY_ENABLE still counts until its walk has ended
+  assign drain_busy_o = drain_running_q || (drain_queued | draining | held | fenced) != '0;
   assign way_init_busy_o = (power_wait | init_queued | initializing) != '0;
 
   // Every way where WAY_ENABLE puts it, and no flush
-  assign settled_o = started_q && !flush_busy_o
-      && ((want_i & ~is_on) | (~want_i & ~(off | held))) == '0;
+  assign settled_o = started_q && !flush_busy_o && ((want_i & ~is_on) | (~want_i & ~off)) == '0;
 
   //--------------------------------------------------------------------------
   // Events
@@ -322,6 +333,9 @@ module dhn_pm_ways #(
   a_drain_one_walk: assert property (!((draining != '0) && (initializing != '0)));
   a_head_exists: assert property (pending != '0 |-> head != '0);
   a_order_strict: assert property (start_fire |-> (batch & ~head) == '0 && batch != '0);
+  a_held_returns: assert property (held != '0 |=> ##1 (held & $past(held, 2)) == '0);
+  a_held_only_damaged: assert property ((held & ~$past(held)) != '0 |-> $past(passes_done_i)
+      && (held & ~$past(held) & ~$past(damaged_i)) == '0);
   a_no_underflow: assert property (free_q && !alloc_q |-> occupancy_q != '0);
   a_no_overflow: assert property (alloc_q && !free_q |-> 32'(occupancy_q) < Capacity);
   // verilog_format: on

@@ -34,6 +34,7 @@ module tb_dhn_pm #(
   localparam logic [11:0] AddrWayEnable = 12'h020;
   localparam logic [11:0] AddrWayStatus = 12'h024;
   localparam logic [11:0] AddrWayPower = 12'h028;
+  localparam logic [11:0] AddrWayDamaged = 12'h02C;
   localparam logic [11:0] AddrLowWm = 12'h030;
   localparam logic [11:0] AddrHighWm = 12'h034;
   localparam logic [11:0] AddrMinWays = 12'h038;
@@ -77,6 +78,7 @@ module tb_dhn_pm #(
   localparam logic [31:0] StatusFlushBusy = 32'h2;
   localparam logic [31:0] StatusDrainBusy = 32'h4;
   localparam logic [31:0] StatusWayInitBusy = 32'h8;
+  localparam logic [31:0] StatusWalkDamaged = 32'h10;
   localparam logic [31:0] IrqFlushDone = 32'h8;
 
   function automatic logic [11:0] counter_lo(int unsigned n);
@@ -541,6 +543,7 @@ module tb_dhn_pm #(
     read_expect(AddrWayEnable, 32'h0000FFFF, "WAY_ENABLE");
     read_expect(AddrWayStatus, 32'h0, "WAY_STATUS during init");
     read_expect(AddrWayPower, 32'hFFFF0000, "WAY_POWER with power good");
+    read_expect(AddrWayDamaged, 32'h0, "WAY_DAMAGED");
     read_expect(AddrLowWm, 32'h0, "LOW_WM");
     read_expect(AddrHighWm, 32'h0000FFFF, "HIGH_WM");
     read_expect(AddrMinWays, 32'h1, "MIN_WAYS");
@@ -637,6 +640,7 @@ module tb_dhn_pm #(
         AddrStatus,
         AddrWayStatus,
         AddrWayPower,
+        AddrWayDamaged,
         AddrOccupancy,
         AddrMemErrLo,
         AddrMemErrHi,
@@ -704,7 +708,7 @@ module tb_dhn_pm #(
     logic [11:0] word;
     word = {addr[11:2], 2'b00};
     if (word inside {AddrId, AddrBuild0, AddrBuild1, AddrCtrl, AddrStatus, AddrWayEnable,
-                     AddrWayStatus, AddrWayPower, AddrLowWm, AddrHighWm, AddrMinWays,
+                     AddrWayStatus, AddrWayPower, AddrWayDamaged, AddrLowWm, AddrHighWm, AddrMinWays,
                      AddrOccupancy, AddrClockGate, AddrIrqStatus, AddrIrqEnable, AddrEccLog,
                      AddrEccCorr, AddrEccUncorr, AddrEccInject, AddrMemErrLog, AddrMemErrLo,
                      AddrMemErrHi, AddrCounterCtrl, AddrRevisitWait}) begin
@@ -718,7 +722,6 @@ module tb_dhn_pm #(
         12'h00C,
         12'h018,
         12'h01C,
-        12'h02C,
         12'h2A0,
         12'h048,
         12'h04C,
@@ -1217,6 +1220,7 @@ module tb_dhn_pm #(
     cycles(200);
     check_eq(64'(walk_log.size()), 64'(0), "no walk while way 5 lacks power good");
     read_expect(AddrStatus, 32'h0, "STATUS without power good");
+    read_expect(AddrWayDamaged, 32'h0, "WAY_DAMAGED cleared by reset");
     read_expect(AddrWayPower, 32'hFFDF0000, "POWER_GOOD without way 5");
     @(negedge clk);
     way_power_good[5] = 1'b1;
@@ -1523,12 +1527,21 @@ module tb_dhn_pm #(
           "%0d passes met held entries", held_passes));
     read_expect(AddrIrqStatus, IrqFlushDone, "FLUSH_DONE cause");
     check(irq === 1'b1, "irq for FLUSH_DONE");
+    read_expect(AddrStatus, StatusInitDone | StatusWalkDamaged, "WALK_DAMAGED after a flush over damaged entries");
+    read_expect(AddrWayDamaged, 32'h7, "WAY_DAMAGED names the ways of the damaged entries");
+    read_expect(AddrWayStatus, 32'h0000_FFFF, "a flush leaves every way enabled");
     apb_write(AddrIrqStatus, IrqFlushDone);
     apb_write(AddrIrqEnable, 32'h0);
     apb_write(AddrRevisitWait, RevisitWaitReset);
     check_occupancy("after the flush");
     ready_percent = 100;
   endtask
+
+  function automatic int unsigned way_init_rows_since(int unsigned first);
+    int unsigned rows = 0;
+    for (int unsigned i = first; i < walk_log.size(); i++) rows += walk_log[i].kind == WalkWayInit;
+    return rows;
+  endfunction
 
   task automatic check_occupancy(input string when);
     cycles(4);
@@ -1541,6 +1554,7 @@ module tb_dhn_pm #(
     int unsigned set;
     int unsigned off_cycle;
     int unsigned drains_before;
+    int unsigned rows_before;
     clear_directory();
     ready_percent = 80;
     fill_entries(300, 16'h0200);
@@ -1552,7 +1566,8 @@ module tb_dhn_pm #(
     cycles(3);
     check(way_enable[9] && way_draining[9], "a draining way is still looked up and takes no allocations");
     read_expect(AddrWayStatus, 32'h0200_FDFF, "WAY_STATUS while draining");
-    read_expect(AddrStatus, StatusInitDone | StatusDrainBusy, "DRAIN_BUSY");
+    read_expect(AddrStatus, StatusInitDone | StatusDrainBusy | StatusWalkDamaged,
+                "DRAIN_BUSY, WALK_DAMAGED kept from the flush");
     cycles(3000);
     check(!way_power_off[9], "no power-off while an entry is held");
     dir_held[set][9] = 1'b0;
@@ -1563,22 +1578,39 @@ module tb_dhn_pm #(
     check(off_cycle > last_write_end[9], "power-off after the last write of the drain");
     check(!way_enable[9] && !way_draining[9], "a powered-off way is not read");
     read_expect(AddrWayStatus, 32'h0000_FDFF, "WAY_STATUS after the drain");
-    read_expect(AddrStatus, StatusInitDone, "STATUS after the drain");
+    read_expect(AddrStatus, StatusInitDone, "STATUS after a drain that emptied its way");
     check_eq(64'(drain_walks_seen - drains_before), 64'(1), "one drain walk");
 
-    // A damaged entry keeps its way draining and powered on
+    // A drain cannot empty a way with a damaged entry. The way comes back
+    // with its contents and its WAY_ENABLE bit, and no way init runs over it.
     add_entry(set, 4);
     dir_damaged[set][4] = 1'b1;
     fill_entries(100, 16'h0010);
+    rows_before = walk_log.size();
+    drains_before = drain_walks_seen;
     apb_write(AddrWayEnable, 32'hFDEF);
     cycles(4);
+    check(way_draining[4], "way 4 draining");
     wait_for(AddrStatus, StatusDrainBusy, 32'h0, DrainLimit, "drain with a damaged entry ends");
-    read_expect(AddrWayStatus, 32'h0010_FDEF, "a way with a damaged entry stays draining");
-    check(!way_power_off[4] && way_enable[4] && way_draining[4], "and is never powered off");
-    check_eq(64'(valid_in_way(4)), 64'(1), "only the damaged entry is left");
-    apb_write(AddrWayEnable, 32'hFDFF);
-    cycles(3);
+    read_expect(AddrStatus, StatusInitDone | StatusWalkDamaged, "WALK_DAMAGED after the drain");
+    read_expect(AddrWayEnable, 32'hFDFF, "WAY_ENABLE bit 4 set again");
     read_expect(AddrWayStatus, 32'h0000_FDFF, "way 4 takes allocations again");
+    read_expect(AddrWayDamaged, 32'h17, "WAY_DAMAGED adds way 4");
+    check(!way_power_off[4] && way_enable[4] && !way_draining[4], "way 4 on, never powered off");
+    check_eq(64'(valid_in_way(4)), 64'(1), "the drain moved every entry but the damaged one");
+    check(dir_valid[set][4], "the damaged entry stays valid");
+    check_eq(64'(way_init_rows_since(rows_before)), 64'(0), "no way init walk over the damaged way");
+    check_eq(64'(drain_walks_seen - drains_before), 64'(1), "one drain walk");
+
+    // Software may drain it again, and the drain ends the same way
+    fill_entries(30, 16'h0010);
+    apb_write(AddrWayEnable, 32'hFDEF);
+    cycles(4);
+    wait_for(AddrStatus, StatusDrainBusy, 32'h0, DrainLimit, "second drain of way 4 ends");
+    read_expect(AddrWayEnable, 32'hFDFF, "WAY_ENABLE bit 4 set again after the second drain");
+    read_expect(AddrWayStatus, 32'h0000_FDFF, "way 4 enabled after the second drain");
+    check_eq(64'(valid_in_way(4)), 64'(1), "second drain leaves the damaged entry alone");
+    check_eq(64'(way_init_rows_since(rows_before)), 64'(0), "still no way init walk");
     remove_entry(set, 4);
 
     // Setting the bit of a draining way stops the drain
@@ -1589,6 +1621,7 @@ module tb_dhn_pm #(
     cycles(4);
     read_expect(AddrWayStatus, 32'h0000_FDFF, "drain stopped by WAY_ENABLE");
     wait_for(AddrStatus, StatusDrainBusy, 32'h0, DrainLimit, "stopped drain ends");
+    read_expect(AddrStatus, StatusInitDone, "a drain with no damaged entry clears WALK_DAMAGED");
     check(valid_in_way(6) > 0 && !way_power_off[6], "way 6 keeps the entries it still holds");
     check_occupancy("after the drains");
     ready_percent = 100;
@@ -1766,6 +1799,58 @@ module tb_dhn_pm #(
     read_expect(AddrOccupancy, 32'h0, "OCCUPANCY empty after the victim test");
   endtask
 
+  // Automatic control with a damaged entry in way 15. Its drain fails and
+  // gives the way back, and the controller then drains the ways below it
+  // and never picks way 15 again.
+  task automatic test_auto_damaged();
+    int unsigned set;
+    int unsigned drains_15;
+    int unsigned passes_15;
+    int unsigned rows_before;
+    bit drained_15_again = 1'b0;
+    clear_directory();
+    power_follows = 1'b1;
+    fill_entries(100, 16'h00FF);
+    fill_entries(20, 16'h8000);
+    do set = $urandom_range(Sets - 1); while (dir_valid[set][15]);
+    add_entry(set, 15);
+    dir_damaged[set][15] = 1'b1;
+    drains_15 = drain_passes[15];
+    rows_before = walk_log.size();
+    apb_write(AddrLowWm, 32'd10);
+    apb_write(AddrHighWm, 32'hFFFF);
+    apb_write(AddrMinWays, 32'd12);
+    apb_write(AddrCtrl, 32'h4);
+
+    // 101 < 10 x E down to E = 12, with way 15 kept
+    wait_for(AddrWayDamaged, 32'h8000, 32'h8000, 2 * DrainLimit, "the drain of way 15 meets its damaged entry");
+    passes_15 = drain_passes[15];
+    check(passes_15 - drains_15 >= Sets, "the drain of way 15 visited every set");
+    wait_for(AddrWayEnable, 32'hFFFF, 32'h87FF, 6 * DrainLimit, "automatic drains of ways 14 to 11");
+    wait_for(AddrStatus, 32'hE, 32'h0, DrainLimit, "last drain done");
+    for (int i = 0; i < 3000; i++) begin
+      @(negedge clk);
+      drained_15_again |= way_draining[15];
+    end
+    check(!drained_15_again, "way 15 is not drained again");
+    check_eq(64'(drain_passes[15]), 64'(passes_15), "no later pass covers way 15");
+    read_expect(AddrWayEnable, 32'h87FF, "ways 0 to 10 and 15 enabled");
+    read_expect(AddrWayStatus, 32'h0000_87FF, "way 15 takes allocations");
+    read_expect(AddrWayPower, 32'h7800, "ways 11 to 14 off, way 15 on", 32'hFFFF);
+    check_eq(64'(valid_in_way(15)), 64'(1), "way 15 keeps only its damaged entry");
+    check_eq(64'(way_init_rows_since(rows_before)), 64'(0), "no way init walk over way 15");
+    read_expect(AddrStatus, StatusInitDone, "the last drain emptied its way");
+
+    apb_write(AddrCtrl, 32'h0);
+    apb_write(AddrLowWm, 32'h0);
+    apb_write(AddrMinWays, 32'h1);
+    apb_write(AddrWayEnable, 32'hFFFF);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows + DrainLimit, "every way on after the damaged-way test");
+    clear_directory();
+    cycles(4);
+    read_expect(AddrOccupancy, 32'h0, "OCCUPANCY empty after the damaged-way test");
+  endtask
+
   // Walk engine and BI tracker gates, and the gated-cycle counters
   int unsigned bi_edges;
   always @(posedge bi_clk) bi_edges++;
@@ -1854,6 +1939,7 @@ module tb_dhn_pm #(
     test_walk_order();
     test_auto();
     test_auto_victims();
+    test_auto_damaged();
     test_carry();
     test_reset_mid_walk();
 
