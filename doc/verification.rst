@@ -57,7 +57,12 @@ Top-level environment
        to the entries and BI entries that point to its register, each entry
        covered by its register. After a reset they wait for the first REQ
        credit, because the directory holds old words until the init walk
-       ends.
+       ends. Every word is checked with its SECDED code first. A damaged
+       wide way is not decoded, and a held line with no clean entry must
+       then share its set and partial tag with a damaged way and be covered
+       by a valid region register. Counts may exceed their clean entries by
+       at most one per damaged way in all, never fall below them, and an
+       uncorrectable word in a set that the test did not name is an error.
 
 Top-level tests
 ===============

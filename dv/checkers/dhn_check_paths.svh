@@ -56,6 +56,11 @@
     return 128'(wide_mirror[set%CFG.NumBanks][way][set/CFG.NumBanks]);
   endfunction
 
+  // Stored narrow word of one set, check bits included
+  function automatic logic [127:0] narrow_word(int set);
+    return 128'(narrow_mirror[set%CFG.NumBanks][set/CFG.NumBanks]);
+  endfunction
+
   // The narrow valid bit of a way, the low bit of its seven-bit slot
   function automatic bit narrow_valid(int set, int way);
     logic [PathNarrowW-1:0] word = narrow_mirror[set%CFG.NumBanks][set/CFG.NumBanks];

@@ -10,10 +10,22 @@ module dhn_invariants #(
 
 `include "dhn_check_paths.svh"
 
+`ifdef DHN_TB_GATE
+  // No array is visible at gate level
+  function automatic logic [127:0] narrow_word(int set);
+    no_state("the narrow array");
+    return '0;
+  endfunction
+`endif
+
   localparam int unsigned TagW = tag_w(CFG);
   localparam int unsigned SetW = set_w(CFG);
   localparam int unsigned PayloadW = dir_payload_w(CFG);
   localparam int unsigned OwnerW = CFG.PointerDir ? AgentIdW : $clog2(CFG.NumAgents);
+  localparam int unsigned WideCheckW = secded_check_w(PayloadW);
+  localparam int unsigned NarrowDataW = narrow_payload_w(CFG);
+  localparam int unsigned NarrowCheckW = secded_check_w(NarrowDataW);
+  localparam int unsigned SlotW = 1 + PartialTagW;
 
   typedef struct {
     line_t line;
@@ -65,30 +77,121 @@ module dhn_invariants #(
 
   longint checks_run;
   longint entries_seen;
+  longint damaged_seen;
+
+  // SECDED as the arrays store it: data bit i at the i-th Hamming position
+  // that is not a power of two, check bit j over the positions with bit j
+  // set, and a last check bit that makes the whole word's parity even
+  int unsigned hamming_position[128];
+
+  initial begin
+    int unsigned position = 2;
+    for (int index = 0; index < 128; index++) begin
+      do position++; while ((position & (position - 1)) == 0);
+      hamming_position[index] = position;
+    end
+  end
+
+  typedef enum {
+    WordClean,
+    WordCorrected,
+    WordUncorrectable
+  } word_check_e;
+
+  // Returns the data with a single error corrected
+  function automatic word_check_e secded_check(input logic [127:0] data, input logic [7:0] check, input int data_w,
+                                               input int check_w, output logic [127:0] corrected);
+    int unsigned syndrome = 0;
+    bit parity = 1'b0;
+    corrected = data;
+    for (int index = 0; index < data_w; index++) begin
+      if (data[index]) begin
+        syndrome ^= hamming_position[index];
+        parity ^= 1'b1;
+      end
+    end
+    for (int bit_index = 0; bit_index < check_w; bit_index++) begin
+      parity ^= check[bit_index];
+      if (bit_index < check_w - 1) syndrome ^= int'(check[bit_index]) << bit_index;
+    end
+    if (syndrome == 0 && !parity) return WordClean;
+    if (!parity) return WordUncorrectable;
+    for (int index = 0; index < data_w; index++) begin
+      if (hamming_position[index] == syndrome) corrected[index] = ~data[index];
+    end
+    return WordCorrected;
+  endfunction
+
+  function automatic logic [PartialTagW-1:0] partial_of(line_t line);
+    logic [PartialTagW-1:0] folded = '0;
+    line_t tag = line >> SetW;
+    for (int index = 0; index < TagW; index++) folded[index%PartialTagW] ^= tag[index];
+    return folded;
+  endfunction
 
   function automatic bit covers(int region, line_t line);
     logic [LineW-1:0] value = LineW'(line);
     return region_valid(region) && ((value ^ region_base(region)) & region_mask(region)) == '0;
   endfunction
 
-  // Sets that hold a way damaged by an injected uncorrectable error. Their
-  // entries cannot be decoded, so they and the region counts are not checked.
+  // Sets in which a test injected an uncorrectable error. An uncorrectable
+  // word anywhere else is reported, because nothing but an injection should
+  // leave one behind.
   bit damaged_sets[int];
 
-  // Run at a quiet point: no request or BI in flight and the pipeline empty
+  // Run at a quiet point: no request or BI in flight and the pipeline empty.
+  //
+  // Every word is checked with its own SECDED before it is decoded. A way
+  // whose wide word cannot be corrected has an unknown line, holders and
+  // register, so we claim only what the slice itself relies on. A held line
+  // with no clean entry must share its set and partial tag with a damaged
+  // way and be covered by some valid region register. Counts may exceed
+  // the clean entries and BI entries that point to them, by at most one per
+  // damaged way in all, and are never below them. A set whose narrow word
+  // cannot be corrected has unknown valid bits, so its lines are checked
+  // for region cover only.
   function automatic void check_all(string when, int skip_set = -1);
     entry_t entries[line_t];
     int counts[int];
     bit bi_lines[line_t];
+    bit unknown_sets[int];
+    logic [PartialTagW-1:0] damaged_partials[int][$];
+    int unsigned slack = 0;
     int errors_before = checks_failed;
     checks_run++;
 
     for (int set = 0; set < CFG.NumSets; set++) begin
-      if (set == skip_set || damaged_sets.exists(set)) continue;
+      logic [127:0] narrow;
+      logic [127:0] narrow_stored;
+      if (set == skip_set) continue;
+      narrow_stored = narrow_word(set);
+      if (secded_check(narrow_stored & ((128'(1) << NarrowDataW) - 1), 8'(narrow_stored >> NarrowDataW), NarrowDataW,
+                       NarrowCheckW, narrow) == WordUncorrectable) begin
+        if (!damaged_sets.exists(set)) begin
+          tb_error($sformatf("%s: set %0d has an uncorrectable narrow word that no test injected", when, set));
+        end
+        unknown_sets[set] = 1'b1;
+        slack += CFG.NumWays;
+        continue;
+      end
       for (int way = 0; way < CFG.NumWays; way++) begin
         entry_t entry;
-        if (!narrow_valid(set, way)) continue;
-        entry = decode(set, wide_word(set, way));
+        logic [127:0] stored;
+        logic [127:0] payload;
+        if (!narrow[way*SlotW]) continue;
+        stored = wide_word(set, way);
+        if (secded_check(stored & ((128'(1) << PayloadW) - 1), 8'(stored >> PayloadW), PayloadW, WideCheckW, payload)
+            == WordUncorrectable) begin
+          if (!damaged_sets.exists(set)) begin
+            tb_error($sformatf("%s: set %0d way %0d has an uncorrectable wide word that no test injected", when,
+                               set, way));
+          end
+          damaged_partials[set].push_back(narrow[way*SlotW+1+:PartialTagW]);
+          damaged_seen++;
+          slack++;
+          continue;
+        end
+        entry = decode(set, payload);
         entries_seen++;
         if (entries.exists(entry.line)) tb_error($sformatf("%s: line %0h has two directory entries", when, entry.line));
         entries[entry.line] = entry;
@@ -114,13 +217,23 @@ module dhn_invariants #(
       end
     end
 
-    // Each count is the entries plus BI entries that point to the register
-    for (int region = 0; region < CFG.NumRegions; region++) begin
-      int expected = counts.exists(region) ? counts[region] : 0;
-      if (skip_set >= 0 || damaged_sets.size() != 0) continue;
-      if (region_valid(region) ? region_count(region) != expected : expected != 0) begin
-        tb_error($sformatf("%s: region register %0d (valid %0d) counts %0d, %0d entries point to it", when, region,
-                           region_valid(region), region_count(region), expected));
+    // Each count is the entries plus BI entries that point to the register.
+    // Damaged ways keep counts that no clean entry explains.
+    if (skip_set < 0) begin
+      int unsigned excess = 0;
+      for (int region = 0; region < CFG.NumRegions; region++) begin
+        int expected = counts.exists(region) ? counts[region] : 0;
+        int count = region_valid(region) ? int'(region_count(region)) : 0;
+        if (slack == 0 ? count != expected : count < expected) begin
+          tb_error($sformatf("%s: region register %0d (valid %0d) counts %0d, %0d entries point to it", when, region,
+                             region_valid(region), region_count(region), expected));
+        end else begin
+          excess += count - expected;
+        end
+      end
+      if (excess > slack) begin
+        tb_error($sformatf("%s: region counts exceed their clean entries by %0d with %0d damaged ways", when, excess,
+                           slack));
       end
     end
 
@@ -132,11 +245,23 @@ module dhn_invariants #(
                            copies.valid));
       end
       if ($countones(copies.dirty) > 1) tb_error($sformatf("%s: line %0h dirty in %0h", when, line, copies.dirty));
-      if (set_index(line, SetW) == skip_set || damaged_sets.exists(set_index(line, SetW))) continue;
+      if (set_index(line, SetW) == skip_set) continue;
       if (bi_lines.exists(line)) continue;
       if (!entries.exists(line)) begin
-        tb_error($sformatf("%s: line %0h is held by agents %s and has no directory entry", when, line,
-                           dhn_ref_pkg::agents_text(copies.valid)));
+        int set = set_index(line, SetW);
+        bit behind_damage = unknown_sets.exists(set);
+        bit covered = 1'b0;
+        if (damaged_partials.exists(set)) begin
+          foreach (damaged_partials[set][index]) behind_damage |= damaged_partials[set][index] == partial_of(line);
+        end
+        for (int region = 0; region < CFG.NumRegions; region++) covered |= covers(region, line);
+        if (!behind_damage) begin
+          tb_error($sformatf("%s: line %0h is held by agents %s and has no directory entry", when, line,
+                             dhn_ref_pkg::agents_text(copies.valid)));
+        end else if (!covered) begin
+          tb_error($sformatf("%s: line %0h is held by agents %s behind a damaged entry and no region register covers it",
+                             when, line, dhn_ref_pkg::agents_text(copies.valid)));
+        end
       end else if ((copies.valid & ~entries[line].holders) != '0) begin
         tb_error($sformatf("%s: line %0h is held by agents %s, the entry lists %s", when, line,
                            dhn_ref_pkg::agents_text(copies.valid), dhn_ref_pkg::agents_text(entries[line].holders)));
@@ -210,7 +335,7 @@ module dhn_invariants #(
     end
   end
 
-  final $display("invariant checks %0d (%0d at quiet points), directory entries read %0d", checks_run, quiet_checks,
-                 entries_seen);
+  final $display("invariant checks %0d (%0d at quiet points), directory entries read %0d, damaged ways met %0d",
+                 checks_run, quiet_checks, entries_seen, damaged_seen);
 
 endmodule

@@ -122,8 +122,8 @@
       bit wide = kind[1];
       bit double = kind[0];
       line_t line = fresh();
-      // The invariant checker reads the arrays raw, so it skips the set until the restart
-      u_invariants.damaged_sets[int'(line[SetW-1:0])] = 1'b1;
+      // The invariant checker reports an uncorrectable word in any set not named here
+      u_invariants.damaged_sets[line_set(line)] = 1'b1;
       apb_write_reg(RegEccLog, 32'h1);
       apb_write_reg(RegEccInject, {29'b0, double, wide, 1'b1});
       load(0, line);
