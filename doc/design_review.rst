@@ -7,7 +7,8 @@ who had only the requirements and the plan, and who worked concrete cases
 through it. A second review of the integration plan added five cases that
 the interface specification had to settle, and a third review, after the
 first bandwidth measurements, covered the hashed set index, the request
-queue and the bandwidth budget. Every fault below was fixed in the
+queue and the bandwidth budget. A later review covered the walks over
+damaged entries. Every fault below was fixed in the
 plan or in the specification. The last column names the test or run that
 covers it and its result, or says what is not yet covered.
 
@@ -309,6 +310,41 @@ Review of the hashed set index and the bandwidth budget
      - ``hash_pair`` issues two lines of different agents that hash to one
        set back to back, on both builds (passes), and the assertion
        ``a_issue_new_set`` of ``dhn_poc_issue`` runs in every test.
+
+Review of the walks over damaged entries
+========================================
+
+The error rule for walks was revised so that a flush or drain leaves an
+entry with an uncorrectable wide word in place, and one reviewer worked the
+revised rule through way control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-21
+     - A way holds a wide word with a double-bit error for a line that an
+       agent holds in M. The drain walk keeps the entry, the way ends
+       powered but disabled, and the re-enable writes it with invalid
+       entries. The region count leaks, and another agent's ReadUnique
+       misses and is granted the line from memory.
+     - Data corruption
+     - A drain that cannot empty a way sets its WAY_ENABLE bit again, so
+       the way takes allocations with its contents and never gets a way
+       init walk. The way is recorded in WAY_DAMAGED, the walk ends with
+       STATUS.WALK_DAMAGED set, and automatic mode does not choose the way
+       again until a reset.
+     - Top-level test ``top_full_ecc_walks`` (passes), the ``pm_full`` and
+       ``pm_ptr`` unit tests (pass: a drain of a damaged way by software,
+       a second drain of it, and automatic mode passing over it), and
+       top-level test ``top_full_dr21_drain_damaged``, which is written
+       from the interface specification on its own and has not yet been
+       run with this fix.
 
 Protocol model findings
 =======================
