@@ -856,8 +856,8 @@ writes.
      - Its drain walk is running. Setting its bit again returns it to On.
    * - Held
      - The drain found a damaged entry. The way stays readable and takes no
-       allocations for the two or three cycles until its WAY_ENABLE bit is
-       set again, then goes to On.
+       allocations for two cycles, while its WAY_ENABLE bit is set again,
+       and then goes to On.
    * - Fenced
      - The drain has moved every entry out. The way is closed and waits for
        the end of the walk.
@@ -884,7 +884,10 @@ invalid entries over it would erase the damaged entry while its agent may
 still hold the line, and another agent's ReadUnique would then miss and be
 granted the line from memory. Way control counts Held as busy in STATUS.DRAIN_BUSY and as unsettled
 for the automatic controller, so neither software nor the controller sees
-the way half returned. At the same passes-done pulse the register block
+the way half returned. DRAIN_BUSY also stays set until a drain walk ends
+even when WAY_ENABLE has already brought all its ways back, so it never
+clears before the walk's result is in the registers. At the same
+passes-done pulse the register block
 ORs the mask into WAY_DAMAGED and writes STATUS.WALK_DAMAGED, for a flush as
 well as a drain. Both are reset only by ``rst_ni``, whose init walk is the
 only thing that clears a damaged word.
