@@ -85,7 +85,8 @@ module dhn_invariants #(
   int unsigned hamming_position[128];
 
   initial begin
-    int unsigned position = 2;
+    int unsigned position;
+    position = 2;
     for (int index = 0; index < 128; index++) begin
       do position++; while ((position & (position - 1)) == 0);
       hamming_position[index] = position;

@@ -136,6 +136,7 @@
                $sformatf("ECC_LOG %08h after the flush, wide %0d double %0d", data, wide, double));
       push_store_full(1 % NumAgents, fresh(), {$urandom, $urandom});
       settle();
+      check_invariants($sformatf("after a flush over an injected error, wide %0d double %0d", wide, double));
       restart();
     end
   endtask

@@ -58,7 +58,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 |---|---|---|
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
 | The seed sweep finds failing seeds | `top_full_mix_seed1` | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures (all 40 of Pointer and 103 of Full-map) were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state. That check now starts at the third edge of a reset, and the 119 failing Full-map runs were rerun with it: 103 pass. The 16 that still fail are 13 seeds of `drain`, whose last step expects the drain of a way in a hashed set to take exactly one of the lines the test loaded there and sees two or three (not yet diagnosed, test or design), seed 1 of `mix` and seed 17 of `reset_traffic`, in which the reference model sees an I/O write answered before its memory write (kept as `top_full_mix_seed1`), and seed 17 of `io_order`, in which a request never completed. The last three may be data corruption or a hang and block a release. With the corrected check the 32 failing runs of the small Pointer build pass, and the 8 of the 64-agent build were not rerun. |
-| Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit, each listed by name in `dv/known_issues.txt`. Four of them (an atomic CompareSwap and Max on a coarse Pointer entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were hit by `top_ptr_coarse_ops` and the mixes before the set hash and the request queue were merged and are not hit since, which has not been looked into. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
+| Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit. Thirteen of them are listed by name in `dv/known_issues.txt`. Four of them (an atomic CompareSwap and Max on a coarse Pointer entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were hit by `top_ptr_coarse_ops` and the mixes before the set hash and the request queue were merged and are not hit since, which has not been looked into. The other five were the `cg_ecc` walk bins, which only `top_full_ecc_walks` reaches. It was a known issue then, and now that it passes its own coverage data (a coverage build of that test alone) hits all five. A CleanUnique or Evict that finds its region register freed (`clean_unique_x_miss`, `_reused`, `_widened`, `evict_x_miss`) needs the line to lose its last entry to another agent's atomic or I/O write while the request waits, and no test builds that. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. SnpShared goes out only in the error broadcast of a ReadShared, and no test has an Evict or WriteBackFull outstanding then, nor an owner's Evict meeting the SnpOnce of an I/O read (`cg_snoop_crossing`). |
 | Victims holding off a drain are not tested at the top level | none | Automatic shutdown waits 4,096 cycles without a victim before it drains a way. The `pm_full` unit test checks this, and `auto_ways` waits the window out, but no top-level test keeps victims coming and checks that no way drains. `measure_auto_ways_streaming` ran only before its last change. |
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
 | Lint, test and elab take over ten minutes | none | See Building and testing for the last run's step times. Most of the test step is the compile of the five top-level builds. |
