@@ -46,7 +46,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 532 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The 18 bins missed are listed known issues | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step) |
 
-`measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size on the design with the request queue, the set hash and the drain test's flush, before the hand-off of reads served from memory.
+`measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size on the design with the request queue, the set hash and the drain test's flush, before the drain rule for damaged wide entries changed the power and maintenance unit and before the hand-off of reads served from memory. They have not been repeated on the present tree.
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
