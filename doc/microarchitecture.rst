@@ -364,20 +364,20 @@ lookup at allocation found no covering register, counted by the testbench.
      - 85.2%
      - 0.14%
      - 85.2%
-     - 0.09%
+     - 0.06%
      - 85.2%
      - 0.05%
    * - Private streaming, 512 MiB apart
      - 85.2%
      - 0.13%
      - 85.2%
-     - 0.08%
+     - 0.06%
      - 85.2%
      - 0.04%
    * - Private streaming, 4 KiB pages
      - 84.4%
      - 0.06%
-     - 84.4%
+     - 84.2%
      - 0.04%
      - 84.3%
      - 0.03%
@@ -385,14 +385,14 @@ lookup at allocation found no covering register, counted by the testbench.
      - 82.0%
      - 5.37%
      - 82.0%
-     - 3.91%
+     - 4.00%
      - 82.0%
      - 3.37%
    * - Read-mostly table
      - 82.0%
      - 1.05%
      - 82.0%
-     - 0.55%
+     - 0.62%
      - 82.0%
      - 0.41%
 
@@ -403,13 +403,13 @@ partial tag and reads no wide way, and an Evict reads the one wide way of its
 line. The narrow word is read for every request and costs 120 of the 992
 baseline bits in Full-map, so no workload can pass 87.9% this way.
 
-The table was measured before the set hash. With the hash,
-``measure_filter_r64`` passes with 85.2%, 85.2% and 84.3% on private
-streaming and 82.0% on the other two workloads, and its region misses are
-0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table.
-The 32- and 16-register runs have not been repeated to the end with the set
-hash, because each takes more than half an hour at the shipped set count on
-a shared machine.
+The 64- and 16-register columns were measured before the set hash. The
+32-register columns come from ``measure_filter_r32`` with the set hash and
+the request queue, which passed. With the hash, ``measure_filter_r64``
+passes with 85.2%, 85.2% and 84.3% on private streaming and 82.0% on the
+other two workloads, and its region misses are 0.1% on private streaming,
+5.3% on producer-consumer and 0.9% on the table. The 16-register run has not
+been repeated with the set hash.
 
 Victims and back-invalidation
 =============================
