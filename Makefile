@@ -86,8 +86,9 @@ endif
 # build jobs. We keep every generated file on its own, so that a one-line RTL
 # change recompiles only the files whose text it changes and ccache serves the
 # rest. Every make builds a model the same way, with or without -j. Do not add
-# -fno-localize to keep the model's header stable as well, because with it the
-# I/O ports of the top-level tests stopped answering.
+# -fno-localize to keep the model's header stable as well. Verilator 5.052
+# needs that pass to give each forked process its own automatic variables, and
+# without it the I/O workers of the testbench share one set.
 SIM_GROUPS ?= 0
 SIM_FLAGS += --output-groups $(SIM_GROUPS)
 

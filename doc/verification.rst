@@ -1283,7 +1283,17 @@ every variable in the header (``-fno-localize``) left m34 with 2 changed
 files, but in that build the I/O ports of the small Full-map model answered
 no request, and ``top_full_mix``, ``top_full_reset_traffic``,
 ``top_full_io_bursts`` and ``top_full_clock_gates_units`` failed on their
-progress checks and watchdogs, so we do not use it. The mutants depend on
+progress checks and watchdogs, so we do not use it. The cause is a Verilator
+fault. Verilator 5.052 inlines an automatic task into the process that calls
+it and relies on this pass to turn the task's variables, and the variables a
+``fork`` captures, into locals of that process. Without the pass they stay
+in the header, so every process started from one ``fork ... join_none`` loop
+shares a single copy. The I/O traffic workers all take the last worker's
+number, which is past the workers in use, and none of them starts a burst.
+The I/O job workers share one port number and the state of one burst (its
+ID, start and ticket). A small module with a loop of four forked calls to an
+automatic task that waits two clocks shows the same fault in 5.052, with
+every call seeing the last call's argument. The mutants depend on
 the separate files (see Mutation testing). Keeping the files apart changes
 no simulation. The logs of ``top_full_mix``, ``top_full_reset_traffic``,
 ``top_full_io_bursts``, ``top_full_clock_gates_units`` and
