@@ -48,7 +48,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, with the one failure listed under Known issues.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
 
 ## Known issues
 
@@ -57,15 +57,13 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
-| Errors found by a walk break two invariant checks | `top_full_ecc_walks` | The test injects single- and double-bit errors into both arrays and runs the walks over them. Its own checks pass (267), but after the walks the invariant checker reports a line that agent 0 holds with no directory entry and a line whose region register does not cover it. Whether the walk loses the damaged entry or the checker reads the damaged word raw has not been settled, so this may be data corruption and blocks a release. |
 | The seed sweep finds failing seeds | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures (all 40 of Pointer and 103 of Full-map) were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state. That check now starts at the third edge of a reset, and the 119 failing Full-map runs were rerun with it: 103 pass. Of the 16 that still failed, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model and now pass as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, so the loads could take the test's own lines as victims. That was a fault of the test, which now flushes first. The other random tests of the sweep, in both small builds and the 64-agent Pointer build, were then run on seeds 1 to 20 with the corrected check (220 runs), and all passed (`doc/verification.rst`, Seed sweep). Its eight I/O tests (seven in Full-map and the Pointer `mix`) were not part of that run. |
-| Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit. Since then `top_ptr_coarse_ops`, `region_freed` and `snoop_crossing` have reached 12 of them on both small builds, as each test's own coverage data shows, but `make coverage` has not been rerun. The seven still missed are listed by name in `dv/known_issues.txt`. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. The four bins that were lost with the set hash and the request queue (CompareSwap and Max on a coarse entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were never built by a directed test. The mixes reached them by chance (the Pointer mix now meets each atomic on a coarse entry zero to two times), and `top_ptr_coarse_ops` now builds each of them. |
+| Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit. Since then `top_ptr_coarse_ops`, `region_freed` and `snoop_crossing` have reached 12 of them on both small builds, as each test's own coverage data shows, but `make coverage` has not been rerun. The five `cg_ecc` walk bins are hit by `top_full_ecc_walks`, which now passes (a coverage build of that test alone). The two still missed are listed by name in `dv/known_issues.txt`. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. The four bins that were lost with the set hash and the request queue (CompareSwap and Max on a coarse entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were never built by a directed test. The mixes reached them by chance (the Pointer mix now meets each atomic on a coarse entry zero to two times), and `top_ptr_coarse_ops` now builds each of them. |
 | `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
 | A drain over a damaged wide entry does not end as specified | `top_full_dr21_drain_damaged`, `top_ptr_dr21_drain_damaged` | The specification (Way power) now asks that a drain that cannot empty a way because of a damaged wide entry set the way's WAY_ENABLE bit again, record the way in WAY_DAMAGED and end with STATUS.WALK_DAMAGED set, and that automatic mode never choose that way again until a reset (design review DR-21). The RTL on main predates this. After a software drain of the damaged way, WAY_ENABLE keeps the bit clear and WAY_STATUS shows the way draining while STATUS.DRAIN_BUSY reads 0, and WAY_DAMAGED answers PSLVERR. In automatic mode with MIN_WAYS = 1 the controller passes over the damaged way and drains all the others (WAY_ENABLE 0x1 where 0x8 is expected). The line's data and the invariants were right in both phases, because the damaged way was never powered off. Both tests pass (417 and 429 checks) on the RTL change that implements the rule, which has not reached main yet. |
-| Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
+| Gate-level runs have no result with a level reset | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | Seeds 1 and 2 of both runs failed the reset-value check. From random initial state the synchronized reset can start low, so a zero-delay flop resets only at a clock edge, and the I/O ports' flops behind their clock gates reset one edge after the check began. Real flops reset on the level. The gate build now takes Verilator's `--x-initial-edge`, which resets every such flop at time zero, and checks from the first edge of a reset. With it, seeds 1 to 4 of both runs fail only on errors printed at time zero (9 to 28 each), because the option also fires the testbench's clocked monitors once then, before the first reset, and they see the netlist's random outputs. No reset-value failure was printed after time zero. The Icarus run from X (`gate-reset`) has no result, because Icarus has not finished compiling the netlist. |
 | Lint, test and elab may take over ten minutes | none | The last measured run took 1,221 s for the three steps on an idle 8-core machine, before the build changes. We estimate 8 to 10 minutes now, which has not been measured (Building and testing). The estimate assumes that the shipped-size runs (`top_full_tags_*`, `top_full_bandwidth_short`) are no longer than `top_full_io_write_bi`, which we did not time. Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
-| The POC proof leaves out the predecessor link of a sleeping entry | none | Before the CompAck table, `poc_small` (seed 1) showed an entry with `prev_valid_o` set and no entry or BI entry linked to it, even allowing one cycle after a link had gone. It was not diagnosed. A CompAck slot can now hold that link, and the checker bound into `dhn_poc_store` cannot see the slots, so the property is not checked. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
 
 ## Repository
