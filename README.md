@@ -35,16 +35,18 @@ Everything below is in both builds and is exercised by `make test`, except where
 
 | Target | Requirement | Measured | How |
 |---|---|---|---|
-| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) at the shipped Full-map size with the request queue bypassed, and 5 in the small Full-map and Pointer builds of `make test`. Every atomic took 5 cycles in `make test`. The shipped Pointer size was not rerun with the queue | `make measure`, test `measure_latency_full`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped Full-map size, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test` | `make measure`, test `measure_latency_full`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
+| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) at the shipped sizes of both builds with the request queue bypassed, and 5 in the small Full-map and Pointer builds of `make test`. Every atomic took 5 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped sizes of both builds, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
 | Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 4 and 8 requests per agent | Missed. 0.444 lines a cycle at 8 per agent with aligned buffers and 0.443 staggered, 0.394 at 4 per agent with either. Reported beside them: 0.441 at 16 per agent, 0.451 in the fill phase without Evicts, and 0.442 with the slice's own credit returns withheld on 10% of cycles (98.1% of that variant's 0.45 ceiling). The short form gave 0.442. These runs predate the reference model's knowledge of the CompAck table and also reported its errors on `home_txn` (see `doc/microarchitecture.rst`, Read bandwidth as measured). Pointer was not run | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_4`, `_staggered_4`, `_aligned_16`, `_fill`, `_credit_stall`; `make test`, test `top_full_bandwidth_short` (a listed known issue) |
 | Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.98), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | At 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. The 16- and 32-register runs passed before the set hash and have not been rerun since | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Before the set hash, at 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. With the set hash and the request queue, the 32-register run passed with 85.2% on private streaming contiguous and apart and 84.2% as pages, 82.0% on producer-consumer and the table, and region misses of 0.06%, 0.06%, 0.04%, 4.0% and 0.62%. The 16-register run passed before the set hash and has not been rerun since | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
-| Snoops to non-holders, Pointer | reported | 19,622 of 140,602 snoops (14.0%), measured before the set hash and the queue | `make measure`, test `measure_accuracy_ptr` |
+| Snoops to non-holders, Pointer | reported | 19,995 of 140,288 snoops (14.3%) with the set hash and the request queue. Under `make measure` the run reached the 600 s limit and failed (Known issues), so the figure comes from its binary and arguments run again with a longer limit, where it passed | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 532 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The 18 bins missed are listed known issues | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step) |
+
+`measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size, and `measure_filter_r32` at the shipped Full-map size, on the design with the request queue, the set hash and the drain test's flush, before the drain rule for damaged wide entries changed the power and maintenance unit and before the hand-off of reads served from memory. They have not been repeated on the present tree.
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models, with the request queue and the CompAck table in both, and `make -C model counterexamples` reproduces each of the eleven faults they have found when its fix is removed. Every run passed on this tree. Three of the older counterexample cases (`case_coarse`, `case_ecc_grant`, `case_rebuild`) were not repeated after a late change to three cover conditions, which does not change any run's result. `doc/protocol_models.rst` gives the state counts and times and says what each model leaves out.
 
@@ -62,6 +64,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
 | A drain over a damaged wide entry does not end as specified | `top_full_dr21_drain_damaged`, `top_ptr_dr21_drain_damaged` | The specification (Way power) now asks that a drain that cannot empty a way because of a damaged wide entry set the way's WAY_ENABLE bit again, record the way in WAY_DAMAGED and end with STATUS.WALK_DAMAGED set, and that automatic mode never choose that way again until a reset (design review DR-21). The RTL on main predates this. After a software drain of the damaged way, WAY_ENABLE keeps the bit clear and WAY_STATUS shows the way draining while STATUS.DRAIN_BUSY reads 0, and WAY_DAMAGED answers PSLVERR. In automatic mode with MIN_WAYS = 1 the controller passes over the damaged way and drains all the others (WAY_ENABLE 0x1 where 0x8 is expected). The line's data and the invariants were right in both phases, because the damaged way was never powered off. Both tests pass (417 and 429 checks) on the RTL change that implements the rule, which has not reached main yet. |
 | Gate-level runs have no result with a level reset | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | Seeds 1 and 2 of both runs failed the reset-value check. From random initial state the synchronized reset can start low, so a zero-delay flop resets only at a clock edge, and the I/O ports' flops behind their clock gates reset one edge after the check began. Real flops reset on the level. The gate build now takes Verilator's `--x-initial-edge`, which resets every such flop at time zero, and checks from the first edge of a reset. With it, seeds 1 to 4 of both runs fail only on errors printed at time zero (9 to 28 each), because the option also fires the testbench's clocked monitors once then, before the first reset, and they see the netlist's random outputs. No reset-value failure was printed after time zero. The Icarus run from X (`gate-reset`) has no result, because Icarus has not finished compiling the netlist. |
+| The Pointer accuracy measurement outruns its time limit | `measure_accuracy_ptr` (`make measure`) | The run needs 667 s of CPU time (250,053 cycles at the shipped Pointer size), and the test has no time limit of its own, so the default of 600 s of wall time stops it before it prints. On a shared machine it took 1,547 s. Its binary and arguments run alone with a 3,000 s limit passed every check (1,250,133). A limit of its own in `dv/tests/Makefile.inc`, as the tag-read runs have, would settle it. |
 | Lint, test and elab may take over ten minutes | none | The last measured run took 1,221 s for the three steps on an idle 8-core machine, before the build changes. We estimate 8 to 10 minutes now, which has not been measured (Building and testing). The estimate assumes that the shipped-size runs (`top_full_tags_*`, `top_full_bandwidth_short`) are no longer than `top_full_io_write_bi`, which we did not time. Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
