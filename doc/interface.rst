@@ -387,7 +387,7 @@ both builds. In Full-map only agents 0 to 15 exist.
      - AtomicCompare only. The value that memory must hold for the swap to
        happen. A 32-bit operation uses bits [31:0].
 
-``snp_flit_t`` (78 bits), slice to agent:
+``snp_flit_t`` (79 bits), slice to agent:
 
 .. list-table::
    :header-rows: 1
@@ -400,9 +400,12 @@ both builds. In Full-map only agents 0 to 15 exist.
      - 6
      - Snooped agent.
    * - ``home_txn``
-     - 7
-     - Home transaction. 0 to 63 is a POC entry, 64 to 71 a back-invalidation
-       entry (``BiTxnBase`` plus its index). The answer carries it back.
+     - 8
+     - Home transaction (``HomeTxnW``). 0 to 63 is a POC entry, 64 to 71 a
+       back-invalidation entry (``BiTxnBase`` plus its index) and 72 to 135 a
+       slot of the CompAck table (``CompAckTxnBase`` plus the slot, see
+       `Retry and credit grants`_). A snoop carries a POC or BI entry, and
+       the answer carries it back.
    * - ``op``
      - 3
      - ``snp_op_e``, see `Snoops`_.
@@ -417,7 +420,7 @@ both builds. In Full-map only agents 0 to 15 exist.
      - Forwarding snoops only. The requester's ``txn``. Zero otherwise, as is
        ``fwd_tgt``.
 
-``rsp_flit_t`` (30 bits), both directions:
+``rsp_flit_t`` (31 bits), both directions:
 
 .. list-table::
    :header-rows: 1
@@ -438,7 +441,7 @@ both builds. In Full-map only agents 0 to 15 exist.
      - The request's ``txn`` in RetryAck, Comp and WbGrant. Zero in PCrdGrant,
        SnpResp and CompAck.
    * - ``home_txn``
-     - 7
+     - 8
      - See the response table.
    * - ``state``
      - 3
@@ -451,7 +454,7 @@ both builds. In Full-map only agents 0 to 15 exist.
      - 2
      - ``resp_err_e``. ``RespOkay`` in every RSP flit of this protocol.
 
-``dat_flit_t`` (286 bits), both directions:
+``dat_flit_t`` (287 bits), both directions:
 
 .. list-table::
    :header-rows: 1
@@ -473,7 +476,7 @@ both builds. In Full-map only agents 0 to 15 exist.
        snoop's ``fwd_txn`` in forwarded CompData). The agent's ``txn`` of its
        WriteBackFull in WbData. Zero in SnpRespData.
    * - ``home_txn``
-     - 7
+     - 8
      - See the response table.
    * - ``beat``
      - 1
@@ -1009,7 +1012,12 @@ Completion
 Because the next request of a line is looked up only after this, a snoop
 never overtakes a grant, a memory read never overtakes a memory write of the
 same line, and the slice never has two memory transactions for one line
-outstanding. An agent never has two snoops for one line outstanding (a snoop
+outstanding. Note that an atomic's AtomicData and an I/O write's place in
+its port's order do not end the line's hazard. A read of the line that is
+accepted right after an atomic reads memory only after the atomic's write
+has its B response, however long the memory holds B back. The slice may free
+a transaction entry before its request completes and leave the line to the
+CompAck table (see `CompAck table`_), which changes none of these outcomes. An agent never has two snoops for one line outstanding (a snoop
 is outstanding from its SNP flit until the home has its whole answer).
 
 Back-invalidation
@@ -1026,7 +1034,12 @@ a way being drained and to every entry during a flush.
 The victim is a valid entry of the set with the fewest holders, counting a
 coarse group as four. An entry whose line has a request past its lookup and
 not yet complete is never chosen, nor is an entry in a draining way or a
-damaged way (see `Errors`_). Ties are broken by a rotating pointer. The
+damaged way (see `Errors`_). A request whose CompAck is owed has not
+completed, so its line is excluded until the CompAck arrives. Ties are
+broken by a rotating pointer. When every way of the set is excluded, the
+request that needs the way waits. It goes on when a request of that set
+completes, a CompAck of that set arrives or a BI entry completes, so a set
+whose ways are all held for CompAcks is served once one of them arrives. The
 testbench should not predict the victim. It checks that each BI entry snoops
 exactly the holders the directory listed for that line and nothing else.
 
@@ -1069,25 +1082,80 @@ does not keep RSP flits in order, so an agent can see a PCrdGrant before its
 RetryAck. It must count such a grant and use it for the next request that is
 retried.
 
-An entry whose request has sent its last CompData or Comp and waits only for
-the CompAck is handed to a CompAck table of ``CompAckSlots`` (32) slots and
-freed. The table keeps the line's order, so every later request of the line
-is served only after that CompAck has arrived, exactly as if the entry had
-stayed. This holds for a request that was already waiting behind the entry
-when it was freed as well as for one accepted afterwards. The line is never
-chosen as a victim, and the drain and flush walks pass over its entry until
-the CompAck has arrived, so no snoop of the line can reach the requester
-ahead of its grant. The grant then carries ``home_txn`` = 72 plus the table
-slot. When no slot is ready for it, the grant carries the entry's index
-instead, and the entry itself waits for the CompAck. One slot is kept ready
-for CompData and one for Comp, and a grant that waits to leave while no slot
-is ready keeps the entry's index even if a slot frees meanwhile. The
-testbench should therefore not predict which grants name a slot, but no two
-grants whose CompAck is still owed ever name the same slot or entry. A
-forwarded CompData carries the snoop's ``home_txn``, and its entry also waits
-for the CompAck itself. An agent only returns the ``home_txn`` it was given,
-so the table is seen at the ports only as a ``home_txn`` above 71 and as fewer
-RetryAcks.
+CompAck table
+-------------
+
+A request whose only remaining work is to wait for its CompAck does not keep
+its transaction entry for that wait. A CompAck table of ``CompAckSlots`` (64)
+slots keeps the line's place instead, and the entry is free for another
+request. A slot holds its line exactly as the entry would have. Every later
+request of the line is served only after the CompAck has arrived, whether it
+was already waiting when the entry freed or is accepted later, the line is
+never chosen as a victim, and the drain and flush walks pass over it until
+then. A request therefore completes at the ports as given in `Completion`_
+whichever of the two holds its CompAck.
+
+A read whose data comes from memory hands its line to the table early. Once
+its directory write is done, no snoop of it is outstanding and its memory
+read has been issued, the entry frees. The CompData is then sent from the
+data buffer when the read data is in, with the memory's error in ``err``,
+and it names the slot. The table below gives the point at which each kind of
+request lets its entry go.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Request and outcome
+     - The entry frees when
+     - The CompAck names
+   * - CompData with memory data (ReadShared on I or S, ReadUnique on I, and
+       any read whose snoops returned no data)
+     - its directory write is done, its snoops are answered and its memory
+       read has issued
+     - a slot
+   * - CompData with snoop data, Comp UC or UD
+     - the CompData or Comp has left
+     - a slot
+   * - Forwarded CompData
+     - the owner's SnpResp and the CompAck are both in
+     - the entry
+   * - Atomic, I/O write, granted WriteBackFull
+     - the memory write has its B response
+     - no CompAck
+   * - Evict, stale WriteBackFull
+     - the Comp I has left
+     - no CompAck
+   * - I/O read
+     - its data is in
+     - no CompAck
+
+Slot *s* is named by ``home_txn`` = 72 + *s*, so the table uses 72 to 135. A
+slot is taken at the moment the number that the CompAck will carry is fixed.
+For a read served from memory that is when its memory read issues, and
+otherwise it is when the CompData or Comp leaves. From then on the number
+never changes. When no slot is free at that moment, the grant names the
+entry instead (0 to 63), and the entry keeps its place until its own
+CompAck. A forwarding snoop carries the entry's number to the owner, which
+puts it in the forwarded CompData, so a forwarded read always keeps its
+entry until its CompAck.
+
+The testbench should not predict which grants name a slot. What it can check
+is the following.
+
+* A CompData or Comp from the home carries a POC entry below ``PocEntries``
+  or a slot from 72 to 71 + ``CompAckSlots``, never a BI entry. A forwarded
+  CompData carries the forwarding snoop's POC entry.
+* A number whose CompAck is still owed is carried by no other grant,
+  forwarding snoop or WbGrant until that CompAck has arrived. A handed-off
+  read's entry may be reused at once, because its CompAck names a slot. For
+  example, entry 5 can send SnpUnique for another line while slot 77 still
+  waits for the CompAck of the read that entry 5 served.
+* A line whose CompAck is owed gets no snoop, memory read or grant of
+  another request or of a BI entry until the CompAck has arrived.
+
+An agent only returns the ``home_txn`` it was given, so the table is seen at
+the ports only in those numbers and as fewer RetryAcks.
 
 Where requests meet
 ===================
@@ -1117,6 +1185,28 @@ Where requests meet
        been looked up. It never runs beside a request that has been looked up
        and has not completed, and a request whose CompAck is in the CompAck
        table has not completed.
+   * - Same line, CompAck owed
+     - Every later request of the line is served after the CompAck has
+       arrived, also while the CompData of a handed-off read still waits for
+       memory. Its snoops therefore reach the requester only after the whole
+       grant. The requester's own Evict or WriteBackFull can reach the slice
+       ahead of its CompAck, because REQ and RSP are not ordered, and is then
+       served as if it had come after it (Comp I with R removed, or
+       WbGrant).
+   * - CompAck and hand-off
+     - A CompAck is taken in any cycle after the last flit of its grant has
+       left, including the cycle in which its entry hands the line to the
+       table. The outcome is the same.
+   * - Same set, ways held for CompAcks
+     - A request that needs a way of a set whose ways are all held by
+       requests in progress, CompAcks owed or damaged entries waits, and it
+       is served once one of those requests completes or CompAck arrives. A
+       drain or flush walk that passes over such a way comes back to it
+       after the CompAck and finishes.
+   * - Same transaction number
+     - No two outstanding transactions carry the same ``home_txn`` (see
+       `CompAck table`_). Which number a grant carries is free within that
+       rule.
    * - Same set, other lines
      - No order. Which entry becomes a victim is free within the rule of
        `Back-invalidation`_.
@@ -1223,6 +1313,13 @@ are driven as follows.
    * - ``qos``
      - 0
 
+The read of a line whose entry has handed it to the CompAck table is
+served like any other. Its R beats go to the data buffer, and the CompData
+leaves from there, so the slice takes the R beats whatever the state of the
+POC. The slice never has a read and a write of one line, or two writes,
+outstanding together, so an AR for a line is issued only after the B
+response of that line's last write.
+
 Beat 0 carries bytes 0 to 31. W beats follow the order of their AWs and
 ``last`` marks the second beat. Every strobe is set except in the partial
 I/O write without dirty data, which carries the burst's strobes. At most
@@ -1310,7 +1407,9 @@ Memory errors
 The error of a line read is the worse of its two R beats (DECERR over SLVERR
 over OKAY). It goes back in the ``err`` field of both CompData flits, of the
 AtomicData flit, or of every R beat of an I/O read, and the grant and the
-directory change as if there were no error. An atomic whose read failed
+directory change as if there were no error. This holds for a read that has
+already handed its line to the CompAck table. Its CompData carries the error
+and names the slot, and the CompAck is still required. An atomic whose read failed
 returns the old value that was read, with the error, and does not write
 memory. A write error goes back in the B response of an I/O write. Every
 memory error, read or write, is recorded in the memory-error log, and every
