@@ -34,7 +34,7 @@ pipeline_errors := SET0_LINES=2 SET1_LINES=0 ENTRIES=2 ERRORS=1
 
 # Counterexamples: one fix removed, and the error the run must report
 CASES := buffer coarse ecc_comp ecc_grant rebuild saturation correct \
-  table_hazard table_chain table_victim table_wake
+  table_hazard table_chain table_victim table_wake write_b wb_shared
 case_buffer := message AGENTS=2 ADDRS=1 IO_PORT=false ATOMICS=false FIX_BUFFER=false
 case_buffer_error := deadlock
 case_coarse := message ADDRS=1 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false POINTER=true \
@@ -63,6 +63,12 @@ case_table_victim := message AGENTS=2 ADDRS=1 IO_PORT=false ATOMICS=false FIX_TA
 case_table_victim_error := snoop to an agent that holds nothing
 case_table_wake := pipeline WAYS=1 SET0_LINES=2 SET1_LINES=0 ATOMICS=false FIX_TABLE_WAKE=false
 case_table_wake_error := cycles without a decision
+case_write_b := message AGENTS=2 ADDRS=1 IO_PORT=false CLEAN_UNIQUE=false MAKE_UNIQUE=false \
+  ANY_VICTIM=false FIX_WRITE_B=false
+case_write_b_error := memory read returned stale data
+case_wb_shared := message ADDRS=1 TRACKER=1 CHAIN=2 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false \
+  ANY_VICTIM=false WB_SHARED=1
+case_wb_shared_error := WriteBackFull arrives at an S entry
 
 .PHONY: all message pipeline counterexamples clean
 all: message pipeline

@@ -39,6 +39,14 @@ const
   FIX_TABLE_HAZARD : true;  -- a line in the CompAck table holds its requests
   FIX_TABLE_CHAIN : true;   -- requests already chained stay asleep at the handoff
   FIX_TABLE_VICTIM : true;  -- a line in the CompAck table is never a victim
+  FIX_WRITE_B : true;       -- an entry with a memory write frees only after B
+
+  -- a read served from memory hands its line to the table at memory issue
+  HANDOFF    : true;
+
+  -- WriteBackFull meeting an S entry: 0 allowed, 1 an error on arrival,
+  -- 2 an error at its decision
+  WB_SHARED  : 0;
 
 type
   Agent  : scalarset(AGENTS);
@@ -130,6 +138,15 @@ type
     addr     : Addr;
     agent    : Agent;
     blocking : boolean;
+    reading  : boolean;   -- handed off, memory data not yet sent
+    grant    : Grant;
+  end;
+
+  -- a memory write still in flight after its entry freed
+  LateWrite : record
+    valid  : boolean;
+    strobe : boolean;
+    data   : Value;
   end;
 
   BiEntry : record
@@ -192,6 +209,7 @@ var
   reserved : QueueCount;
   allocated : Count;
   table    : array [TSlot] of AckSlot;
+  late     : array [Addr] of LateWrite;
   owed     : array [Agent] of Count;
   freeBuf  : 0..BUF_LINES;
   ioBusy   : boolean;
@@ -478,7 +496,20 @@ procedure TryFinish(a : Addr);
 var placed : boolean;
 begin
   alias e : chain[a].entry[0] do
-    if !e.decided | SnoopsOut(a) | e.memWrite | e.wbWait then
+    if !e.decided | SnoopsOut(a) | e.wbWait then
+      return;
+    endif;
+
+    -- without the fix, the entry leaves its memory write in flight
+    if e.memWrite & !FIX_WRITE_B & !late[a].valid then
+      late[a].valid := true;
+      late[a].strobe := e.strobe;
+      if !e.strobe then
+        late[a].data := e.writeData;
+      endif;
+      e.memWrite := false;
+    endif;
+    if e.memWrite then
       return;
     endif;
 
@@ -496,6 +527,7 @@ begin
           table[t].addr := a;
           table[t].agent := e.source;
           table[t].blocking := FIX_TABLE_CHAIN | chain[a].length = 1;
+          table[t].reading := false;
         endif;
       endfor;
       cover "CompAck handed to the table with a request asleep behind it"
@@ -543,6 +575,41 @@ begin
     SendData(e.source, a, g, v);
     ReleaseBuffer(a);
   endalias;
+end;
+
+-- The memory read has issued with the directory written and no snoop out,
+-- so a slot takes the line, its buffer line and the CompData still to come.
+procedure HandOff(a : Addr; g : Grant);
+var placed : boolean;
+begin
+  alias e : chain[a].entry[0] do
+    placed := false;
+    for t : TSlot do
+      if !placed & !table[t].valid then
+        placed := true;
+        table[t].valid := true;
+        table[t].addr := a;
+        table[t].agent := e.source;
+        table[t].blocking := FIX_TABLE_CHAIN | chain[a].length = 1;
+        table[t].reading := true;
+        table[t].grant := g;
+      endif;
+    endfor;
+    e.buffer := false;
+    e.ackWait := false;
+    e.hasData := false;
+    undefine e.data;
+  endalias;
+end;
+
+-- a read served from memory keeps its entry only when the table is full
+procedure MemoryGrant(a : Addr; g : Grant);
+begin
+  if HANDOFF & !TableFull() then
+    HandOff(a, g);
+  else
+    SendCompData(a, g, chain[a].entry[0].data);
+  endif;
 end;
 
 procedure Alu(a : Addr);
@@ -652,9 +719,9 @@ begin
     assert e.data = ghost[a] "memory read returned stale data";
     switch e.plan
     case PlanMemory, PlanForward:
-      SendCompData(a, e.grant, e.data);
+      MemoryGrant(a, e.grant);
     case PlanCollect:
-      SendCompData(a, GrantE, e.data);
+      MemoryGrant(a, GrantE);
     case PlanAtomic:
       Alu(a);
     else
@@ -938,6 +1005,9 @@ begin
         MakeUniqueEntry(a, x);
 
       case WriteBackFull:
+        if WB_SHARED = 2 then
+          assert !(d.present & d.state = DirShared) "WriteBackFull meets an S entry";
+        endif;
         if IsOwner(a, x) then
           e.plan := PlanWriteBack;
           e.wbWait := true;
@@ -1286,6 +1356,9 @@ ruleset x : Agent; a : Addr do
   rule "Accept" reqNet[x][a].valid ==>
   var fresh : boolean;
   begin
+    if WB_SHARED = 1 & reqNet[x][a].kind = WriteBackFull then
+      assert !(dir[a].present & dir[a].state = DirShared) "WriteBackFull arrives at an S entry";
+    endif;
     fresh := !reqNet[x][a].resend & queued + reserved + OwedTotal() < QUEUE;
     if reqNet[x][a].resend then
       assert reserved > 0 "resent request without a credit";
@@ -1361,6 +1434,7 @@ ruleset x : Agent; a : Addr do
     for t : TSlot do
       if table[t].valid & table[t].addr = a & table[t].agent = x then
         assert !found "two CompAck table slots for one grant";
+        assert !table[t].reading "CompAck ahead of its CompData";
         found := true;
         undefine table[t];
         table[t].valid := false;
@@ -1432,6 +1506,17 @@ ruleset a : Addr do
     TryFinish(a);
   end;
 
+  rule "LateMemoryWrite" late[a].valid ==>
+  begin
+    if late[a].strobe then
+      mem[a] := Toggle(mem[a]);
+    else
+      mem[a] := late[a].data;
+    endif;
+    undefine late[a];
+    late[a].valid := false;
+  end;
+
   rule "BiMemoryWrite" bi[a].active & bi[a].memWrite ==>
   begin
     mem[a] := bi[a].data;
@@ -1476,6 +1561,20 @@ ruleset a : Addr do
 
 endruleset;
 
+-- the data path sends a handed-off read's CompData once memory answers
+ruleset t : TSlot do
+  rule "HandedOffData" table[t].valid & table[t].reading ==>
+  begin
+    alias slot : table[t] do
+      assert mem[slot.addr] = ghost[slot.addr] "handed-off read returned stale data";
+      SendData(slot.agent, slot.addr, slot.grant, mem[slot.addr]);
+      freeBuf := freeBuf + 1;
+      slot.reading := false;
+      undefine slot.grant;
+    endalias;
+  end;
+endruleset;
+
 startstate "idle"
 var n : 0..AGENTS;
 begin
@@ -1508,6 +1607,8 @@ begin
     chain[a].length := 0;
     undefine bi[a];
     bi[a].active := false;
+    undefine late[a];
+    late[a].valid := false;
     for v : Value do
       mem[a] := v;
       ghost[a] := v;
@@ -1588,7 +1689,7 @@ begin
   return !ioBusy & queued = 0
     & (forall t : TSlot do !table[t].valid endforall)
     & forall a : Addr do
-        chain[a].length = 0 & !bi[a].active
+        chain[a].length = 0 & !bi[a].active & !late[a].valid
         & forall x : Agent do
             !cache[x][a].busy & !reqNet[x][a].valid & !snpNet[x][a].valid
             & !rspNet[x][a].valid & !datNet[x][a].valid & !snpRsp[x][a].valid
@@ -1680,6 +1781,17 @@ cover "CompAck table full while an entry waits for its own CompAck"
     chain[a].length > 0 & chain[a].entry[0].decided & chain[a].entry[0].ackWait
     & !chain[a].entry[0].forwarded & !SnoopsOut(a)
   endexists;
+cover "read handed off before its CompData"
+  !HANDOFF | exists t : TSlot do table[t].valid & table[t].reading endexists;
+cover "request asleep behind a handed-off read"
+  !HANDOFF | exists t : TSlot do
+    table[t].valid & table[t].reading & chain[table[t].addr].length > 0
+  endexists;
+cover "own request ahead of its CompAck"
+  exists x : Agent do exists a : Addr do
+    ackNet[x][a] & chain[a].length > 0
+    & !chain[a].entry[chain[a].length - 1].io & chain[a].entry[chain[a].length - 1].source = x
+  endexists endexists;
 cover "CleanUnique answered with data"
   !CLEAN_UNIQUE
   | exists x : Agent do exists a : Addr do

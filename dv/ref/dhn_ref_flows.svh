@@ -41,8 +41,11 @@
       return agent * 256 + txn;
     endfunction
 
+    // Keys span every home_txn value, CompAck slots included
+    localparam int NodeKeySpan = 1 << HomeTxnW;
+
     static function int node_key(int agent, int home_txn);
-      return agent * 128 + home_txn;
+      return agent * NodeKeySpan + home_txn;
     endfunction
 
     static function longint agent_line_key(int agent, line_t line);

@@ -56,7 +56,7 @@
 
       // A forwarding snoop expects the CompAck on its own home_txn, but when
       // the owner does not forward, the slice's grant names where it is due
-      foreach (ack_map[other]) if (other != key && other / 128 == node && ack_map[other] == service) stale.push_back(other);
+      foreach (ack_map[other]) if (other != key && other / NodeKeySpan == node && ack_map[other] == service) stale.push_back(other);
       foreach (stale[index]) ack_map.delete(stale[index]);
       if (ack_map.exists(key) && ack_map[key] != service) begin
         tb_error($sformatf("%s to agent %0d reuses home_txn %0d while its CompAck for line %0h is outstanding", what, node,
@@ -607,7 +607,7 @@
                            flit.home_txn));
       end
       foreach (snoop_map[other]) begin
-        if (snoop_map[other].line == line && other / 128 == int'(flit.tgt)) begin
+        if (snoop_map[other].line == line && other / NodeKeySpan == int'(flit.tgt)) begin
           tb_error($sformatf("agent %0d gets a second snoop for line %0h while one is open", flit.tgt, line));
         end
       end
@@ -642,7 +642,7 @@
     // Answers to snoops, CompAcks and writeback data
     static function void snoop_answered(int key, line_state_e state, bit data, bit dirty, bit fwded);
       ref_service service = snoop_map[key];
-      int agent = key / 128;
+      int agent = key / NodeKeySpan;
       snoop_map.delete(key);
       service.answered[agent] = 1'b1;
       service.answer_state[agent] = state;

@@ -415,7 +415,7 @@ module dhn_tb_top;
   longint first_r_beat;
 
   function automatic int node_key(logic [AgentIdW-1:0] node, logic [HomeTxnW-1:0] home_txn);
-    return int'(node) * 128 + int'(home_txn);
+    return int'(node) * (1 << HomeTxnW) + int'(home_txn);
   endfunction
 
   function automatic void note_max(ref longint maximum, input longint value);
