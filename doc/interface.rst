@@ -738,7 +738,12 @@ A line with a WriteBackFull pending that loses its copy to SnpUnique,
 SnpMakeInvalid or SnpUniqueFwd answers later snoops with SnpResp I and still
 waits for the home's answer, which will then be Comp. A line that keeps its
 copy (SnpOnce, SnpShared, SnpSharedFwd) gets WbGrant and sends its current
-data. The home alone decides that a WriteBackFull is stale.
+data. The home alone decides that a WriteBackFull is stale. A stale
+WriteBackFull can meet its line in any directory state, S included. For
+example, B's WriteBackFull waits in the mesh while C takes the line from B
+with SnpUniqueFwd, A reads it from C and C writes it back, so the entry is S
+with A alone when B's request arrives. It gets Comp I, and nothing is
+written.
 
 Responses
 =========
@@ -1199,8 +1204,8 @@ Where requests meet
        table. The outcome is the same.
    * - Same set, ways held for CompAcks
      - A request that needs a way of a set whose ways are all held by
-       requests in progress, CompAcks owed or damaged entries waits, and it
-       is served once one of those requests completes or CompAck arrives. A
+       requests in progress (CompAcks owed included) or by damaged entries
+       waits, and it is served once one of those requests completes. A
        drain or flush walk that passes over such a way comes back to it
        after the CompAck and finishes.
    * - Same transaction number
