@@ -7,7 +7,8 @@ pipeline that reads and writes its state. They were written from the
 architecture before the point-of-coherence queue, snoop engine and decision
 logic, and what they found is in the interface specification or listed
 below for the microarchitecture. The request queue and the CompAck table
-were added to both before their own RTL. Both are run with rumur by ``make
+were added to both before their own RTL, and so was the hand-off of a read
+served from memory to the table at its memory read. Both are run with rumur by ``make
 model`` (``make -C model``), which builds every run below into
 ``build/model``, compiles the generated C with ``cc -O2 -mcx16`` and fails on
 any error, on a run that is not finished after five minutes, and on a run
@@ -59,13 +60,24 @@ resend always finds it. The model may give a grant to any agent that is owed
 one. Agents are a scalarset and have no order, so this includes the
 round-robin order but does not check it.
 
-When an entry has sent its grant and waits only for the CompAck, the CompAck
-moves to a free slot of the CompAck table and the entry frees. The slot takes
+A read served from memory hands off when its memory read issues, which in
+the model is the step that decides it or that takes its last snoop
+response, so its directory write is done and no snoop is out. A free slot
+takes the line, the grant and the buffer line, and the entry frees at once.
+A separate rule later plays the data path. It reads memory, checks the
+value against the ghost copy, sends the CompData and frees the buffer line.
+Because the memory value is read only when the CompData is sent, a write
+that reached memory between the hand-off and the data would show up as
+stale data.
+
+When any other entry has sent its grant and waits only for the CompAck, the
+CompAck moves to a free slot of the CompAck table and the entry frees. The slot takes
 the entry's place at the head of the line's chain. Requests that were asleep
 behind the entry, and requests that arrive later, sleep until the CompAck,
 and the line is treated as recorded, so it is never a victim. When the table
-is full as the grant leaves, the entry waits for the CompAck itself and stays
-until it arrives, because the grant carried the entry's ``home_txn``. An
+is full as the grant leaves, or as a read served from memory issues its
+read, the entry waits for the CompAck itself and stays until it arrives,
+because the grant carried the entry's ``home_txn``. An
 entry whose CompData was forwarded also waits itself, and an Evict or a stale
 WriteBackFull frees as its Comp leaves. The I/O port's requests do not pass
 through the queue. Each takes the port's reserved entry.
@@ -103,8 +115,16 @@ write merged with owner data. For the queue and the table they include a
 RetryAck from a full queue, a queued request waiting for an entry, a request
 meeting a line in the table, a CompAck handed to the table with a request
 asleep behind it, and an entry waiting for its own CompAck because the table
-is full. A cover whose request or snoop type is switched off in a run is met
+is full. For the hand-off they include a slot whose CompData is still to
+come, a request asleep behind such a slot, and a requester's own next
+request of the line accepted while its CompAck is still in the network. A
+cover whose request or snoop type is switched off in a run is met
 trivially.
+
+Two more checks can be switched on. ``WB_SHARED`` makes a WriteBackFull an
+error when it arrives at the home (1) or is decided (2) while the line's
+entry is S, and ``FIX_WRITE_B`` = false lets an entry free while its memory
+write is still in flight.
 
 Pointer build
 -------------
@@ -306,12 +326,21 @@ Left out
   while others keep sending.
 * An I/O port's line requests beyond its reserved entry, which take agent
   entries past the request queue.
+* The numbers that grants carry. A CompAck is matched to its slot or entry
+  by agent and line, which is what a ``home_txn`` gives as long as no
+  number is reused while its CompAck is owed. That rule (a forwarded read
+  and a read that found the table full keep their entry) is checked by the
+  reference model at the ports, not here.
+* The time between a hand-off and its CompData. The model lets any number
+  of steps pass, which covers a slow memory, but a CompAck can never come
+  in the same step as the hand-off of a read served from memory, because
+  its CompData has not left yet.
 
 Decisions
 =========
 
 The architecture left these open, and the models settled them. The interface
-specification states all eleven.
+specification states all fourteen.
 
 #. CompAck follows CompData and Comp UC or UD only. The Comp of an Evict or a
    stale WriteBackFull, WbGrant and AtomicData need none.
@@ -341,6 +370,15 @@ specification states all eleven.
    An entry that missed the table waits for its own CompAck and never moves
    to the table later, because its grant carried the entry's ``home_txn``.
    Forwarded CompData keeps its entry until the CompAck.
+#. A read served from memory hands off when its memory read issues, with its
+   directory written and its snoops answered. The slot keeps the line, the
+   grant and the buffer line until the data path has sent the CompData, and
+   the line until the CompAck. A read whose forwarding snoop was answered
+   without data hands off the same way, because no CompAck will come on the
+   snoop's number.
+#. An entry with a memory write outstanding frees only after its B response
+   (the design review's DR-20, reproduced as ``case_write_b``).
+#. A stale WriteBackFull can meet an S entry and gets Comp I (M-8).
 
 These are for the microarchitecture:
 
@@ -358,12 +396,8 @@ Findings
 ========
 
 Each finding is a counterexample that rumur printed with its fix removed
-(``make -C model counterexamples``). All eleven cases reproduced on the tree
-of this change before the conditions of three message-model cover points
-were widened to depend on the number of filter ways. Since then case_buffer,
-case_ecc_comp and the three message-model table cases have been repeated and
-reproduced, and the pipeline cases did not change. case_coarse,
-case_ecc_grant and case_rebuild have not been repeated. The fixed models pass the same runs.
+(``make -C model counterexamples``). The fixed models pass the same runs.
+The results of the last run of every case are in `Runs`_.
 The same cases are written as top-level tests in the test-case list.
 
 **M-1. Sleeping reads starve a WriteBackFull of buffer lines.** Two agents,
@@ -449,6 +483,23 @@ complete. The CompAck of line 2 arrives, but neither event ever comes, so the
 read of line 0 never issues again and the watchdog fires. Fix: a CompAck that
 frees a table slot wakes the set's waiting allocations as well as the next
 entry of its line.
+
+**M-8. A WriteBackFull meets an S entry.** We added the property that no
+WriteBackFull reaches the home while its line's entry is S, because no test
+had reached that case and we believed no flow could. rumur found one at once
+(``case_wb_shared``, with the check on arrival and with it at the decision).
+B holds X in M and sends WriteBackFull, which is retried and resent late. C's
+ReadUnique takes X from B by SnpUniqueFwd, A's ReadShared is forwarded from
+C, which keeps it in SD, and C's own WriteBackFull makes the entry S with A
+alone. B's WriteBackFull then finds S. B is no longer the owner, so it gets
+Comp I and writes nothing, which is the specified flow. Nothing had to be
+fixed. The specification now gives this case, and the top-level test
+``handoff_wb_shared`` builds it with B's REQ flit held in the mesh.
+
+**DR-20 in the model.** With ``FIX_WRITE_B`` = false, an atomic's entry frees
+while its memory write is in flight. A second atomic of the line reads
+memory before that write lands, and rumur reports stale memory data
+(``case_write_b``).
 
 The design review's DR-1, DR-2 and DR-3 cases pass in the fixed models. The
 message runs reach an Evict and a WriteBackFull meeting every snoop type

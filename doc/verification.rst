@@ -310,6 +310,46 @@ and fail when their target is missed.
        line in the table, a request asleep behind an entry that frees into
        it, victim choice and walks with a line in the table, and an
        allocation waiting for ways that the table holds.
+   * - ``handoff_sleep``, ``handoff_own_request``, ``handoff_ack_cycle``
+     - Reads served from memory that hand their line to the CompAck table,
+       with a 200-cycle memory and the CompData held in the mesh. Another
+       agent's ReadShared, ReadUnique, MakeUnique or I/O read of the line
+       must not be served, and its snoop must not reach the requester,
+       before the CompAck. The requester's own Evict or WriteBackFull is let
+       ahead of its CompAck by 80 cycles of extra RSP latency and must be
+       answered after it. CompAcks as close to the hand-off as a 1-cycle
+       mesh allows, after reads, MakeUnique, CleanUnique and snoop data,
+       with another request queued behind. Both builds.
+   * - ``handoff_victim_walk``, ``handoff_two_ways``
+     - A victim choice, a flush and a drain meeting a way that a handed-off
+       read fills, and the design review's DR-18 case with two ways
+       enabled: both filled by handed-off reads, a third read of the set
+       that must wait and then complete, and a drain of a slot's way that
+       must finish after the CompAck. Both builds.
+   * - ``handoff_reuse``
+     - The design review's DR-19 case. A forwarded ReadShared, a forwarded
+       ReadUnique and a read served from memory hold their CompAcks while
+       another agent's reads of other lines go through every entry, once
+       with the table free and once with every slot held by a third agent.
+       No grant or snoop may carry the held number, which the test and the
+       reference model both check. Both builds.
+   * - ``handoff_write_b``, ``handoff_slverr``
+     - The design review's DR-20 case: an atomic, a partial I/O write on I
+       and a partial I/O write merged over dirty data, each with B held 400
+       cycles after the last W and another agent's read right behind. The
+       read's AR must follow the B, and memory must match the shadow. Then
+       SLVERR and DECERR on handed-off ReadShared and ReadUnique, whose
+       CompData must carry the error and name a slot. Both builds.
+   * - ``handoff_table_stream``, ``handoff_reset``
+     - Streaming reads from every agent with CompAcks 150 cycles late, so
+       every slot is owed and later grants name their entries, and resets
+       with handed-off reads in flight, after which every idle read must
+       name a slot again. Both builds.
+   * - ``handoff_wb_shared``
+     - The message model's finding M-8: a WriteBackFull held in the mesh
+       while its line passes to another agent, is shared and written back,
+       so that it meets an S entry and must get Comp I with memory
+       unchanged. Both builds.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the

@@ -492,6 +492,12 @@ begin
   endalias;
 end;
 
+procedure TableCover(a : Addr);
+begin
+  cover "CompAck handed to the table with a request asleep behind it"
+    TRACKER = 1 & !IO_PORT | chain[a].length > 1;
+end;
+
 procedure TryFinish(a : Addr);
 var placed : boolean;
 begin
@@ -530,8 +536,7 @@ begin
           table[t].reading := false;
         endif;
       endfor;
-      cover "CompAck handed to the table with a request asleep behind it"
-        TRACKER = 1 & !IO_PORT | chain[a].length > 1;
+      TableCover(a);
     endif;
 
     ReleaseBuffer(a);
@@ -595,6 +600,7 @@ begin
         table[t].grant := g;
       endif;
     endfor;
+    TableCover(a);
     e.buffer := false;
     e.ackWait := false;
     e.hasData := false;

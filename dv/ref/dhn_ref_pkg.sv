@@ -206,6 +206,7 @@ package dhn_ref_pkg;
     static longint queue_rule_checks;
     static longint grant_order_checks;
     static longint table_grants;
+    static longint txn_reuse_checks;
     static longint entry_grants;
     static longint memory_writes_checked;
     static longint atomics_applied;

@@ -47,10 +47,30 @@
       return (home_txn >= int'(CompAckTxnBase)) ? -1 : home_txn;
     endfunction
 
+    // A home_txn whose CompAck is owed names no other request until then,
+    // whichever agent the other request is for
+    static function void check_txn_free(int home_txn, ref_service service, line_t line, string what);
+      foreach (ack_map[other]) begin
+        if (other % NodeKeySpan == home_txn && ack_map[other] != service
+            && (service == null || ack_map[other].line != line || other / NodeKeySpan != service_agent(service))) begin
+          tb_error($sformatf("%s for line %0h carries home_txn %0d while agent %0d owes a CompAck on it for line %0h",
+                             what, line, home_txn, other / NodeKeySpan, ack_map[other].line));
+          break;
+        end
+      end
+      txn_reuse_checks++;
+    endfunction
+
+    static function int service_agent(ref_service service);
+      if (service == null || service.request < 0 || !requests.exists(service.request)) return -1;
+      return requests[service.request].agent;
+    endfunction
+
     static function void expect_compack(int node, int home_txn, ref_service service, string what);
       int key = node_key(node, home_txn);
       int stale[$];
       if (!grant_txn_valid(home_txn)) tb_error($sformatf("%s to agent %0d with home_txn %0d", what, node, home_txn));
+      check_txn_free(home_txn, service, service.line, $sformatf("%s to agent %0d", what, node));
       if (home_txn >= int'(CompAckTxnBase)) table_grants++;
       else entry_grants++;
 
@@ -627,6 +647,7 @@
         end
       end
 
+      if (!is_bi) check_txn_free(int'(flit.home_txn), service, line, $sformatf("%s to agent %0d", flit.op.name(), flit.tgt));
       if (service.snooped[flit.tgt]) begin
         tb_error($sformatf("line %0h: agent %0d snooped twice by one request", line, flit.tgt));
       end
@@ -663,6 +684,13 @@
           end else begin
             if (flit.fwded && !(snoop_map[key].snoop_op[flit.node] inside {SnpSharedFwd, SnpUniqueFwd})) begin
               tb_error($sformatf("SnpResp fwded from agent %0d to a snoop that does not forward", flit.node));
+            end
+
+            // Nothing was forwarded, so no CompAck will come on the snoop's
+            // number, and its entry may hand off before the home's grant
+            if (!flit.fwded && snoop_map[key].snoop_op[flit.node] inside {SnpSharedFwd, SnpUniqueFwd}) begin
+              int forward_key = node_key(snoop_map[key].fwd_tgt[flit.node], flit.home_txn);
+              if (ack_map.exists(forward_key) && ack_map[forward_key] == snoop_map[key]) ack_map.delete(forward_key);
             end
             snoop_answered(key, flit.state, 1'b0, 1'b0, flit.fwded);
           end

@@ -77,6 +77,11 @@ module dhn_tb_mesh #(
   bit credit_on_global = 1'b1;
   int unsigned credit_stall_pct = 0;
 
+  // Extra latency of one agent's REQ or RSP flits towards the slice, so that
+  // a test can let a later flit of the agent overtake an earlier one
+  int unsigned req_delay[NumAgents] = '{default: 0};
+  int unsigned rsp_delay[NumAgents] = '{default: 0};
+
   typedef struct {
     req_flit_t flit;
     longint due;
@@ -250,10 +255,10 @@ module dhn_tb_mesh #(
       // Accept from agents
       for (agent = 0; agent < NumAgents; agent++) begin
         if (agent_req_valid_i[agent] && agent_req_ready_o[agent]) begin
-          req_up[agent].push_back('{flit: agent_req_flit_i[agent], due: due_cycle(), born: cycle});
+          req_up[agent].push_back('{flit: agent_req_flit_i[agent], due: due_cycle() + req_delay[agent], born: cycle});
         end
         if (agent_rsp_valid_i[agent] && agent_rsp_ready_o[agent]) begin
-          rsp_up[agent].push_back('{flit: agent_rsp_flit_i[agent], due: due_cycle(), born: cycle});
+          rsp_up[agent].push_back('{flit: agent_rsp_flit_i[agent], due: due_cycle() + rsp_delay[agent], born: cycle});
         end
         if (agent_dat_valid_i[agent] && agent_dat_ready_o[agent]) begin
           dat_up[agent].push_back('{flit: agent_dat_flit_i[agent], due: due_cycle(), born: cycle,

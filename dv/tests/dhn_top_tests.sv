@@ -1001,6 +1001,7 @@ module dhn_top_tests #(
 `include "dhn_tests_bandwidth.svh"
 `include "dhn_tests_queue.svh"
 `include "dhn_tests_cover.svh"
+`include "dhn_tests_handoff.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1045,6 +1046,7 @@ module dhn_top_tests #(
         if (!known) run_atomic_io(name, known);
         if (!known) run_bandwidth(name, known);
         if (!known) run_cover(name, known);
+        if (!known) run_handoff(name, known);
       end
     endcase
     if (sweep != ReqEvict) begin
