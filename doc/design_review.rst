@@ -315,7 +315,8 @@ Protocol model findings
 
 The protocol models confirmed cases 1, 2 and 4 above and found more faults
 in the plan, recorded here in the same form. M-5 to M-7 and P-3 were found
-when the request queue and the CompAck table were added to the models.
+when the request queue and the CompAck table were added to the models, and
+M-8 when the hand-off of reads at their memory read was added.
 
 .. list-table::
    :header-rows: 1
@@ -377,3 +378,13 @@ when the request queue and the CompAck table were added to the models.
      - Hang
      - A CompAck leaving the table also wakes the set's waiting allocations.
      - Run ``case_table_wake``, and test ``cx_table_ways`` (passes).
+   * - M-8
+     - B's WriteBackFull waits in the network while C takes the line with
+       SnpUniqueFwd, A reads it from C and C writes it back. B's request
+       then meets an S entry, which we had believed no flow could reach.
+     - None
+     - None needed. B is not the owner, so it gets Comp I and nothing is
+       written. The specification now gives the case.
+     - Run ``case_wb_shared`` of ``make -C model counterexamples`` (the
+       property fails as expected), and test ``handoff_wb_shared`` on both
+       builds.

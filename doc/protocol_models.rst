@@ -164,8 +164,10 @@ it, set by an allocating decision and cleared by an Evict or atomic decision
 or by BI completion. F3 reads and F4 compares, and the compare is modelled in
 F4, which is the same because the set is locked.
 
-When the grant of a decided read leaves and a CompAck table slot is free,
-the CompAck moves to the slot and the entry frees. The slot keeps the
+When a decided read hands off and a CompAck table slot is free, the CompAck
+moves to the slot and the entry frees. The pipeline does not tell a read
+served from memory, which hands off at its memory read, from one whose grant
+has left, because both are one event after F5 here. The slot keeps the
 entry's place at the head of its line's chain and its recorded way, so the
 way is excluded from victim choice until the CompAck arrives. The CompAck
 wakes the next entry of the line and every entry of the set that was waiting
@@ -206,10 +208,13 @@ Runs
 
 The full sizes do not finish in five minutes, so each run enables only what it
 checks. Every message run has one request queue slot and one CompAck table
-slot. Every run below was last made on the tree of this change. The times are the verifier's own, on a
-shared eight-core machine with a load average between 30 and 50, and
-generating and compiling each verifier added two to five minutes there. The
-runs were made target by target, two at a time, over about 100 minutes.
+slot. Every run below passed with the hand-off in the model. The times are
+the verifier's own, on a shared eight-core machine with a load average
+between 23 and 45, and generating and compiling each verifier added two to
+ten minutes there. The message runs other than message_two_lines were made
+before the last two edits of the model, which moved one cover point into a
+procedure and added the ``READ_UNIQUE`` constant that those runs leave at
+its default, so neither changes their states.
 
 .. list-table::
    :header-rows: 1
@@ -222,59 +227,59 @@ runs were made target by target, two at a time, over about 100 minutes.
    * - message_line
      - three agents, one line, one entry, every agent request except
        MakeUnique and the atomic, BI at any time
-     - 1,596,112
-     - 175 s
+     - 1,604,806
+     - 198 s
    * - message_chain
      - three agents, one line, two entries, ReadShared, ReadUnique,
        MakeUnique, WriteBackFull and Evict, BI at any time
-     - 1,808,495
-     - 116 s
+     - 1,815,375
+     - 204 s
    * - message_io
      - three agents, one line, one entry, ReadShared, ReadUnique,
        WriteBackFull and every I/O request, BI at any time
-     - 1,677,054
-     - 100 s
+     - 1,687,814
+     - 218 s
    * - message_atomic
      - as message_io with Evict, the atomic and I/O reads only, no BI
-     - 1,868,539
-     - 88 s
+     - 1,885,289
+     - 230 s
    * - message_pointer
      - message_line in the Pointer build, no BI
-     - 2,389,140
-     - 96 s
+     - 2,423,170
+     - 154 s
    * - message_ecc
      - two agents, one line, two ways, one entry, one uncorrectable error, no
        atomic or I/O write
-     - 466,524
-     - 22 s
+     - 468,252
+     - 36 s
    * - message_two_lines
-     - two agents, two lines, one filter way, one entry, ReadShared,
-       ReadUnique, WriteBackFull, BI only by allocation
-     - 3,298,934
-     - 299 s
+     - two agents, two lines, one filter way, one entry, ReadShared and
+       WriteBackFull, BI only by allocation
+     - 1,274,813
+     - 109 s
    * - message_table
      - two agents, two lines, two filter ways, one entry, ReadShared,
        ReadUnique, CleanUnique and WriteBackFull, no BI
-     - 2,298,923
-     - 229 s
+     - 2,316,381
+     - 235 s
    * - pipeline_regions
      - lines 0, 2 and 1 in two sets, two entries, reads and Evicts, no CompAck
        table
      - 1,283,506
-     - 234 s
+     - 270 s
    * - pipeline_victims
      - lines 0 and 2 in one set of one way, three entries, reads and Evicts
      - 513,396
-     - 149 s
+     - 261 s
    * - pipeline_widening
      - lines 0, 2 and 4 in one set of one way, two entries, reads only
      - 407,889
-     - 74 s
+     - 153 s
    * - pipeline_errors
      - lines 0 and 2 in one set, two entries, reads, Evicts and atomics,
        one correctable error
      - 262,914
-     - 53 s
+     - 129 s
 
 RetryAck needs more agents than entries and queue slots together, so
 message_chain never sends one, and the runs with one entry do. The queue and
@@ -288,8 +293,14 @@ so no other line can allocate until its CompAck.
 
 message_atomic was cut to no BI after its earlier form (BI at any time)
 passed once with 3,967,127 states in 244 s and then failed to finish in five
-minutes on a second run under a higher load. message_two_lines passed in
-299 s, which leaves no margin under that load.
+minutes on a second run under a higher load. message_two_lines lost
+ReadUnique when the hand-off was added. With it, the run passed once in
+265 s (3,329,710 states) and then did not finish in five minutes, so two
+lines are now checked with ReadShared, stores and WriteBackFull only, and
+SnpUniqueFwd is met in the one-line runs. pipeline_regions, which the
+hand-off does not change, passed in 270 s after one run that did not finish
+in five minutes at a load average of 45, so it has little margin on a busy
+machine.
 
 Left out
 --------

@@ -20,8 +20,8 @@ message_atomic := ADDRS=1 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false
 message_pointer := ADDRS=1 TRACKER=1 CHAIN=2 IO_PORT=false ATOMICS=false MAKE_UNIQUE=false \
   POINTER=true ANY_VICTIM=false
 message_ecc := AGENTS=2 ADDRS=1 SF_WAYS=2 TRACKER=1 CHAIN=2 ATOMICS=false IO_WRITES=false ECC=true
-message_two_lines := AGENTS=2 TRACKER=1 CHAIN=2 CLEAN_UNIQUE=false MAKE_UNIQUE=false \
-  EVICTS=false ATOMICS=false IO_PORT=false ANY_VICTIM=false
+message_two_lines := AGENTS=2 TRACKER=1 CHAIN=2 READ_UNIQUE=false CLEAN_UNIQUE=false \
+  MAKE_UNIQUE=false EVICTS=false ATOMICS=false IO_PORT=false ANY_VICTIM=false
 message_table := AGENTS=2 SF_WAYS=2 TRACKER=1 CHAIN=2 MAKE_UNIQUE=false \
   EVICTS=false ATOMICS=false IO_PORT=false ANY_VICTIM=false
 

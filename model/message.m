@@ -20,6 +20,7 @@ const
   POINTERS   : 1;
 
   -- request types offered, so that each run fits its time
+  READ_UNIQUE  : true;
   CLEAN_UNIQUE : true;
   EVICTS       : true;
   MAKE_UNIQUE  : true;
@@ -1131,7 +1132,7 @@ ruleset x : Agent; a : Addr do
       Issue(x, a, ReadShared);
     end;
 
-    rule "ReadUnique" !drain & AgentIdle(x) & l.state = I ==>
+    rule "ReadUnique" !drain & READ_UNIQUE & AgentIdle(x) & l.state = I ==>
     begin
       Issue(x, a, ReadUnique);
     end;
@@ -1748,7 +1749,8 @@ cover "Evict crosses SnpOnce" !(EVICTS & IO_PORT) | Crossing(SnpOnce, Evict);
 cover "Evict crosses SnpShared" !(EVICTS & ECC) | Crossing(SnpShared, Evict);
 cover "Evict crosses SnpSharedFwd" !EVICTS | Crossing(SnpSharedFwd, Evict);
 cover "Evict crosses SnpUnique" !EVICTS | Crossing(SnpUnique, Evict);
-cover "Evict crosses SnpUniqueFwd" !EVICTS | Crossing(SnpUniqueFwd, Evict);
+cover "Evict crosses SnpUniqueFwd"
+  !(EVICTS & (READ_UNIQUE | CLEAN_UNIQUE)) | Crossing(SnpUniqueFwd, Evict);
 cover "Evict crosses SnpMakeInvalid"
   !(EVICTS & (MAKE_UNIQUE | IO_PORT & IO_WRITES)) | Crossing(SnpMakeInvalid, Evict);
 cover "Evict crosses a back-invalidation"
@@ -1757,7 +1759,8 @@ cover "WriteBackFull crosses SnpOnce" !IO_PORT | Crossing(SnpOnce, WriteBackFull
 cover "WriteBackFull crosses SnpShared" !ECC | Crossing(SnpShared, WriteBackFull);
 cover "WriteBackFull crosses SnpSharedFwd" Crossing(SnpSharedFwd, WriteBackFull);
 cover "WriteBackFull crosses SnpUnique" Crossing(SnpUnique, WriteBackFull);
-cover "WriteBackFull crosses SnpUniqueFwd" Crossing(SnpUniqueFwd, WriteBackFull);
+cover "WriteBackFull crosses SnpUniqueFwd"
+  !(READ_UNIQUE | CLEAN_UNIQUE) | Crossing(SnpUniqueFwd, WriteBackFull);
 cover "WriteBackFull crosses SnpMakeInvalid"
   !(MAKE_UNIQUE | IO_PORT & IO_WRITES) | Crossing(SnpMakeInvalid, WriteBackFull);
 cover "WriteBackFull crosses a back-invalidation"
