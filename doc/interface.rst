@@ -1135,8 +1135,8 @@ request lets its entry go.
      - its data is in
      - no CompAck
 
-Slot *s* is named by ``home_txn`` = 72 + *s*, so the table uses 72 to 135. A
-slot is taken at the moment the number that the CompAck will carry is fixed.
+A slot is taken at the moment the number that the CompAck will carry is
+fixed, and that number names it.
 For a read served from memory that is when its memory read issues, and
 otherwise it is when the CompData or Comp leaves. From then on the number
 never changes. When no slot is free at that moment, the grant names the
@@ -1145,14 +1145,15 @@ CompAck. A forwarding snoop carries the entry's number to the owner, which
 puts it in the forwarded CompData, so a forwarded read always keeps its
 entry until its CompAck.
 
-The testbench should not predict which grants name a slot. What it can check
-is the following.
+The testbench should not predict which grants name a slot while CompAcks
+are owed, but a read on an idle slice always finds a slot free and names
+it. What the testbench can check is the following.
 
 * A CompData or Comp from the home carries a POC entry below ``PocEntries``
   or a slot from 72 to 71 + ``CompAckSlots``, never a BI entry. A forwarded
   CompData carries the forwarding snoop's POC entry.
-* A number whose CompAck is still owed is carried by no other grant,
-  forwarding snoop or WbGrant until that CompAck has arrived. A handed-off
+* A number whose CompAck is still owed is carried by no grant or snoop of
+  another request until that CompAck has arrived. A handed-off
   read's entry may be reused at once, because its CompAck names a slot. For
   example, entry 5 can send SnpUnique for another line while slot 77 still
   waits for the CompAck of the read that entry 5 served.
