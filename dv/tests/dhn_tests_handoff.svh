@@ -285,6 +285,7 @@
     int unsigned gaps[8] = '{0, 1, 2, 3, 4, 5, 6, 9};
     int unsigned latencies[2] = '{1, 3};
     longint closest = -1;
+    int unsigned ordered = 0;
     int a = 0;
     int b = 1;
     int c = 2;
@@ -317,6 +318,14 @@
           settle();
           granted = first_event(EvGrant, a, sent);
           ack = first_event(EvCompAck, a, sent);
+
+          // With a small gap B's request can reach the slice first and be served first
+          if (first_event(EvReq, b, sent, line) < first_event(EvReq, a, sent, line)) begin
+            stop_watch();
+            clean('{line});
+            continue;
+          end
+          ordered++;
           served = first_event(EvSnoop, a, sent, line);
           if (served < 0 || first_event(EvGrant, b, sent) >= 0 && first_event(EvGrant, b, sent) < served) begin
             served = first_event(EvGrant, b, sent);
@@ -332,7 +341,9 @@
       end
     end
     dhn_tb_top.u_mem.fixed_latency = 0;
-    $display("CompAck at the hand-off: closest CompAck %0d cycles after its grant left", closest);
+    $display("CompAck at the hand-off: closest CompAck %0d cycles after its grant left, %0d cases in order", closest,
+             ordered);
+    tb_check(ordered >= 32, $sformatf("only %0d of 64 cases had A's request first", ordered));
     u_invariants.check("after CompAcks close to the hand-off");
   endtask
 
@@ -441,7 +452,7 @@
   task automatic test_handoff_two_ways();
     logic [ApbDataW-1:0] all_ways = (32'h1 << CFG.NumWays) - 1;
     int set = $urandom_range(CFG.NumSets - 1, 0);
-    line_t lines[3];
+    line_t lines[$];
     line_t again;
     int a = 0;
     int b = 1;
@@ -458,7 +469,7 @@
     apb_write_reg(RegWayEnable, 32'h3);
     for (int off = 2; off < int'(CFG.NumWays); off++) wait_power_off(off, 1'b1, 20000, "two ways");
     settle();
-    foreach (lines[index]) lines[index] = fresh(set);
+    repeat (3) lines.push_back(fresh(set));
 
     watch_handoff();
     fixed_mesh(1);
@@ -532,8 +543,9 @@
     while (slot_grants < CFG.CompAckSlots && tries++ < 3 * CFG.CompAckSlots) begin
       int home_txn;
       longint sent = cycle;
-      lines.push_back(fresh());
-      push_load(holder, lines[$]);
+      lines.push_back(fresh(lines.size() % CFG.NumSets));
+      if (lines.size() % 2 != 0) push_load(holder, lines[$]);
+      else push_store_full(holder, lines[$], {$urandom, $urandom});
       wait_grant(holder, sent, home_txn);
       slot_grants += in_table(home_txn);
       cycles(10);
@@ -654,7 +666,8 @@
       0: push_atomic(writer, line, 8, ReqAtomicAdd, 64'h11);
       default: handle = io_write_submit(variant - 1, line, 8, 20);
     endcase
-    cycles(3);
+    if (variant == 0) cycles(3);
+    else while (!slow_b_writing && slow_b_armed && cycle - sent < 4000) cycles(1);
     push_load(reader, line);
     if (handle >= 0) io_wait(handle, resp, bytes);
     settle();
@@ -694,7 +707,7 @@
         int first;
         longint sent;
         longint ack;
-        string what = $sformatf("%s on %s", kinds[kind].name(), op ? "ReadUnique" : "ReadShared");
+        string what = $sformatf("%s on %s", kinds[kind].name(), (op != 0) ? "ReadUnique" : "ReadShared");
         dhn_tb_top.u_mem.set_error(line, kinds[kind]);
         dhn_tb_top.u_mem.fixed_latency = 100;
         watch_handoff();
@@ -740,7 +753,10 @@
     dhn_tb_top.u_mem.fixed_latency = 60;
     for (int agent = 0; agent < NumAgents; agent++) dhn_tb_top.u_mesh.rsp_delay[agent] = 150;
     for (int unsigned index = 0; index < lines_per_agent; index++) begin
-      for (int agent = 0; agent < NumAgents; agent++) push_load(agent, fresh());
+      for (int agent = 0; agent < NumAgents; agent++) begin
+        if (index % 4 == 3) push_store_full(agent, fresh(), {$urandom, $urandom});
+        else push_load(agent, fresh());
+      end
     end
     settle();
     for (int agent = 0; agent < NumAgents; agent++) dhn_tb_top.u_mesh.rsp_delay[agent] = 0;
