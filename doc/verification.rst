@@ -319,7 +319,11 @@ and fail when their target is missed.
        ahead of its CompAck by 80 cycles of extra RSP latency and must be
        answered after it. CompAcks as close to the hand-off as a 1-cycle
        mesh allows, after reads, MakeUnique, CleanUnique and snoop data,
-       with another request queued behind. Both builds.
+       with another request queued behind. Both builds. The hand-off tests
+       have run only against the RTL before the hand-off, and
+       ``handoff_ack_cycle``, ``handoff_reuse``, ``handoff_write_b`` and
+       ``handoff_table_stream`` were changed after that run and have not
+       run since.
    * - ``handoff_victim_walk``, ``handoff_two_ways``
      - A victim choice, a flush and a drain meeting a way that a handed-off
        read fills, and the design review's DR-18 case with two ways
