@@ -319,11 +319,12 @@ and fail when their target is missed.
        ahead of its CompAck by 80 cycles of extra RSP latency and must be
        answered after it. CompAcks as close to the hand-off as a 1-cycle
        mesh allows, after reads, MakeUnique, CleanUnique and snoop data,
-       with another request queued behind. Both builds. The hand-off tests
-       have run only against the RTL before the hand-off, and
-       ``handoff_ack_cycle``, ``handoff_reuse``, ``handoff_write_b`` and
-       ``handoff_table_stream`` were changed after that run and have not
-       run since.
+       with another request queued behind. Both builds. Every hand-off test
+       passed once on each small build at its own seed (61 on Full-map, 62
+       on Pointer) with ``make test-top_full_handoff_<name>`` and
+       ``make test-top_ptr_handoff_<name>``, as did ``flows_read``, ``mix``,
+       ``compack_order`` and ``compack_full`` on Full-map and ``mix`` on
+       Pointer with the reference model's hand-off changes.
    * - ``handoff_victim_walk``, ``handoff_two_ways``
      - A victim choice, a flush and a drain meeting a way that a handed-off
        read fills, and the design review's DR-18 case with two ways
@@ -336,7 +337,10 @@ and fail when their target is missed.
        another agent's reads of other lines go through every entry, once
        with the table free and once with every slot held by a third agent.
        No grant or snoop may carry the held number, which the test and the
-       reference model both check. Both builds.
+       reference model both check. Both builds. The third agent's reads and
+       MakeUniques are placed one to a set. With four of them in one set of
+       the small builds, every way would hold a line whose CompAck is owed, and the traffic of that set would
+       rightly wait until the end of the test.
    * - ``handoff_write_b``, ``handoff_slverr``
      - The design review's DR-20 case: an atomic, a partial I/O write on I
        and a partial I/O write merged over dirty data, each with B held 400
@@ -353,7 +357,9 @@ and fail when their target is missed.
      - The message model's finding M-8: a WriteBackFull held in the mesh
        while its line passes to another agent, is shared and written back,
        so that it meets an S entry and must get Comp I with memory
-       unchanged. Both builds.
+       unchanged. Both builds. The S entry has one sharer, so at most the
+       covergroup bin ``write_back_x_shared_one`` can be reached, and no
+       coverage build has been run to see it.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the

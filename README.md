@@ -59,7 +59,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
 | Errors found by a walk break two invariant checks | `top_full_ecc_walks` | The test injects single- and double-bit errors into both arrays and runs the walks over them. Its own checks pass (267), but after the walks the invariant checker reports a line that agent 0 holds with no directory entry and a line whose region register does not cover it. Whether the walk loses the damaged entry or the checker reads the damaged word raw has not been settled, so this may be data corruption and blocks a release. |
 | The seed sweep finds failing seeds | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures (all 40 of Pointer and 103 of Full-map) were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state. That check now starts at the third edge of a reset, and the 119 failing Full-map runs were rerun with it: 103 pass. Of the 16 that still failed, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model and now pass as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, so the loads could take the test's own lines as victims. That was a fault of the test, which now flushes first. The other random tests of the sweep, in both small builds and the 64-agent Pointer build, were then run on seeds 1 to 20 with the corrected check (220 runs), and all passed (`doc/verification.rst`, Seed sweep). Its eight I/O tests (seven in Full-map and the Pointer `mix`) were not part of that run. |
-| Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit. Since then `top_ptr_coarse_ops`, `region_freed` and `snoop_crossing` have reached 12 of them on both small builds, as each test's own coverage data shows, but `make coverage` has not been rerun. The seven still missed are listed by name in `dv/known_issues.txt`. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) is not reached, and we believe no flow can reach it, which a review should confirm. The four bins that were lost with the set hash and the request queue (CompareSwap and Max on a coarse entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were never built by a directed test. The mixes reached them by chance (the Pointer mix now meets each atomic on a coarse entry zero to two times), and `top_ptr_coarse_ops` now builds each of them. |
+| Covergroup bins not reached | none | In the last `.ci/run`, 18 of 550 reachable bins were not hit. Since then `top_ptr_coarse_ops`, `region_freed` and `snoop_crossing` have reached 12 of them on both small builds, as each test's own coverage data shows, but `make coverage` has not been rerun. The seven still missed are listed by name in `dv/known_issues.txt`. The five `cg_ecc` walk bins belong to `top_full_ecc_walks` above. A WriteBackFull meeting an S entry (`write_back_x_shared_one`, `_many`) was not reached there. `handoff_wb_shared` now makes a stale WriteBackFull meet an S entry with one sharer, but it has not been run with coverage, so both bins stay listed. The four bins that were lost with the set hash and the request queue (CompareSwap and Max on a coarse entry, a full-line I/O write on S with one sharer, a partial I/O write on a coarse entry) were never built by a directed test. The mixes reached them by chance (the Pointer mix now meets each atomic on a coarse entry zero to two times), and `top_ptr_coarse_ops` now builds each of them. |
 | `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
 | A drain over a damaged wide entry does not end as specified | `top_full_dr21_drain_damaged`, `top_ptr_dr21_drain_damaged` | The specification (Way power) now asks that a drain that cannot empty a way because of a damaged wide entry set the way's WAY_ENABLE bit again, record the way in WAY_DAMAGED and end with STATUS.WALK_DAMAGED set, and that automatic mode never choose that way again until a reset (design review DR-21). The RTL on main predates this. After a software drain of the damaged way, WAY_ENABLE keeps the bit clear and WAY_STATUS shows the way draining while STATUS.DRAIN_BUSY reads 0, and WAY_DAMAGED answers PSLVERR. In automatic mode with MIN_WAYS = 1 the controller passes over the damaged way and drains all the others (WAY_ENABLE 0x1 where 0x8 is expected). The line's data and the invariants were right in both phases, because the damaged way was never powered off. Both tests pass (417 and 429 checks) on the RTL change that implements the rule, which has not reached main yet. |
 | Gate-level runs fail the reset-value check on seeds 1 and 2 | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | On the small Full-map netlist, from random initial state, the I/O ports' AXI handshake outputs are not at their reset values at the second clock edge of the first reset. The internal reset makes no edge when it starts low, so a flop of zero-delay simulation resets at its first clock edge, and the I/O ports' flops sit behind clock gates whose enables reset to on at that edge. Real flops reset on the level. Every other check passes (104,733 in the mix), and seeds 3 and 4 pass. The check must start one edge later for gated units. |
