@@ -545,11 +545,45 @@ depend on the set count, so this is its full configuration.
    * - Power, WC and BC
      - 11.18 mW and 17.95 mW
 
+Measured by ``make pnr-dhn_dat_egress`` (``DhnFullPnrCfg``, the present SDC
+and the 20 ps hold margin). The DAT egress does not depend on the set count
+either, so this is its full configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 5,002, no macros, 718 um2
+   * - Routing
+     - Every net routed, no DRC violation
+   * - Setup slack, WC
+     - +612 ps, ``buf_rd_data_valid_i`` to the flit queue's storage
+   * - Hold slack, WC
+     - +60 ps
+   * - Setup slack, BC
+     - +1,024 ps
+   * - Hold slack, BC
+     - +42 ps
+   * - Power, WC and BC
+     - 3.09 mW and 4.96 mW
+
+The first layout of ``dhn_ingress`` (``DhnFullPnrCfg``, 3,722 cells and four
+fakeregfile_128x64 macros for the request queue, 1,588 um2) routed every net
+with no DRC violation and met setup at both corners (+658 ps and +922 ps)
+and hold at WC (+45 ps), but missed hold at BC by 1 ps, from a queue write
+pointer flop to a macro's write address pin. The hold repair after clock tree
+synthesis and global routing works on estimated wires, so the flow now
+repairs hold to 20 ps past zero (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
+The egress above is the first unit laid out with that margin.
+
 The other units have not been laid out with the present RTL and SDC:
-``dhn_data_buffer``, ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``,
+``dhn_data_buffer``, ``dhn_atomic_alu``, ``dhn_io_port``,
 ``dhn_snoop``, ``dhn_victim_bi`` (whose layout above predates the set hash),
-the POC, the ingress with its request queue, the pipeline and power and
-maintenance. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
+the POC, the pipeline and power and maintenance. The second layout of the
+ingress, with the hold margin, had not finished. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
 their full configuration and are to be laid out in ``DhnFullPnrReducedCfg``,
 which has not been run. The whole-slice synthesis of ``make synth`` has not
 finished a run: one was stopped in technology mapping after more than two
