@@ -420,10 +420,11 @@ or a listed known issue.
 The sweep's tests other than its I/O tests were last run on seeds 1 to 20,
 each seed started as ``make regress`` starts it, with the check of outputs
 under reset beginning at the third edge. Every run passed. The I/O tests
-(``mix``, ``reset_traffic``, ``reset_io``, ``io_order``, ``io_bursts``,
-``io_bursts_queue`` and ``clock_gates_units``, and ``mix`` in the small
-Pointer build) were not part of that run, and the README's Known issues
-gives their last results.
+were run in the same way after the reference model's two I/O fixes (the
+merged write equal to the latest line, and the snoops of a request after an
+I/O read of the line), and every run passed there too. Neither run was made
+on the present tree, which has since gained the drain rule for damaged wide
+entries and the reference model's 8-bit ``home_txn`` keys.
 
 .. list-table::
    :header-rows: 1
@@ -447,6 +448,17 @@ gives their last results.
      - 0
    * - ``mix_wide`` (``top_ptr64_mix``)
      - Pointer, 64 agents
+     - 20
+     - 20
+     - 0
+   * - ``mix``, ``reset_traffic``, ``reset_io``, ``io_order``,
+       ``io_bursts``, ``io_bursts_queue``, ``clock_gates_units``
+     - Full-map, small
+     - 140
+     - 140
+     - 0
+   * - ``mix``
+     - Pointer, small
      - 20
      - 20
      - 0
