@@ -577,13 +577,39 @@ and hold at WC (+45 ps), but missed hold at BC by 1 ps, from a queue write
 pointer flop to a macro's write address pin. The hold repair after clock tree
 synthesis and global routing works on estimated wires, so the flow now
 repairs hold to 20 ps past zero (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
-The egress above is the first unit laid out with that margin.
+The egress above is the first unit laid out with that margin, and the
+ingress's second layout below the second.
+
+Measured by ``make pnr-dhn_ingress`` (``DhnFullPnrCfg``, the present SDC and
+the 20 ps hold margin). The request queue of 128 slots sits in four
+fakeregfile_128x64 macros, and nothing in the ingress depends on the set
+count, so this is its full configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 4,064 and four macros, 1,613 um2
+   * - Routing
+     - Every net routed, no DRC violation
+   * - Setup slack, WC
+     - +619 ps, ``req_flit_i`` to the allocation flit register
+   * - Hold slack, WC
+     - +45 ps
+   * - Setup slack, BC
+     - +895 ps
+   * - Hold slack, BC
+     - +18 ps, a queue read pointer flop to a macro's read address pin
+   * - Power, WC and BC
+     - 14.08 mW and 14.78 mW
 
 The other units have not been laid out with the present RTL and SDC:
 ``dhn_data_buffer``, ``dhn_atomic_alu``, ``dhn_io_port``,
 ``dhn_snoop``, ``dhn_victim_bi`` (whose layout above predates the set hash),
-the POC, the pipeline and power and maintenance. The second layout of the
-ingress, with the hold margin, had not finished. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
+the POC, the pipeline and power and maintenance. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
 their full configuration and are to be laid out in ``DhnFullPnrReducedCfg``,
 which has not been run. The whole-slice synthesis of ``make synth`` has not
 finished a run: one was stopped in technology mapping after more than two
