@@ -1433,8 +1433,8 @@ that their long builds do not come last. In CI the unchanged copies find
 every generated file of their tests in the cache that the test step filled,
 and each mutant compiles only what its line changes.
 
-The figures below were taken on the shared 8-core machine while seven other
-engineers' builds and a layout kept its load average between 20 and 40, so
+The figures below were taken on the shared 8-core machine while other builds
+and a layout kept its load average between 20 and 40, so
 they are CPU seconds (user and system), which the load inflates less than
 wall time. The small Full-map build took 709 CPU seconds there against 247
 in the table above, so we take the load to inflate CPU time about
