@@ -75,6 +75,15 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 SIM_MAKEFLAGS := -j $(VERILATOR_JOBS) $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT)) \
   $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
 
+# Timed testbench code at OPT_SLOW (dv/verilated_opt.mk). The test bodies
+# make up half of the C++ of a top-level model but little of its run time,
+# and they compile about three times faster at -O0 than at -Os. SIM_TB_SLOW=0
+# builds them at OPT_FAST like the rest.
+SIM_TB_SLOW ?= 1
+ifeq ($(SIM_TB_SLOW),1)
+SIM_MAKEFLAGS += -f $(abspath dv/verilated_opt.mk)
+endif
+
 # Under make -j the model's own make draws its jobs from the same pool rather
 # than adding VERILATOR_JOBS of its own, so that a long top-level build can
 # spread over the cores that the unit builds leave idle.
@@ -104,6 +113,11 @@ endif
 # top-level test runs in a fork of its own instead.
 SIM_SPLIT ?= 3000
 SIM_FLAGS += --output-split-cfuncs $(SIM_SPLIT)
+
+# Verilator's gate optimization spent 210 of the 257 s of the small Full-map
+# front end and inlined only a few hundred signals, so we turn it off. The
+# C++ came out 0.3% larger.
+SIM_FLAGS += -fno-gate
 
 # Options and sources added to every build, such as the coverage build's
 EXTRA_SIM_FLAGS ?=
