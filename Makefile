@@ -76,9 +76,9 @@ SIM_MAKEFLAGS := -j $(VERILATOR_JOBS) $(if $(SIM_OPT),OPT_FAST=$(SIM_OPT)) \
   $(if $(OBJCACHE),OBJCACHE=$(OBJCACHE))
 
 # Timed testbench code at OPT_SLOW (dv/verilated_opt.mk). The test bodies
-# make up half of the C++ of a top-level model but little of its run time,
-# and they compile about three times faster at -O0 than at -Os. SIM_TB_SLOW=0
-# builds them at OPT_FAST like the rest.
+# are nearly half of the C++ of a top-level model and compile three times
+# faster at -O0 than at -Os, which saves more than their slower runs cost.
+# SIM_TB_SLOW=0 builds them at OPT_FAST like the rest.
 SIM_TB_SLOW ?= 1
 ifeq ($(SIM_TB_SLOW),1)
 SIM_MAKEFLAGS += -f $(abspath dv/verilated_opt.mk)

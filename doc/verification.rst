@@ -1373,6 +1373,29 @@ before the change come from the tree just before it.
      - 138 CPU s, 160 s on 1 job
      - 102 CPU s, 216 s on 1 job
 
+Two later settings cut the small Full-map coverage build from 1,119 to 712
+CPU seconds, each measured with a cold cache on the shared machine at a load
+average of 10 to 30. Verilator's gate optimization spent 210 of the 257 s of
+that front end, which runs on one core before any C++ compiles, and it
+inlined only 365 signals. We turn it off (``-fno-gate``), and the C++ grows
+by 0.3%. The other setting is in ``dv/verilated_opt.mk``, which the make
+that Verilator runs reads after the model's own makefile. A generated file
+that defines coroutines and nothing else holds timed testbench code, mostly
+the test bodies, and it is compiled at ``-O0`` against the slow-path
+precompiled header instead of ``-Os``. In the small Full-map build these are
+27 of the 202 files and 443 of the 936 CPU seconds of the compiler, and at
+``-O0`` they took 138. The slice's files keep ``-Os``, because the
+simulation spends its time there.
+
+The test bodies run slower at ``-O0``. Run side by side on the same
+machine, ``top_full_mix_coherent`` took 8.4 to 8.7 CPU seconds against 6.7
+to 7.1, and ``top_full_io_write_bi`` IOWBI against 261. The unit test
+``region_filter`` has two such files, and it took 42.6 CPU seconds against
+42.9. The gate setting costs no run time that we could see, because the
+mix test took 8.4 CPU seconds with the ``-O0`` test bodies alone and 8.5 to
+8.7 with both settings. The logs of these runs were the same line for line
+with and without the two settings.
+
 Under ``make -j``, the make that Verilator runs for each model takes its
 jobs from the same pool as the outer make instead of ``VERILATOR_JOBS`` of
 its own, so that a top-level build can use the cores that the unit builds

@@ -1,11 +1,10 @@
 # Read after the model's own makefile by the make that Verilator runs
 
 # A generated file that defines coroutines and nothing else holds timed
-# testbench code (test bodies, I/O masters), never the slice's, and it runs
-# for a small share of a simulation. We compile it like a slow-path file, at
-# OPT_SLOW against the slow precompiled header. The private keeps these
-# values off the fast header, which is one of its prerequisites and must be
-# built at OPT_FAST.
+# testbench code, mostly the test bodies, and never the slice's. We compile
+# it like a slow-path file, at OPT_SLOW against the slow precompiled header.
+# The private keeps these values off the fast header, which is one of its
+# prerequisites and must be built at OPT_FAST.
 SIM_DEFINITION := ^[A-Za-z].*) {$$
 SIM_TIMED_OBJS := $(shell for file in $(addsuffix .cpp,$(VM_CLASSES_FAST)); do \
   if grep -q '^VlCoroutine ' $$file && ! grep '$(SIM_DEFINITION)' $$file \
