@@ -9,18 +9,20 @@ out=$root/build/mutants
 parallel=1
 limit=1800
 only=""
+passed=""
 
 usage() {
-  echo "usage: run.sh [-j parallel] [-o folder] [-t seconds] [-r first-last] [unit...]" >&2
+  echo "usage: run.sh [-j parallel] [-o folder] [-t seconds] [-r first-last] [-p make-test-folder] [unit...]" >&2
   exit 2
 }
 
-while getopts "j:o:t:r:" option; do
+while getopts "j:o:t:r:p:" option; do
   case $option in
     j) parallel=$OPTARG ;;
     o) out=$OPTARG ;;
     t) limit=$OPTARG ;;
     r) only=$OPTARG ;;
+    p) passed=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -194,8 +196,24 @@ result_of() {
   if [[ -f $1/result ]]; then cat "$1/result"; else printf 'error\tno result\n'; fi
 }
 
+# A test that passed in make test on this tree needs no unchanged copy. Its
+# result must be newer than every source file, so that an edit made after
+# make test is never taken for a passing baseline.
+passed_in_make_test() {
+  local result=$passed/$1/result
+  [[ -n $passed && -f $result && $(cat "$result") == PASS ]] || return 1
+  [[ -z $(find "$root/rtl" "$root/dv" "$root/Makefile" -newer "$result" -print -quit) ]]
+}
+
 baseline_one() {
   local test=$1 folder=$out/base-$1
+  if passed_in_make_test "$test"; then
+    rm -rf "$folder"
+    mkdir -p "$folder"
+    printf 'survived\tpassed in make test\n' > "$folder/result"
+    echo "baseline $test passes (make test)"
+    return
+  fi
   fresh_copy "$folder"
   run_test "$folder" "$test"
   if [[ $(result_of "$folder" | cut -f1) == survived ]]; then
@@ -255,14 +273,35 @@ run_one() {
   esac
 }
 
+# Under make -j, each item past the first takes a job slot from make's
+# jobserver and gives it back when it ends. The make in a copy then draws its
+# compile jobs from the same pool, so the copies never run more jobs than
+# make's -j, and a large model takes the cores that the small ones leave idle.
+jobserver=""
+if [[ ${MAKEFLAGS:-} =~ --jobserver-auth=fifo:([^ ]+) && -p ${BASH_REMATCH[1]} ]]; then
+  exec {jobserver}<> "${BASH_REMATCH[1]}"
+fi
+
 # Each item leaves its user, system and wall seconds in <item>.time
 pool() {
-  local TIMEFORMAT='%U %S %R'
+  local TIMEFORMAT='%U %S %R' item token free_slot=""
   for item in "$@"; do
     while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
       wait -n || true
     done
-    { time run_one "$item" 2>&3; } 3>&2 2> "$out/${item/:/-}.time" &
+    token=""
+    if [[ -n $jobserver ]]; then
+      if [[ -n $free_slot ]] && jobs -rp | grep -qx "$free_slot"; then
+        IFS= read -r -n 1 -u "$jobserver" token
+      else
+        free_slot=""
+      fi
+    fi
+    {
+      { time run_one "$item" 2>&3; } 3>&2 2> "$out/${item/:/-}.time"
+      if [[ -n $token ]]; then printf '%s' "$token" >&"$jobserver"; fi
+    } &
+    if [[ -n $jobserver && -z $token ]]; then free_slot=$!; fi
   done
   wait
 }
