@@ -812,8 +812,10 @@ only appended, and a row is removed only when its mutant does not build or
 its line is gone.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` on the units in ``MUTANT_UNITS``.
-Each test first runs on an unchanged copy, because a test that already fails
-would kill every mutant. A mutant is killed when a check, an assertion or the
+Each test must first pass on the unchanged tree, because a test that already
+fails would kill every mutant. A test that passed in ``make test`` on this
+tree counts, provided that its result is newer than every file of ``rtl/``,
+``dv/`` and the Makefile. Any other test first runs on an unchanged copy. A mutant is killed when a check, an assertion or the
 testbench cycle watchdog fails, and survives when the test passes. A build
 error or a wall-clock time-out is not counted as a kill. A survivor gets a
 new test, or is proved equivalent, or is waived in ``dv/mutants/waivers.tsv``
@@ -836,14 +838,20 @@ options and the same ``COVERAGE`` setting (CI gives ``COVERAGE=1`` to both).
 Verilator then writes the same C++ for every part of the model that the
 mutated line does not reach, and ccache serves those files from the test
 step's build, so only the few files that changed are compiled again. A
-top-level row gains little from this (see Build time). The unchanged copies
+top-level row gains as much when its line leaves the model's header as it
+was, which the I/O rows that we tried on the coverage build did (see Build
+time). The unchanged copies
 all run before the first mutant, so that their builds are in the cache even
-when no test step has run before. Each simulation gets ``+stop_on_fail``,
+when no test step has run before. After ``make test`` with the same
+``COVERAGE`` setting there are none to run, and the cache already holds
+every build. Each simulation gets ``+stop_on_fail``,
 which makes a unit testbench's ``check`` function end the run with
 ``$fatal`` at the first failed check, so a killed mutant does not run its
 test to the end. The top-level testbench has no such switch, and a top-level
 row runs until its test ends or its watchdog fires. Rows run ``nproc`` at a
-time (``MUTANT_JOBS``), each build on two jobs, and ``run.sh`` leaves the
+time (``MUTANT_JOBS``). Under ``make -j`` they share make's job slots with
+their compilers (see Build time), and otherwise each build compiles on two
+jobs. ``run.sh`` leaves the
 user, system and wall seconds of each row in ``<row>.time`` beside the row's
 folder.
 
@@ -1389,7 +1397,11 @@ simulation spends its time there.
 
 The test bodies run slower at ``-O0``. Run side by side on the same
 machine, ``top_full_mix_coherent`` took 8.4 to 8.7 CPU seconds against 6.7
-to 7.1, and ``top_full_io_write_bi`` IOWBI against 261. The unit test
+to 7.1. ``top_full_io_write_bi`` took 261 CPU seconds at ``-Os``, and it
+was not run side by side at ``-O0``. Later, alone on the coverage build at a
+load average of 20 to 24, it took 398 CPU seconds and passed, so this
+longest run of the suite is probably about half as slow again, which
+lengthens the chain of the test step (see below). The unit test
 ``region_filter`` has two such files, and it took 42.6 CPU seconds against
 42.9. The gate setting costs no run time that we could see, because the
 mix test took 8.4 CPU seconds with the ``-O0`` test bodies alone and 8.5 to
@@ -1496,3 +1508,171 @@ to the small Full-map coverage build (197 files) under this load. In the
 ``victim_bi`` share, 107 of 128 compiler calls were served from the cache,
 and ``victim_bi`` killed all seven mutants as before (m69 by the assertion
 ``a_cost_exact``, the others by failed checks).
+
+CI runs its six steps one after another (``.ci/run``), each at ``make -j``
+with the number of cores that ``nproc`` reports, so ``taskset -c 0,1
+.ci/run`` runs every step at ``-j2``. The mutant step runs under ``make -j``
+too. ``run.sh`` then takes a job slot from make's jobserver for every copy
+after the first and gives it back when the copy ends, and the make in each
+copy draws its compiler jobs from the same slots. A step therefore never
+runs more compilers than it has cores, and a large model takes the cores
+that small ones leave idle. Before this, each of ``nproc`` copies compiled
+on ``VERILATOR_JOBS`` (2) of its own, which is twice the cores. The only
+work outside the slots is the second thread of Verilator's front end.
+
+The mutant step also used to build and run every test named by a row on an
+unchanged copy before any mutant started, to show that the test passes
+without the fault. Those are 14 tests, among them ``top_full_io_bursts`` and
+``top_full_clock_gates_units`` on the small Full-map model, so the step
+waited for a whole front end and run of that model before its first mutant.
+``make mutants`` now hands ``run.sh`` the build folder of ``make test``
+(``-p``), and a test whose result there is PASS and newer than every file in
+``rtl/``, ``dv/`` and the Makefile counts as its own baseline. The mutant
+copies are built exactly as the test was, so the run is the same one. A test
+that did not pass there, or a tree edited since, gets its unchanged copy as
+before. The unchanged copy of ``victim_bi`` took 5.4 CPU seconds under the
+load described below. That of ``top_full_io_bursts`` was not measured, and
+it costs at least a front end of the small Full-map model (40 CPU seconds)
+and the run. With its baseline taken from ``make test``, ``make -j2 mutants
+MUTANT_UNITS=bi COVERAGE=1`` killed all seven ``victim_bi`` rows as before
+(``m69`` by the assertion ``a_cost_exact``, the others by failed checks) in
+63 CPU seconds and 109 s, with never more than two compilers or simulations
+running at once.
+
+Where the time goes was measured on the present tree on the shared 8-core
+machine at a load average of 20 to 24, with about a fifth of its time stolen
+by the host. The figures are therefore inflated by the load as described
+above, the wall times most. The cache started empty, and the three front
+ends in the table ran side by side at ``make -j3``. The other rows come from
+a second run, which built the small Full-map model and four unit tests at
+``make -j3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Work
+     - CPU seconds
+     - Wall seconds
+   * - Front end of the small Full-map coverage model (203 files, 61.7 MB)
+     - 40
+     - 153
+   * - C++ of that model, on 3 jobs
+     - 831
+     - 1,139
+   * - Front end of the small Pointer coverage model (211 files, 71.6 MB)
+     - 50
+     - 190
+   * - Front end of the shipped Full-map model (117 files, 72.5 MB)
+     - 73
+     - 272
+   * - ``top_full_io_write_bi`` run
+     - 398
+     - 557
+   * - ``victim_bi`` build with coverage, first unit build to finish
+     - 69
+     - 235
+   * - ``common_fifo`` build, which also compiled Verilator's library
+     - 47
+     - 180
+   * - ``make mutants`` for the three ``common`` rows, baselines from
+       ``make test``
+     - 37
+     - 160
+
+Per build, Verilator's front end runs on one core and takes a few percent of
+the CPU time (1.8 of the 69 CPU seconds of ``victim_bi``), the C++ spreads
+over every core that is free and takes the rest, and the runs are short
+beside it, except the two ``io_write_bi`` runs. Nothing is compiled twice in
+``make test COVERAGE=1``, because the coverage report reads the data of the
+test step. The mutant step runs a front end on every copy, and a unit row
+then compiles only the files that its line changes (``m01`` to ``m03`` took
+6, 17 and 14 CPU seconds with their runs). We ran the front end alone on the
+mutated copies of three I/O rows and compared the files it wrote with those
+of the test step. Each row left the model's header as it was and changed few
+files: ``m34`` and ``m37`` two of the 257 generated files (1.4 and 1.3 MB of
+C++), and ``m38`` one (0.7 MB). An I/O row therefore costs a front end of
+the small Full-map model, a cache lookup for each of its files, a few files
+of C++ and the run, and not the whole model that ``m34`` compiled in the
+build without coverage described above.
+
+The longest chain of the test step is the front end of a small top-level
+model, then its C++, then its ``io_write_bi`` run. In the mutant step it is
+an I/O row, which is why those rows run first. The other steps are short.
+Their idle times on 8 cores were measured before (27 s, 53 s, 61 s and 6 s
+for lint, elab, formal and coverage), and they have not changed since.
+
+We estimate a step from two figures, the CPU seconds W of all its work and
+the length C of its longest chain. On N cores it takes at least the larger
+of W/N and C, and a schedule that leaves no core idle while work is ready
+takes at most W/N + C. With 2 cores W/N is most of the time, and with 8
+cores the chain counts for as much as the work. The figures below are
+estimates, not measurements.
+
+For the test and mutant steps, W comes from the CPU seconds of the last CI
+run on the shared machine (10,007 and 4,148), divided by 3 to 4.3 for the
+load. That is the range of the ratio between the small Full-map build there
+or in the table above and on a quiet machine (1,372 against 320 CPU seconds
+with coverage, and 709 against 247 without). The savings measured since are
+then taken off. The gate and test-body settings save 36% of the four
+top-level builds, which come to about 946 idle CPU seconds after them (the
+quiet builds of the first table, scaled by 320/247 where coverage is on).
+The baselines that the mutant step no longer builds save 50 to 90. The chain
+of the test step is about 15 s of front end, 65 to 140 s for the 831 loaded
+CPU seconds of C++ on the two or three cores that the model gets while the
+other builds compete, and 93 to 133 s for the 398 loaded CPU seconds of the
+``io_write_bi`` run. The chain of the mutant step is an I/O row, with about
+15 s of front end, its few files of C++ and its run, 40 to 80 s in all. For
+lint, elab and formal on 2 cores, half of the loaded CPU seconds of the last
+run (75, 139 and 143) serves as the upper bound, and the 8-core time as the
+lower.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 14 26 26
+
+   * - Step
+     - W, idle CPU s
+     - C, s
+     - 8 cores
+     - 2 cores
+   * - lint
+     - at most 75
+     - 27
+     - 27 s, measured
+     - 27 to 38 s
+   * - test
+     - 1,850 to 2,550
+     - 175 to 290
+     - 4 to 10 min
+     - 15.5 to 26 min
+   * - elab
+     - at most 139
+     - 53
+     - 53 s, measured
+     - 53 to 70 s
+   * - mutants
+     - 880 to 1,330
+     - 40 to 80
+     - 2 to 4 min
+     - 7.5 to 12.5 min
+   * - formal
+     - at most 143
+     - 61
+     - 61 s, measured
+     - 61 to 72 s
+   * - coverage
+     - 5
+     - 5
+     - 6 s, measured
+     - 6 s
+   * - total
+     -
+     -
+     - 8 to 16.5 min
+     - 25 to 42 min
+
+Both estimates are within the aims of half an hour on 8 cores and 90
+minutes on 2. Lint, test and elab come to 5 to 11.5 minutes on 8 cores, so
+the upper estimate is over the ten minutes aimed at. The README (Building
+and testing) has the figures of the next idle run.

@@ -64,7 +64,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | A covergroup bin is not reached | none | In the last `.ci/run`, 549 of 550 reachable bins were hit. The one missed, `cg_request.x_op_state.write_back_x_shared_many`, is a WriteBackFull meeting an S entry with more than one sharer. The message model showed that a stale WriteBackFull can meet an S entry (finding M-8), and `top_full_handoff_wb_shared` builds the case with one sharer, which hits `write_back_x_shared_one`. No test yet adds a second sharer before the WriteBackFull arrives. |
 | `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
 | Gate-level runs have no result with a level reset | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | Seeds 1 and 2 of both runs failed the reset-value check. From random initial state the synchronized reset can start low, so a zero-delay flop resets only at a clock edge, and the I/O ports' flops behind their clock gates reset one edge after the check began. Real flops reset on the level. The gate build now takes Verilator's `--x-initial-edge`, which resets every such flop at time zero, and checks from the first edge of a reset. With it, seeds 1 to 4 of both runs fail only on errors printed at time zero (9 to 28 each), because the option also fires the testbench's clocked monitors once then, before the first reset, and they see the netlist's random outputs. No reset-value failure was printed after time zero. The Icarus run from X (`gate-reset`) has no result, because Icarus has not finished compiling the netlist. |
-| Lint, test and elab may take over ten minutes, and CI over its aims | none | The last idle run took 1,221 s for the three steps and 2,668 s in all on 8 cores, before the build changes. The latest run of the present tree took 3,164 s for the three steps and 4,068 s in all on 8 cores shared with a second CI run and a layout, so it does not show the idle figure. We estimate 7 to 9 minutes for the three steps and 14 to 18 minutes in all on an idle 8-core machine and 45 to 55 minutes on 2 cores, none of which has been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
+| Lint, test and elab may take over ten minutes, and CI over its aims | none | The last idle run took 1,221 s for the three steps and 2,668 s in all on 8 cores, before the build changes. The latest run of the present tree took 3,164 s for the three steps and 4,068 s in all on 8 cores shared with a second CI run and a layout, so it does not show the idle figure. We estimate 5 to 11.5 minutes for the three steps and 8 to 16.5 minutes in all on an idle 8-core machine and 25 to 42 minutes on 2 cores, none of which has been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
@@ -88,26 +88,35 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, 
 make -j8 lint
 make -j8 test COVERAGE=1
 make -j8 elab
-make mutants COVERAGE=1
+make -j8 mutants COVERAGE=1
 make -j8 formal
 make coverage COVERAGE=1
 ```
 
-This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check (`doc/verification.rst`, Build time and Mutation testing).
+This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check. A test that passed in `make test` on the unchanged tree serves as its own baseline, and under `make -j` the mutant copies and their compilers share make's job slots (`doc/verification.rst`, Build time and Mutation testing).
 
-The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s. Since then every mutant is built like its test, so that a unit mutant recompiles only the generated files that its line changes, and the longest tests start first. The latest run, on a clean clone of the present tree on 8 cores, passed every step in 4,068 s (137 tests passed and the one listed failing, every mutant row killed or proved equivalent but the waived m58, 14 proofs, one listed coverage miss). It is not an idle figure: until the end of its test step it shared the machine with a second `.ci/run` and a layout, at a load average of 17 to 19, and a layout ran beside it to the end. Its CPU seconds are given beside the wall times, and they are inflated by the load too (the small Full-map build took 1,372 CPU seconds there against 247 on a quiet machine). A run on 2 cores (`taskset -c 0,1 .ci/run`) was tried on an even busier machine and stopped after 43 minutes, still in its test step. Neither aim has been measured on an idle machine. The estimates come from CPU seconds of single builds, runs and mutant rows measured under load, divided by three for the load, with the front ends and the longest run added because they do not spread over cores.
+The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s. Since then every mutant is built like its test, so that a unit mutant recompiles only the generated files that its line changes, and the longest tests start first. The latest run, on a clean clone of the present tree on 8 cores, passed every step in 4,068 s (137 tests passed and the one listed failing, every mutant row killed or proved equivalent but the waived m58, 14 proofs, one listed coverage miss). It is not an idle figure: until the end of its test step it shared the machine with a second `.ci/run` and a layout, at a load average of 17 to 19, and a layout ran beside it to the end. Its CPU seconds are given beside the wall times, and they are inflated by the load too (the small Full-map build took 1,372 CPU seconds there against 247 on a quiet machine). A run on 2 cores (`taskset -c 0,1 .ci/run`) was tried on an even busier machine and stopped after 43 minutes, still in its test step. Since that run, the gate and test-body settings below have been added, the mutant step takes its baselines from the test step and shares its job slots, and CI installs Perl for Verilator.
+
+Neither aim has been measured on an idle machine. The estimates below come from the CPU seconds W of each step and the length C of its longest chain of dependent work, which is a model's front end, then its C++, then its longest run. On N cores a step takes at least the larger of W/N and C, and at most W/N + C. `doc/verification.rst` (Build time) gives the method and its figures.
 
 | Step | Idle, 8 cores, before | Shared, 8 cores, present tree | Estimate, idle, 8 cores | Estimate, idle, 2 cores |
 |---|---|---|---|---|
-| lint | 27 s | 65 s (75 CPU s) | 27 s | 1 min |
-| test | 1,141 s | 3,033 s (10,007 CPU s) | 6 to 8 min | 22 to 25 min |
-| elab | 53 s | 66 s (139 CPU s) | 53 s | 1.5 min |
-| mutants | 1,373 s | 826 s (4,148 CPU s) | 5 to 7 min | 20 to 25 min |
-| formal | 61 s | 60 s (143 CPU s) | 1 min | 1 min |
+| lint | 27 s | 65 s (75 CPU s) | 27 s | 27 to 38 s |
+| test | 1,141 s | 3,033 s (10,007 CPU s) | 4 to 10 min | 15.5 to 26 min |
+| elab | 53 s | 66 s (139 CPU s) | 53 s | 53 to 70 s |
+| mutants | 1,373 s | 826 s (4,148 CPU s) | 2 to 4 min | 7.5 to 12.5 min |
+| formal | 61 s | 60 s (143 CPU s) | 61 s | 61 to 72 s |
 | coverage | 6 s | 10 s | 6 s | 6 s |
-| total | 2,668 s | 4,068 s | 14 to 18 min | 45 to 55 min |
+| total | 2,668 s | 4,068 s | 8 to 16.5 min | 25 to 42 min |
 
-The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). Two more build settings keep CI within its time, and neither changes what a test checks. Verilator's gate optimization is turned off (`-fno-gate`), because it took 210 of the 257 s of the small Full-map front end, which runs on one core before any C++ can compile. The generated files that define nothing but coroutines hold the timed testbench code, mostly the test bodies, and nearly half of a top-level model's C++. They compile at `-O0` instead of `-Os` (`dv/verilated_opt.mk`), and the slice's own files keep `-Os`. With a cold cache, on the shared machine at a load average of 10 to 30, the small Full-map coverage build took 1,119 CPU seconds before these changes and 712 after. The test bodies run slower, so `top_full_mix_coherent` took 8.5 CPU seconds against 6.9 side by side, with the same log. The estimates above for the present tree take these figures into account (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+The rows below are to be filled in from `.ci/run` and `taskset -c 0,1 .ci/run` on a clean clone of the present tree on an idle machine. Until then they hold no figures.
+
+| Idle run of the present tree | lint | test | elab | mutants | formal | coverage | total |
+|---|---|---|---|---|---|---|---|
+| 8 cores, `.ci/run` (to be filled in) | | | | | | | |
+| 2 cores, `taskset -c 0,1 .ci/run` (to be filled in) | | | | | | | |
+
+The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). Two more build settings keep CI within its time, and neither changes what a test checks. Verilator's gate optimization is turned off (`-fno-gate`), because it took 210 of the 257 s of the small Full-map front end, which runs on one core before any C++ can compile. The generated files that define nothing but coroutines hold the timed testbench code, mostly the test bodies, and nearly half of a top-level model's C++. They compile at `-O0` instead of `-Os` (`dv/verilated_opt.mk`), and the slice's own files keep `-Os`. With a cold cache, on the shared machine at a load average of 10 to 30, the small Full-map coverage build took 1,119 CPU seconds before these changes and 712 after. The test bodies run slower, so `top_full_mix_coherent` took 8.5 CPU seconds against 6.9 side by side, with the same log. The longest run, `top_full_io_write_bi`, took 398 CPU seconds on the loaded machine against 261 at `-Os` in an earlier run that was not side by side, and it lengthens the chain of the test step by about as much. The estimates above for the present tree take these figures into account (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter, the region filter's counting invariant, the buffer's free list and accounting and the SECDED codec at the arrays' widths with SymbiYosys at small sizes, and checks the POC's line chains, the ingress's grant fairness and the atomics ALU against the specification's function to a stated depth, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
