@@ -1395,18 +1395,20 @@ precompiled header instead of ``-Os``. In the small Full-map build these are
 ``-O0`` they took 138. The slice's files keep ``-Os``, because the
 simulation spends its time there.
 
-The test bodies run slower at ``-O0``. Run side by side on the same
-machine, ``top_full_mix_coherent`` took 8.4 to 8.7 CPU seconds against 6.7
-to 7.1. ``top_full_io_write_bi`` took 261 CPU seconds at ``-Os``, and it
-was not run side by side at ``-O0``. Later, alone on the coverage build at a
-load average of 20 to 24, it took 398 CPU seconds and passed, so this
-longest run of the suite is probably about half as slow again, which
-lengthens the chain of the test step (see below). The unit test
-``region_filter`` has two such files, and it took 42.6 CPU seconds against
-42.9. The gate setting costs no run time that we could see, because the
-mix test took 8.4 CPU seconds with the ``-O0`` test bodies alone and 8.5 to
-8.7 with both settings. The logs of these runs were the same line for line
-with and without the two settings.
+The test bodies run slower at ``-O0``. Run side by side on the same machine,
+``top_full_mix_coherent`` took 8.4 to 8.7 CPU seconds against 6.7 to 7.1.
+``top_full_io_write_bi`` took 261 CPU seconds at ``-Os``, and it was not run
+side by side at ``-O0``. Later, alone on the coverage build at a load
+average of 20 to 24, it took 398 CPU seconds and passed, so this longest run
+of the suite is probably about half as slow again, which lengthens the chain
+of the test step (see below). By the estimate below, the setting then gains
+little on 8 cores, where the longer chain takes back most of the 50 s that
+it saves, and about two minutes on 2 cores, where the work counts most. The
+unit test ``region_filter`` has two such files, and it took 42.6 CPU seconds
+against 42.9. The gate setting costs no run time that we could see, because
+the mix test took 8.4 CPU seconds with the ``-O0`` test bodies alone and 8.5
+to 8.7 with both settings. The logs of these runs were the same line for
+line with and without the two settings.
 
 Under ``make -j``, the make that Verilator runs for each model takes its
 jobs from the same pool as the outer make instead of ``VERILATOR_JOBS`` of
