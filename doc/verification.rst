@@ -1524,7 +1524,7 @@ work outside the slots is the second thread of Verilator's front end.
 
 The mutant step also used to build and run every test named by a row on an
 unchanged copy before any mutant started, to show that the test passes
-without the fault. Those are 14 tests, among them ``top_full_io_bursts`` and
+without the fault. Those are 17 tests, among them ``top_full_io_bursts`` and
 ``top_full_clock_gates_units`` on the small Full-map model, so the step
 waited for a whole front end and run of that model before its first mutant.
 ``make mutants`` now hands ``run.sh`` the build folder of ``make test``
@@ -1533,13 +1533,14 @@ waited for a whole front end and run of that model before its first mutant.
 copies are built exactly as the test was, so the run is the same one. A test
 that did not pass there, or a tree edited since, gets its unchanged copy as
 before. The unchanged copy of ``victim_bi`` took 5.4 CPU seconds under the
-load described below. That of ``top_full_io_bursts`` was not measured, and
-it costs at least a front end of the small Full-map model (40 CPU seconds)
-and the run. With its baseline taken from ``make test``, ``make -j2 mutants
-MUTANT_UNITS=bi COVERAGE=1`` killed all seven ``victim_bi`` rows as before
-(``m69`` by the assertion ``a_cost_exact``, the others by failed checks) in
-63 CPU seconds and 109 s, with never more than two compilers or simulations
-running at once.
+load described below. Those of ``top_full_io_bursts`` and
+``top_full_clock_gates_units`` took 44 and 42 CPU seconds (82 s and 79 s at
+a load average of 15 to 18), and every mutant used to wait for them. With
+its baseline taken from ``make test``, ``make -j2 mutants MUTANT_UNITS=bi
+COVERAGE=1`` killed all seven ``victim_bi`` rows as before (``m69`` by the
+assertion ``a_cost_exact``, the others by failed checks) in 63 CPU seconds
+and 109 s, with never more than two compilers or simulations running at
+once.
 
 Where the time goes was measured on the present tree on the shared 8-core
 machine at a load average of 20 to 24, with about a fifth of its time stolen
@@ -1596,7 +1597,9 @@ files: ``m34`` and ``m37`` two of the 257 generated files (1.4 and 1.3 MB of
 C++), and ``m38`` one (0.7 MB). An I/O row therefore costs a front end of
 the small Full-map model, a cache lookup for each of its files, a few files
 of C++ and the run, and not the whole model that ``m34`` compiled in the
-build without coverage described above.
+build without coverage described above. Run in full, ``m34`` took 52 CPU
+seconds and was killed by the assertion ``a_b_stable``, and ``m37`` took 56
+and was killed by a failed check.
 
 The longest chain of the test step is the front end of a small top-level
 model, then its C++, then its ``io_write_bi`` run. In the mutant step it is
@@ -1619,15 +1622,15 @@ with coverage, and 709 against 247 without). The savings measured since are
 then taken off. The gate and test-body settings save 36% of the four
 top-level builds, which come to about 946 idle CPU seconds after them (the
 quiet builds of the first table, scaled by 320/247 where coverage is on).
-The baselines that the mutant step no longer builds save 50 to 90. The chain
-of the test step is about 15 s of front end, 65 to 140 s for the 831 loaded
-CPU seconds of C++ on the two or three cores that the model gets while the
-other builds compete, and 93 to 133 s for the 398 loaded CPU seconds of the
-``io_write_bi`` run. The chain of the mutant step is an I/O row, with about
-15 s of front end, its few files of C++ and its run, 40 to 80 s in all. For
-lint, elab and formal on 2 cores, half of the loaded CPU seconds of the last
-run (75, 139 and 143) serves as the upper bound, and the 8-core time as the
-lower.
+The baselines that the mutant step no longer builds save 35 to 55, from
+about 160 loaded CPU seconds. The chain of the test step is about 15 s of
+front end, 65 to 140 s for the 831 loaded CPU seconds of C++ on the two or
+three cores that the model gets while the other builds compete, and 93 to
+133 s for the 398 loaded CPU seconds of the ``io_write_bi`` run. The chain
+of the mutant step is an I/O row, which took 52 to 56 loaded CPU seconds, so
+20 to 60 s in all. For lint, elab and formal on 2 cores, half of the loaded
+CPU seconds of the last run (75, 139 and 143) serves as the upper bound, and
+the 8-core time as the lower.
 
 .. list-table::
    :header-rows: 1
@@ -1654,10 +1657,10 @@ lower.
      - 53 s, measured
      - 53 to 70 s
    * - mutants
-     - 880 to 1,330
-     - 40 to 80
+     - 910 to 1,350
+     - 20 to 60
      - 2 to 4 min
-     - 7.5 to 12.5 min
+     - 7.5 to 12 min
    * - formal
      - at most 143
      - 61

@@ -104,7 +104,7 @@ Neither aim has been measured on an idle machine. The estimates below come from 
 | lint | 27 s | 65 s (75 CPU s) | 27 s | 27 to 38 s |
 | test | 1,141 s | 3,033 s (10,007 CPU s) | 4 to 10 min | 15.5 to 26 min |
 | elab | 53 s | 66 s (139 CPU s) | 53 s | 53 to 70 s |
-| mutants | 1,373 s | 826 s (4,148 CPU s) | 2 to 4 min | 7.5 to 12.5 min |
+| mutants | 1,373 s | 826 s (4,148 CPU s) | 2 to 4 min | 7.5 to 12 min |
 | formal | 61 s | 60 s (143 CPU s) | 61 s | 61 to 72 s |
 | coverage | 6 s | 10 s | 6 s | 6 s |
 | total | 2,668 s | 4,068 s | 8 to 16.5 min | 25 to 42 min |
