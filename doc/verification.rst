@@ -1603,9 +1603,10 @@ and was killed by a failed check.
 
 The longest chain of the test step is the front end of a small top-level
 model, then its C++, then its ``io_write_bi`` run. In the mutant step it is
-an I/O row, which is why those rows run first. The other steps are short.
-Their idle times on 8 cores were measured before (27 s, 53 s, 61 s and 6 s
-for lint, elab, formal and coverage), and they have not changed since.
+an I/O row or an eqy proof, and the I/O rows run first. The other steps are
+short. Their idle times on 8 cores were measured before (27 s, 53 s, 61 s
+and 6 s for lint, elab, formal and coverage), and they have not changed
+since.
 
 We estimate a step from two figures, the CPU seconds W of all its work and
 the length C of its longest chain. On N cores it takes at least the larger
@@ -1627,10 +1628,13 @@ about 160 loaded CPU seconds. The chain of the test step is about 15 s of
 front end, 65 to 140 s for the 831 loaded CPU seconds of C++ on the two or
 three cores that the model gets while the other builds compete, and 93 to
 133 s for the 398 loaded CPU seconds of the ``io_write_bi`` run. The chain
-of the mutant step is an I/O row, which took 52 to 56 loaded CPU seconds, so
-20 to 60 s in all. For lint, elab and formal on 2 cores, half of the loaded
-CPU seconds of the last run (75, 139 and 143) serves as the upper bound, and
-the 8-core time as the lower.
+of the mutant step is its longest row. With every I/O row run at ``make
+-j3`` at a load average of 15 to 20, the rows killed by a check or an
+assertion took 43 to 56 loaded CPU seconds, ``m40``, which runs until the
+watchdog fires, 132, and the eqy proof of ``m33`` 151, so the chain is 35 to
+60 s. For lint, elab and formal on 2 cores, half of the loaded CPU seconds
+of the last run (75, 139 and 143) serves as the upper bound, and the 8-core
+time as the lower.
 
 .. list-table::
    :header-rows: 1
@@ -1658,7 +1662,7 @@ the 8-core time as the lower.
      - 53 to 70 s
    * - mutants
      - 910 to 1,350
-     - 20 to 60
+     - 35 to 60
      - 2 to 4 min
      - 7.5 to 12 min
    * - formal
