@@ -42,7 +42,14 @@ module dhn_tb_top;
   localparam int unsigned NumAgents = CFG.NumAgents;
   // Clock and reset. 575 MHz is a period of 1,739 ps.
   logic clk = 1'b0;
+`ifdef DHN_TB_LEVEL_RESET
+  // Start in reset, so the netlist's flops reset on the level from time zero
+  // and the monitors sit in their reset branches when --x-initial-edge fires
+  // them there
+  logic rst_n = 1'b0;
+`else
   logic rst_n = 1'b1;
+`endif
 
   always begin
     #869ps clk = 1'b1;
@@ -347,8 +354,11 @@ module dhn_tb_top;
 
 `ifdef DHN_TB_LEVEL_RESET
   // Built with --x-initial-edge, so a reset that starts low still gives every
-  // flop its edge and the check starts at the first edge of a reset
+  // flop its edge and the check starts at the first edge of a reset. The edge
+  // that the option fires at time zero is not a clock edge, and the flops
+  // reset by it have not settled yet, so the check skips it.
   localparam int unsigned UncheckedResetEdges = 0;
+  localparam bit SkipTimeZero = 1'b1;
 `else
   // From random initial state the slice's internal reset can start low, so the
   // falling rst_n makes no edge on it and the flops reset only at the first
@@ -357,11 +367,13 @@ module dhn_tb_top;
   // The check therefore starts at the third edge of a reset. Real flops reset
   // on the level.
   localparam int unsigned UncheckedResetEdges = 2;
+  localparam bit SkipTimeZero = 1'b0;
 `endif
 
   always @(posedge clk) begin
     edges_in_reset <= rst_n ? 0 : edges_in_reset + 1;
-    if ((!rst_n && edges_in_reset >= UncheckedResetEdges) || (rst_n && edge_count <= 2)) begin
+    if ((!rst_n && edges_in_reset >= UncheckedResetEdges && !(SkipTimeZero && $time == 0))
+        || (rst_n && edge_count <= 2)) begin
       automatic string loud = loud_outputs();
       reset_checks++;
       tb_check(loud == "", $sformatf("outputs not at reset values %s(cycle %0d):%s", rst_n ? "" : "under reset ",
