@@ -618,93 +618,12 @@ hours on a machine shared with other builds.
 Gate-level runs
 ===============
 
-``make gate`` checks a synthesized netlist of the whole slice in simulation.
-The netlist is the small Full-map build (``DhnFullSmallCfg``, 4 agents, 16
-sets of 4 ways, 16 POC entries, 8 region registers), synthesized by Yosys's
-generic ``synth`` script through ``read_slang`` and flattened, with register
-initial values dropped as in the ASAP7 flow. It has 162,817 generic cells,
-of which 40,789 are flops. It is not the ASAP7 netlist, so it checks the
-front end, the synthesis of every construct and the reset behaviour, but not
-the ASAP7 cell mapping or the macros. The small build needs no macros in
-ASAP7 either, because every array is within the wrapper's 4,096 flop bits
+``make gate`` simulates a generic Yosys netlist of the small Full-map build
+on two top-level tests in Verilator and from all-X in Icarus. The netlist, the
+way the runs model a level reset, what they leave out and their results are
+in ``doc/verification.rst`` (Gate-level runs). The small build needs no macros
+in ASAP7 either, because every array is within the wrapper's 4,096 flop bits
 (the largest is a data-buffer bank of 16 lines of 256 bits).
-
-In the top-level testbench the netlist replaces ``dhn_slice`` behind a shell
-of the same ports (``dv/gate/dhn_slice.sv``). The define ``DHN_TB_GATE``
-leaves out what reads RTL state: the invariant checker (its state access in
-``dv/gate/dhn_check_paths.svh`` stops the run if a check asks for slice
-state, and each check a test asks for is named in the log), the
-measurement binds and the region lookup count. Everything that the testbench
-sees at the ports is checked as in RTL: the agents' reads against the
-reference model's shadow memory, the protocol and credit checks, the
-completion bound and the reset values. Runs are zero-delay, from random
-initial state (``+verilator+rand+reset+2``).
-
-The gate build uses Verilator's ``--x-initial-edge`` and checks the reset
-values from the first edge of a reset (``doc/verification.rst``, Gate-level
-runs). Without the option, seeds 1 and 2 of both runs failed that check.
-When the synchronized reset started low, the falling ``rst_ni`` made no edge
-on it, and the I/O ports' flops, which sit behind their clock gates, reset
-only at their first gated clock edge, one edge after the check began. Real
-flops reset on the level, so the silicon is not affected. The option also
-fires every ``always @(event)`` block once at time zero, so the two such
-blocks that a gate build contains wait on their event in a process instead.
-It also fires the testbench's clocked blocks once at time zero, while
-``rst_ni`` is still high, and the port monitors then see the netlist's random
-outputs as flits and a first REQ credit in cycle 0. Every failure of the runs
-with the option comes from that edge. No reset-value failure was printed
-after time zero, but the runs with more than 20 failures print only the
-first 20. Starting ``rst_n`` low in the gate build would keep the monitors
-out of time zero, and has not been tried.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
-
-   * - Run
-     - Seed
-     - Result
-   * - ``gate_full_flows_read``
-     - 1 to 4
-     - 261 or 262 checks passed, and 9 to 28 failed, every failure printed
-       at time zero (20 are printed, the rest only counted). Seed 2 failed
-       only at time zero (9).
-   * - ``gate_full_mix``
-     - 1 to 4
-     - 102,584 to 103,294 passed, 9 to 28 failed, the same failures at time
-       zero as ``flows_read`` at each seed.
-   * - ``gate_full_flows_read``
-     - 1 and 2, without the option
-     - 258 checks passed, 1 failed (outputs of ``io0`` and ``io1`` not at
-       their reset values at the second clock edge of the first reset)
-   * - ``gate_full_flows_read``
-     - 3 and 4, without the option
-     - 259 passed, 0 failed
-   * - ``gate_full_mix``
-     - 1, without the option
-     - 104,733 passed, 1 failed (the same check, ``io0`` and ``io1``)
-   * - ``gate_full_mix``
-     - 3, without the option
-     - 104,734 passed, 0 failed
-
-The runs with the option took 6 to 8 s for ``flows_read`` and 30 to 37 s
-for ``mix``. The runs without the option were made on an earlier netlist, before the
-bandwidth tests' occupancy monitor left the gate build unable to compile.
-That monitor reads RTL state and is now left out of gate builds as the other
-binds are.
-
-``gate-reset`` runs the netlist in Icarus from all-X, with every input idle
-and every way powered. It asserts ``rst_ni`` for 10 cycles, releases it, and
-checks that every control output is known (0 or 1) at the end of reset and
-in each of the next 200 cycles: the link valids and credits, ``irq_o``,
-``way_power_off_o``, the valid and ready bits of the memory and both I/O
-ports, and the APB ``ready``. ``dv/gate/dhn_gate_controls.sv`` picks those
-bits out of the bus structs, because Icarus cannot read ``dhn_pkg``. Icarus
-elaborates a vector with thousands of single-bit drivers very slowly, and
-took over 26 minutes on the netlist as written without finishing. It now
-reads a copy with every internal vector split into bits (Yosys
-``splitnets``), which had not finished compiling after 55 minutes on the
-shared machine either and was stopped, so this check still has no result.
 
 What has been run and what has not
 ==================================
@@ -730,8 +649,7 @@ units are queued behind it. ``dhn_poc`` and ``dhn_region_filter`` do not shrink 
 sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
 which neither has been laid out or synthesized yet. ``dhn_ingress``,
 ``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
-changes. ``make gate`` ran the two top-level tests on the small Full-map
-netlist with and without ``--x-initial-edge`` at the seeds in the table
-above (``SEED=<n>``), and both fail today. Its Icarus reset check has not
-finished. No layout has been checked with KLayout DRC or LVS, and no
+changes. ``make gate`` has been run on the present RTL, and both top-level
+tests and the Icarus reset check pass (``doc/verification.rst``, Gate-level
+runs). No layout has been checked with KLayout DRC or LVS, and no
 gate-level run has used the ASAP7 netlist or any timing.

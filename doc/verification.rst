@@ -1136,10 +1136,48 @@ top-level invariant checkers.
 Gate-level runs
 ===============
 
-``make gate`` runs ``top_full_flows_read`` and ``top_full_mix`` on a generic
-Yosys netlist of the small Full-map build in Verilator, and runs the netlist
-from all-X in Icarus (``gate-reset``). ``doc/implementation.rst`` (Gate-level
-runs) describes the netlist and gives the results.
+``make gate`` runs a synthesized netlist of the small Full-map build
+(``DhnFullSmallCfg``) in simulation, outside CI. Yosys's generic ``synth``
+script reads the RTL through ``read_slang`` with ``SYNTHESIS`` defined and
+assertions ignored, and register initial values are dropped as in the ASAP7
+flow. The netlist is made of Yosys's own gate and flop cells. Every array of
+the small build becomes flops, the clock gates become their latch and AND gate,
+and nothing of the RTL is kept as a behavioural model. It is not the ASAP7
+netlist, so the runs check the front end, the synthesis of every construct and
+the reset behaviour, but not the ASAP7 cell mapping, the macros or any timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Run
+     - Netlist
+     - What it checks
+   * - ``gate_full_flows_read``
+     - flat, in Verilator
+     - ``top_full_flows_read`` with its arguments, from random initial state
+   * - ``gate_full_mix``
+     - flat, in Verilator
+     - ``top_full_mix`` with its arguments, from random initial state
+   * - ``gate_reset``
+     - hierarchical, in Icarus
+     - every control output known at the end of reset and for 200 cycles
+       after it, from all-X
+
+The flat netlist (``synth -flatten``) has 162,036 cells, of which 40,795 are
+flops and 5 are the clock-gate latches. It replaces ``dhn_slice`` in the
+top-level testbench behind a shell of the same ports
+(``dv/gate/dhn_slice.sv``), so the tests see it exactly as they see the RTL.
+Everything that the testbench checks at the ports is checked as in RTL: the
+agents' reads against the reference model's shadow memory, the protocol and
+credit checks, the completion bound and the reset values. The define
+``DHN_TB_GATE`` leaves out what reads RTL state, which is the invariant
+checker, the measurement binds and the region lookup count. A test that asks
+for an invariant check names it in the log instead, and any other read of
+slice state stops the run (``dv/gate/dhn_check_paths.svh``).
+
+Level reset
+-----------
 
 Every top-level test checks the slice's control outputs during reset and in
 cycles 0 to 2 after it. The outputs checked are the valids of SNP, RSP and
@@ -1149,23 +1187,89 @@ memory port and of both I/O ports, the whole APB response, ``irq_o`` and
 the first clock edge that samples ``rst_ni`` low, which is what flops with a
 level-sensitive reset give.
 
-A netlist flop is an ``always @(posedge clk or negedge rst)`` block, and from
-random initial state the slice's synchronized reset can start low, so the
-falling ``rst_ni`` makes no edge on it. The gate build therefore uses
-Verilator's ``--x-initial-edge``, which gives a signal that starts at 0 the
-negedge that an event-driven simulator gives on X to 0. Every flop whose reset
-starts low is reset at time zero, and every other flop at the fall of its
-reset, so no flop waits for a clock edge, gated or not. The option also
-fires the testbench's clocked blocks once at time zero, before the first
-reset, which makes the gate runs fail today (``doc/implementation.rst``,
-Gate-level runs).
+A netlist flop is an ``always @(posedge clk or negedge rst)`` block, which
+resets only on an edge. From random initial state the slice's synchronized
+reset can start low, and then the fall of ``rst_ni`` makes no edge on it.
+Such flops would reset at their first clock edge, and the I/O ports' flops
+behind their clock gates one edge later still. We therefore build the gate
+runs with ``DHN_TB_LEVEL_RESET``, which starts ``rst_n`` low at time zero, and
+with Verilator's ``--x-initial-edge``, which gives every signal the edge that
+an event-driven simulator gives on X to 0 or 1 at time zero. Every flop then
+resets at time zero, as a real flop held in reset does, and after that every
+reset is a real edge. The option also fires every clocked block of the
+testbench once at time zero. The monitors are in their reset branches then,
+because ``rst_n`` is low, and the reset-value check skips that edge, because
+it is not a clock edge and the flops it resets have not updated yet.
 
 The check samples at clock edges in a zero-delay run, so it says nothing
 about the time between the assertion of ``rst_ni`` and the next edge, nor
 about glitches. Payload fields (flits, addresses, read data) are not checked
 under reset. The RTL builds do not use the option, and their check still
-starts at the third edge of a reset. ``gate-reset`` checks only that every
-control output is known, not that it is 0.
+starts at the third edge of a reset.
+
+Reset from X in Icarus
+----------------------
+
+``gate_reset`` (``make gate-reset``) runs the netlist in Icarus from all-X
+with every input idle and every way powered. It asserts ``rst_ni`` for 10
+cycles, releases it, and checks that every control output is known (0 or 1)
+at the end of reset and in each of the next 200 cycles. The bits checked are
+the link valids and credits, ``irq_o``, ``way_power_off_o``, the valid and
+ready bits of the memory and both I/O ports, and the APB ``ready``.
+``dv/gate/dhn_gate_controls.sv`` picks those bits out of the bus structs,
+because Icarus cannot read ``dhn_pkg``. The run checks only that the outputs
+are known, not that they are 0.
+
+Icarus looks up a scope's signals and events one at a time for every flop it
+compiles, so the flat netlist, with 40,795 flops in one scope, had not
+compiled after 55 minutes. This run therefore takes the same synthesis with the
+module hierarchy kept (``read_slang --keep-hierarchy``, 174 modules and
+174,339 cells, more than flat because no logic is shared across module
+ports), and ``dv/gate/group_flops.py`` writes each module's flops that share
+a clock and reset as one ``always`` block. The grouping changes no cell.
+
+Results
+-------
+
+The Verilator runs were made from the built binary as ``make regress`` runs
+it, with ``+verilator+seed+<n> +verilator+rand+reset+2 +seed=<n>`` ahead of
+the test's own arguments, on seeds 1 to 4. Times are wall-clock on a machine
+shared with other builds (load about 25 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Run
+     - Seeds
+     - Result
+   * - ``gate_full_flows_read``
+     - 1 to 4
+     - 259 to 263 checks passed, 0 failed, 9 to 10 s each
+   * - ``gate_full_mix``
+     - 1 to 4
+     - 102,395 to 103,572 checks passed, 0 failed, 35 to 42 s each
+       (about 54,500 cycles, 7,200 operations and 3 invariant checks named
+       and left out in each)
+   * - ``gate_reset``
+     - none
+     - 201 passed, 0 failed (``make gate-reset``), 3 min 34 s to compile and
+       run, after 309 s for the hierarchical synthesis
+
+Before the level reset, seeds 1 and 2 of ``gate_full_flows_read`` and seed 1
+of ``gate_full_mix`` failed the reset-value check on the I/O ports' outputs at
+the second edge of the first reset. That is the zero-delay effect described
+above and not a fault of the netlist. None of the runs has shown a difference
+between simulation and synthesis semantics.
+
+What the runs leave out
+-----------------------
+
+The runs cover two tests of one build. The Pointer and full-size builds, the
+other top-level tests, the invariant checks, coverage, the ASAP7 cells and
+macros, timing and glitches are not checked at gate level. The Verilator and
+Icarus runs use two syntheses of the same RTL (flat and hierarchical), and
+neither netlist is compared formally with the RTL.
 
 Coverage
 ========

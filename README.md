@@ -50,7 +50,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress` (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress` (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. The other units have not been laid out. `make gate` runs `top_full_flows_read` and `top_full_mix` on a generic Yosys netlist of the small Full-map build in Verilator, and the same synthesis from all-X in Icarus, and all three pass (`doc/verification.rst`, Gate-level runs).
 
 ## Known issues
 
@@ -63,7 +63,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The seed sweep has not been run on the present tree | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state and now starts at the third edge of a reset. Of the 16 Full-map runs that still failed with the corrected check, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model, now fixed and kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, which was a fault of the test, which now flushes first. After these fixes every test of the sweep passed seeds 1 to 20 (380 runs: 220 for the tests without I/O traffic, 140 for the seven Full-map I/O tests and 20 for the Pointer `mix`), but on trees before the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, so the sweep has not been run on the present tree (`doc/verification.rst`, Seed sweep). |
 | A covergroup bin is not reached | none | In the last `.ci/run`, 549 of 550 reachable bins were hit. The one missed, `cg_request.x_op_state.write_back_x_shared_many`, is a WriteBackFull meeting an S entry with more than one sharer. The message model showed that a stale WriteBackFull can meet an S entry (finding M-8), and `top_full_handoff_wb_shared` builds the case with one sharer, which hits `write_back_x_shared_one`. No test yet adds a second sharer before the WriteBackFull arrives. |
 | `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
-| Gate-level runs have no result with a level reset | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | Seeds 1 and 2 of both runs failed the reset-value check. From random initial state the synchronized reset can start low, so a zero-delay flop resets only at a clock edge, and the I/O ports' flops behind their clock gates reset one edge after the check began. Real flops reset on the level. The gate build now takes Verilator's `--x-initial-edge`, which resets every such flop at time zero, and checks from the first edge of a reset. With it, seeds 1 to 4 of both runs fail only on errors printed at time zero (9 to 28 each), because the option also fires the testbench's clocked monitors once then, before the first reset, and they see the netlist's random outputs. No reset-value failure was printed after time zero. The Icarus run from X (`gate-reset`) has no result, because Icarus has not finished compiling the netlist. |
 | Lint, test and elab may take over ten minutes, and CI over its aims | none | The last idle run took 1,221 s for the three steps and 2,668 s in all on 8 cores, before the build changes. The latest run of the present tree took 3,164 s for the three steps and 4,068 s in all on 8 cores shared with a second CI run and a layout, so it does not show the idle figure. We estimate 8 to 10 minutes for the three steps and 16 to 20 minutes in all on an idle 8-core machine and 55 to 65 minutes on 2 cores, none of which has been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
