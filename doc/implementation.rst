@@ -618,12 +618,156 @@ hours on a machine shared with other builds.
 Gate-level runs
 ===============
 
-``make gate`` simulates a generic Yosys netlist of the small Full-map build
-on two top-level tests in Verilator and from all-X in Icarus. The netlist, the
-way the runs model a level reset, what they leave out and their results are
-in ``doc/verification.rst`` (Gate-level runs). The small build needs no macros
-in ASAP7 either, because every array is within the wrapper's 4,096 flop bits
-(the largest is a data-buffer bank of 16 lines of 256 bits).
+We simulate a synthesized netlist of the small Full-map build
+(``DhnFullSmallCfg``: 4 agents, 16 sets of 4 ways, 16 POC entries, 8 region
+registers) to show that synthesis keeps the meaning of the RTL and that the
+slice leaves reset cleanly from an unknown state. ``make gate`` synthesizes
+the netlist, runs ``gate_full_flows_read`` and ``gate_full_mix`` on it in
+Verilator on each seed of ``GATE_SEEDS``, and runs ``gate_reset`` in Icarus.
+None of it is part of CI. How the testbench drives the netlist and models a
+level reset is described in Verification (Gate-level runs).
+
+Netlist
+-------
+
+The netlist comes from Yosys's generic ``synth`` script, not from the
+OpenROAD flow. Yosys reads the RTL through ``rtl/dhn_full.f`` with
+``read_slang``, ``SYNTHESIS`` defined and assertions ignored, and register
+initial values are removed as the ASAP7 flow removes them. The cells are
+Yosys's own gates and flops (``$_NAND_``, ``$_MUX_``, ``$_DFFE_PN0P_`` and so
+on), written out as Verilog expressions and ``always`` blocks, and no ASAP7
+cell is used. The generic RAM wrapper becomes flops, and each clock gate
+becomes its latch and AND gate. The small build needs no macros in ASAP7
+either, because every array is within the wrapper's 4,096 flop bits (the
+largest is a data-buffer bank of 16 lines of 256 bits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 14 14 12 20
+
+   * - Netlist
+     - Synthesis
+     - Cells
+     - Flops
+     - Latches
+     - Used by
+   * - Flat
+     - ``synth -flatten``
+     - 162,036
+     - 40,795
+     - 5
+     - Verilator runs
+   * - Hierarchical
+     - ``synth``, 174 modules
+     - 174,339
+     - 42,828
+     - 5
+     - ``gate_reset``
+
+Icarus looks up a scope's signals and events one at a time for every flop
+that it compiles, and it had not compiled the flat netlist when stopped after
+55 minutes. So ``gate_reset`` takes the same synthesis with the module hierarchy kept
+(``read_slang --keep-hierarchy``). It has more cells and flops because no
+logic is shared or removed across module ports. ``dv/gate/group_flops.py``
+then writes each module's flops that share a clock and reset as one
+``always`` block, which changes no cell.
+
+Results
+-------
+
+The table gives the results of ``make -o sim-gate_full_small gate`` on the
+present RTL, with ``GATE_SEEDS`` at its default of 1 to 4 and two runs at a
+time. The runs are deterministic, and an earlier pass of ``make gate-seeds``
+and ``make gate-reset`` on the same build gave the same counts. Times are
+wall-clock on a machine shared with other builds, at a load of about 24 on 8
+cores. The flat and the hierarchical synthesis took about 510 s each, and the
+Verilator build of the flat netlist took 2,180 s. The whole ``make gate``
+took 138 s on that build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 30 18 18
+
+   * - Run
+     - Seed
+     - Checks
+     - Cycles
+     - Time
+   * - ``gate_full_flows_read``
+     - 1
+     - 263 passed, 0 failed
+     - 13,769
+     - 3 s
+   * - ``gate_full_flows_read``
+     - 2
+     - 262 passed, 0 failed
+     - 13,737
+     - 5 s
+   * - ``gate_full_flows_read``
+     - 3
+     - 261 passed, 0 failed
+     - 13,896
+     - 4 s
+   * - ``gate_full_flows_read``
+     - 4
+     - 259 passed, 0 failed
+     - 13,808
+     - 6 s
+   * - ``gate_full_mix``
+     - 1
+     - 102,395 passed, 0 failed
+     - 54,244
+     - 23 s
+   * - ``gate_full_mix``
+     - 2
+     - 103,563 passed, 0 failed
+     - 54,273
+     - 25 s
+   * - ``gate_full_mix``
+     - 3
+     - 103,572 passed, 0 failed
+     - 54,909
+     - 16 s
+   * - ``gate_full_mix``
+     - 4
+     - 103,107 passed, 0 failed
+     - 54,696
+     - 18 s
+   * - ``gate_reset``
+     - none
+     - 201 passed, 0 failed
+     - 210
+     - 84 s (70 s of it compiling)
+
+Each ``gate_full_mix`` run issued 7,200 operations and named its three
+invariant checks as left out. ``gate_reset`` simulates 10 cycles of reset and
+200 after it. No run has failed a check, so none has shown a difference
+between the simulation and the synthesis semantics of the RTL.
+
+Before the level reset was modelled, when ``SEED`` changed only the initial
+state, seeds 1 and 2 of ``gate_full_flows_read`` and seed 1 of
+``gate_full_mix`` failed the reset-value check on the I/O ports' outputs at
+the second edge of the first reset. That was the zero-delay effect described
+in Verification (Gate-level runs), not a fault of the netlist. The first
+runs with ``--x-initial-edge`` still started ``rst_n`` high, and failed only
+on errors printed at time zero, when the option fired the port monitors
+before the first reset and they saw the netlist's random outputs. Starting
+``rst_n`` low keeps the monitors in their reset branches then, and removed
+those failures.
+
+What the runs leave out
+-----------------------
+
+The runs are zero-delay, so no timing is checked (no SDF, no setup or hold,
+no glitches on the gated clocks). They use generic cells, so the ASAP7 cell
+mapping and its Liberty functions, the ICG cell that replaces our clock gate
+in the flow, and the fakeram and fakeregfile macros of the larger builds are
+not simulated. Verilator is two-state, so the Verilator runs start from
+random values rather than X, and only ``gate_reset`` starts from X. The
+Pointer and full-size builds, the other top-level tests, the invariant
+checks and coverage are not run at gate level. The flat and hierarchical
+netlists are two syntheses of the same RTL, and neither is compared formally
+with the RTL.
 
 What has been run and what has not
 ==================================
@@ -649,7 +793,7 @@ units are queued behind it. ``dhn_poc`` and ``dhn_region_filter`` do not shrink 
 sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
 which neither has been laid out or synthesized yet. ``dhn_ingress``,
 ``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
-changes. ``make gate`` has been run on the present RTL, and both top-level
-tests and the Icarus reset check pass (``doc/verification.rst``, Gate-level
-runs). No layout has been checked with KLayout DRC or LVS, and no
+changes. ``make gate`` has been run on the present RTL on seeds 1 to 4, and
+both top-level tests and the Icarus reset check pass (Gate-level runs). No
+layout has been checked with KLayout DRC or LVS, and no
 gate-level run has used the ASAP7 netlist or any timing.

@@ -1137,75 +1137,82 @@ Gate-level runs
 ===============
 
 ``make gate`` runs a synthesized netlist of the small Full-map build
-(``DhnFullSmallCfg``) in simulation, outside CI. Yosys's generic ``synth``
-script reads the RTL through ``read_slang`` with ``SYNTHESIS`` defined and
-assertions ignored, and register initial values are dropped as in the ASAP7
-flow. The netlist is made of Yosys's own gate and flop cells. Every array of
-the small build becomes flops, the clock gates become their latch and AND gate,
-and nothing of the RTL is kept as a behavioural model. It is not the ASAP7
-netlist, so the runs check the front end, the synthesis of every construct and
-the reset behaviour, but not the ASAP7 cell mapping, the macros or any timing.
+(``DhnFullSmallCfg``) under the top-level testbench, outside CI. How the
+netlist is made, what it leaves out and the results of every run are in
+Synthesis and layout (Gate-level runs). Here we describe what the testbench
+does with it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 28 50
+   :widths: 22 22 56
 
    * - Run
-     - Netlist
+     - Simulator and netlist
      - What it checks
    * - ``gate_full_flows_read``
-     - flat, in Verilator
+     - Verilator, flat
      - ``top_full_flows_read`` with its arguments, from random initial state
    * - ``gate_full_mix``
-     - flat, in Verilator
+     - Verilator, flat
      - ``top_full_mix`` with its arguments, from random initial state
    * - ``gate_reset``
-     - hierarchical, in Icarus
+     - Icarus, hierarchical
      - every control output known at the end of reset and for 200 cycles
        after it, from all-X
 
-The flat netlist (``synth -flatten``) has 162,036 cells, of which 40,795 are
-flops and 5 are the clock-gate latches. It replaces ``dhn_slice`` in the
-top-level testbench behind a shell of the same ports
-(``dv/gate/dhn_slice.sv``), so the tests see it exactly as they see the RTL.
-Everything that the testbench checks at the ports is checked as in RTL: the
-agents' reads against the reference model's shadow memory, the protocol and
-credit checks, the completion bound and the reset values. The define
-``DHN_TB_GATE`` leaves out what reads RTL state, which is the invariant
-checker, the measurement binds and the region lookup count. A test that asks
-for an invariant check names it in the log instead, and any other read of
-slice state stops the run (``dv/gate/dhn_check_paths.svh``).
+The netlist replaces ``dhn_slice`` behind a shell with the same ports
+(``dv/gate/dhn_slice.sv``), so the tests drive and watch it as they do the
+RTL. Everything the testbench checks at the ports is checked as in an RTL
+run: the agents' reads against the reference model's shadow memory, the
+protocol and credit checks, the completion bound and the reset values. The
+define ``DHN_TB_GATE`` leaves out what reads RTL state, which is the
+invariant checker, the measurement binds and the region lookup count. A test
+that asks for an invariant check names it in the log instead, and any other
+read of slice state stops the run (``dv/gate/dhn_check_paths.svh``).
+
+``make gate`` runs both tests on every seed in ``GATE_SEEDS`` (1 to 4 by
+default) from one build, two at a time (``GATE_JOBS``), and writes each run
+to ``build/gate/runs/<test>.<seed>/``. The seed sets both Verilator's random
+initial state and the test's stimulus (``+seed``), in place of the fixed
+seed that the RTL test uses. ``make test-gate_full_mix SEED=<n>`` runs one
+test on one seed.
 
 Level reset
 -----------
 
 Every top-level test checks the slice's control outputs during reset and in
-cycles 0 to 2 after it. The outputs checked are the valids of SNP, RSP and
-DAT out, the credits of REQ, RSP and DAT in, the valids and readies of the
-memory port and of both I/O ports, the whole APB response, ``irq_o`` and
-``way_power_off_o``, and each must be 0. In the gate runs the check starts at
-the first clock edge that samples ``rst_ni`` low, which is what flops with a
-level-sensitive reset give.
+cycles 0 to 2 after it. They are the valids of SNP, RSP and DAT out, the
+credits of REQ, RSP and DAT in, the valids and readies of the memory port and
+of both I/O ports, the whole APB response, ``irq_o`` and ``way_power_off_o``,
+and each must be 0. In the gate runs the check starts at the first clock edge
+that samples ``rst_ni`` low, which is what flops with a level-sensitive reset
+give. The RTL builds start it at the third edge of a reset, for the reason
+below.
 
-A netlist flop is an ``always @(posedge clk or negedge rst)`` block, which
-resets only on an edge. From random initial state the slice's synchronized
-reset can start low, and then the fall of ``rst_ni`` makes no edge on it.
-Such flops would reset at their first clock edge, and the I/O ports' flops
-behind their clock gates one edge later still. We therefore build the gate
-runs with ``DHN_TB_LEVEL_RESET``, which starts ``rst_n`` low at time zero, and
-with Verilator's ``--x-initial-edge``, which gives every signal the edge that
-an event-driven simulator gives on X to 0 or 1 at time zero. Every flop then
-resets at time zero, as a real flop held in reset does, and after that every
-reset is a real edge. The option also fires every clocked block of the
-testbench once at time zero. The monitors are in their reset branches then,
-because ``rst_n`` is low, and the reset-value check skips that edge, because
-it is not a clock edge and the flops it resets have not updated yet.
+A netlist flop is an ``always @(posedge clk or negedge rst)`` block, and in a
+zero-delay simulator it resets only on an edge. From random initial state the
+slice's synchronized reset can start low, and then the fall of ``rst_ni``
+makes no edge on it. Such flops reset at their first clock edge, and the I/O
+ports' flops behind their clock gates one edge later still, although a real
+flop would already sit at its reset value. The gate build therefore defines
+``DHN_TB_LEVEL_RESET``, which starts ``rst_n`` low at time zero, and takes
+Verilator's ``--x-initial-edge``, which gives every signal the edge that an
+event-driven simulator gives on X to 0 or 1 at time zero. Every flop then
+resets at time zero, and every later reset is a real edge.
 
-The check samples at clock edges in a zero-delay run, so it says nothing
+Note that the option fires every clocked block once at time zero, a
+``posedge clk`` block included, although ``clk`` starts at 0 (Verilator
+5.052). The testbench's monitors are in their reset branches then, because
+``rst_n`` is already low. The reset-value check skips that time-zero pass,
+because it is not a clock edge and the flops reset by it have not updated
+yet. The blocks that wait on a named event (the agents' final checks and the
+wide-array scramble of ``dv/gate/dhn_check_paths.svh``) do so in a process,
+so that the option does not fire them.
+
+The check samples at clock edges of a zero-delay run, so it says nothing
 about the time between the assertion of ``rst_ni`` and the next edge, nor
 about glitches. Payload fields (flits, addresses, read data) are not checked
-under reset. The RTL builds do not use the option, and their check still
-starts at the third edge of a reset.
+under reset.
 
 Reset from X in Icarus
 ----------------------
@@ -1217,59 +1224,9 @@ at the end of reset and in each of the next 200 cycles. The bits checked are
 the link valids and credits, ``irq_o``, ``way_power_off_o``, the valid and
 ready bits of the memory and both I/O ports, and the APB ``ready``.
 ``dv/gate/dhn_gate_controls.sv`` picks those bits out of the bus structs,
-because Icarus cannot read ``dhn_pkg``. The run checks only that the outputs
-are known, not that they are 0.
-
-Icarus looks up a scope's signals and events one at a time for every flop it
-compiles, so the flat netlist, with 40,795 flops in one scope, had not
-compiled after 55 minutes. This run therefore takes the same synthesis with the
-module hierarchy kept (``read_slang --keep-hierarchy``, 174 modules and
-174,339 cells, more than flat because no logic is shared across module
-ports), and ``dv/gate/group_flops.py`` writes each module's flops that share
-a clock and reset as one ``always`` block. The grouping changes no cell.
-
-Results
--------
-
-The Verilator runs were made from the built binary as ``make regress`` runs
-it, with ``+verilator+seed+<n> +verilator+rand+reset+2 +seed=<n>`` ahead of
-the test's own arguments, on seeds 1 to 4. Times are wall-clock on a machine
-shared with other builds (load about 25 on 8 cores).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
-
-   * - Run
-     - Seeds
-     - Result
-   * - ``gate_full_flows_read``
-     - 1 to 4
-     - 259 to 263 checks passed, 0 failed, 9 to 10 s each
-   * - ``gate_full_mix``
-     - 1 to 4
-     - 102,395 to 103,572 checks passed, 0 failed, 35 to 42 s each
-       (about 54,500 cycles, 7,200 operations and 3 invariant checks named
-       and left out in each)
-   * - ``gate_reset``
-     - none
-     - 201 passed, 0 failed (``make gate-reset``), 3 min 34 s to compile and
-       run, after 309 s for the hierarchical synthesis
-
-Before the level reset, seeds 1 and 2 of ``gate_full_flows_read`` and seed 1
-of ``gate_full_mix`` failed the reset-value check on the I/O ports' outputs at
-the second edge of the first reset. That is the zero-delay effect described
-above and not a fault of the netlist. None of the runs has shown a difference
-between simulation and synthesis semantics.
-
-What the runs leave out
------------------------
-
-The runs cover two tests of one build. The Pointer and full-size builds, the
-other top-level tests, the invariant checks, coverage, the ASAP7 cells and
-macros, timing and glitches are not checked at gate level. The Verilator and
-Icarus runs use two syntheses of the same RTL (flat and hierarchical), and
-neither netlist is compared formally with the RTL.
+because Icarus cannot read ``dhn_pkg``. The run checks that the outputs are
+known, not that they are 0. Icarus is four-state and resets on the edge from
+X to 0, so this run does not need the time-zero edge that Verilator is given.
 
 Coverage
 ========
