@@ -677,12 +677,12 @@ Results
 
 The table gives the results of ``make -o sim-gate_full_small gate`` on the
 present RTL, with ``GATE_SEEDS`` at its default of 1 to 4 and two runs at a
-time. The runs are deterministic, and an earlier pass of ``make gate-seeds``
-and ``make gate-reset`` on the same build gave the same counts. Times are
-wall-clock on a machine shared with other builds, at a load of about 24 on 8
-cores. The flat and the hierarchical synthesis took about 510 s each, and the
+time. The runs are deterministic, and two earlier passes on the same build
+gave the same counts. Times are wall-clock on a machine shared with other
+builds, at a load of about 19 on 8 cores, and the earlier passes took between
+a third and half as long. The flat and the hierarchical synthesis took about 510 s each, and the
 Verilator build of the flat netlist took 2,180 s. The whole ``make gate``
-took 138 s on that build.
+took 482 s on that build.
 
 .. list-table::
    :header-rows: 1
@@ -697,47 +697,47 @@ took 138 s on that build.
      - 1
      - 263 passed, 0 failed
      - 13,769
-     - 3 s
+     - 12 s
    * - ``gate_full_flows_read``
      - 2
      - 262 passed, 0 failed
      - 13,737
-     - 5 s
+     - 12 s
    * - ``gate_full_flows_read``
      - 3
      - 261 passed, 0 failed
      - 13,896
-     - 4 s
+     - 11 s
    * - ``gate_full_flows_read``
      - 4
      - 259 passed, 0 failed
      - 13,808
-     - 6 s
+     - 12 s
    * - ``gate_full_mix``
      - 1
      - 102,395 passed, 0 failed
      - 54,244
-     - 23 s
+     - 59 s
    * - ``gate_full_mix``
      - 2
      - 103,563 passed, 0 failed
      - 54,273
-     - 25 s
+     - 53 s
    * - ``gate_full_mix``
      - 3
      - 103,572 passed, 0 failed
      - 54,909
-     - 16 s
+     - 59 s
    * - ``gate_full_mix``
      - 4
      - 103,107 passed, 0 failed
      - 54,696
-     - 18 s
+     - 58 s
    * - ``gate_reset``
      - none
      - 201 passed, 0 failed
      - 210
-     - 84 s (70 s of it compiling)
+     - 340 s (296 s of it compiling)
 
 Each ``gate_full_mix`` run issued 7,200 operations and named its three
 invariant checks as left out. ``gate_reset`` simulates 10 cycles of reset and

@@ -1212,7 +1212,9 @@ so that the option does not fire them.
 The check samples at clock edges of a zero-delay run, so it says nothing
 about the time between the assertion of ``rst_ni`` and the next edge, nor
 about glitches. Payload fields (flits, addresses, read data) are not checked
-under reset.
+under reset. We have not run a netlist with a planted reset fault through
+the Verilator gate build, because each build takes over half an hour. The
+check itself is the one that RTL builds run, started earlier.
 
 Reset from X in Icarus
 ----------------------
@@ -1227,6 +1229,9 @@ ready bits of the memory and both I/O ports, and the APB ``ready``.
 because Icarus cannot read ``dhn_pkg``. The run checks that the outputs are
 known, not that they are 0. Icarus is four-state and resets on the edge from
 X to 0, so this run does not need the time-zero edge that Verilator is given.
+We checked that the run can fail on a copy of the Icarus netlist in which the
+REQ credit flop resets to X. It reported ``req_crd`` unknown at the end of
+reset and in cycles 0 and 1 (198 passed, 3 failed).
 
 Coverage
 ========

@@ -83,7 +83,7 @@ module dhn_gate_reset_tb;
   );
 
   // Control outputs
-  wire [Ways+25:0] controls = {
+  wire [Ways+22:0] controls = {
     req_crd,
     snp_valid,
     rsp_in_crd,
