@@ -679,8 +679,8 @@ The table gives the results of ``make -o sim-gate_full_small gate`` on the
 present RTL, with ``GATE_SEEDS`` at its default of 1 to 4 and two runs at a
 time. The runs are deterministic, and two earlier passes on the same build
 gave the same counts. Times are wall-clock on a machine shared with other
-builds, at a load of about 19 on 8 cores, and the earlier passes took between
-a third and half as long. The flat and the hierarchical synthesis took about 510 s each, and the
+builds, at a load of about 19 on 8 cores. The earlier passes took a quarter
+to a half as long. The flat and the hierarchical synthesis took about 510 s each, and the
 Verilator build of the flat netlist took 2,180 s. The whole ``make gate``
 took 482 s on that build.
 
