@@ -618,93 +618,156 @@ hours on a machine shared with other builds.
 Gate-level runs
 ===============
 
-``make gate`` checks a synthesized netlist of the whole slice in simulation.
-The netlist is the small Full-map build (``DhnFullSmallCfg``, 4 agents, 16
-sets of 4 ways, 16 POC entries, 8 region registers), synthesized by Yosys's
-generic ``synth`` script through ``read_slang`` and flattened, with register
-initial values dropped as in the ASAP7 flow. It has 162,817 generic cells,
-of which 40,789 are flops. It is not the ASAP7 netlist, so it checks the
-front end, the synthesis of every construct and the reset behaviour, but not
-the ASAP7 cell mapping or the macros. The small build needs no macros in
-ASAP7 either, because every array is within the wrapper's 4,096 flop bits
-(the largest is a data-buffer bank of 16 lines of 256 bits).
+We simulate a synthesized netlist of the small Full-map build
+(``DhnFullSmallCfg``: 4 agents, 16 sets of 4 ways, 16 POC entries, 8 region
+registers) to show that synthesis keeps the meaning of the RTL and that the
+slice leaves reset cleanly from an unknown state. ``make gate`` synthesizes
+the netlist, runs ``gate_full_flows_read`` and ``gate_full_mix`` on it in
+Verilator on each seed of ``GATE_SEEDS``, and runs ``gate_reset`` in Icarus.
+None of it is part of CI. How the testbench drives the netlist and models a
+level reset is described in Verification (Gate-level runs).
 
-In the top-level testbench the netlist replaces ``dhn_slice`` behind a shell
-of the same ports (``dv/gate/dhn_slice.sv``). The define ``DHN_TB_GATE``
-leaves out what reads RTL state: the invariant checker (its state access in
-``dv/gate/dhn_check_paths.svh`` stops the run if a check asks for slice
-state, and each check a test asks for is named in the log), the
-measurement binds and the region lookup count. Everything that the testbench
-sees at the ports is checked as in RTL: the agents' reads against the
-reference model's shadow memory, the protocol and credit checks, the
-completion bound and the reset values. Runs are zero-delay, from random
-initial state (``+verilator+rand+reset+2``).
+Netlist
+-------
 
-The gate build uses Verilator's ``--x-initial-edge`` and checks the reset
-values from the first edge of a reset (``doc/verification.rst``, Gate-level
-runs). Without the option, seeds 1 and 2 of both runs failed that check.
-When the synchronized reset started low, the falling ``rst_ni`` made no edge
-on it, and the I/O ports' flops, which sit behind their clock gates, reset
-only at their first gated clock edge, one edge after the check began. Real
-flops reset on the level, so the silicon is not affected. The option also
-fires every ``always @(event)`` block once at time zero, so the two such
-blocks that a gate build contains wait on their event in a process instead.
-It also fires the testbench's clocked blocks once at time zero, while
-``rst_ni`` is still high, and the port monitors then see the netlist's random
-outputs as flits and a first REQ credit in cycle 0. Every failure of the runs
-with the option comes from that edge. No reset-value failure was printed
-after time zero, but the runs with more than 20 failures print only the
-first 20. Starting ``rst_n`` low in the gate build would keep the monitors
-out of time zero, and has not been tried.
+The netlist comes from Yosys's generic ``synth`` script, not from the
+OpenROAD flow. Yosys reads the RTL through ``rtl/dhn_full.f`` with
+``read_slang``, ``SYNTHESIS`` defined and assertions ignored, and register
+initial values are removed as the ASAP7 flow removes them. The cells are
+Yosys's own gates and flops (``$_NAND_``, ``$_MUX_``, ``$_DFFE_PN0P_`` and so
+on), written out as Verilog expressions and ``always`` blocks, and no ASAP7
+cell is used. The generic RAM wrapper becomes flops, and each clock gate
+becomes its latch and AND gate. The small build needs no macros in ASAP7
+either, because every array is within the wrapper's 4,096 flop bits (the
+largest is a data-buffer bank of 16 lines of 256 bits).
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 64
+   :widths: 22 18 14 14 12 20
+
+   * - Netlist
+     - Synthesis
+     - Cells
+     - Flops
+     - Latches
+     - Used by
+   * - Flat
+     - ``synth -flatten``
+     - 162,036
+     - 40,795
+     - 5
+     - Verilator runs
+   * - Hierarchical
+     - ``synth``, 174 modules
+     - 174,339
+     - 42,828
+     - 5
+     - ``gate_reset``
+
+Icarus looks up a scope's signals and events one at a time for every flop
+that it compiles, and it had not compiled the flat netlist when stopped after
+55 minutes. So ``gate_reset`` takes the same synthesis with the module hierarchy kept
+(``read_slang --keep-hierarchy``). It has more cells and flops because no
+logic is shared or removed across module ports. ``dv/gate/group_flops.py``
+then writes each module's flops that share a clock and reset as one
+``always`` block, which changes no cell.
+
+Results
+-------
+
+The table gives the results of ``make -o sim-gate_full_small gate`` on the
+present RTL, with ``GATE_SEEDS`` at its default of 1 to 4 and two runs at a
+time. The runs are deterministic, and two earlier passes on the same build
+gave the same counts. Times are wall-clock on a machine shared with other
+builds, at a load of about 19 on 8 cores. The earlier passes took a quarter
+to a half as long. The flat and the hierarchical synthesis took about 510 s each, and the
+Verilator build of the flat netlist took 2,180 s. The whole ``make gate``
+took 482 s on that build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 30 18 18
 
    * - Run
      - Seed
-     - Result
+     - Checks
+     - Cycles
+     - Time
    * - ``gate_full_flows_read``
-     - 1 to 4
-     - 261 or 262 checks passed, and 9 to 28 failed, every failure printed
-       at time zero (20 are printed, the rest only counted). Seed 2 failed
-       only at time zero (9).
-   * - ``gate_full_mix``
-     - 1 to 4
-     - 102,584 to 103,294 passed, 9 to 28 failed, the same failures at time
-       zero as ``flows_read`` at each seed.
+     - 1
+     - 263 passed, 0 failed
+     - 13,769
+     - 12 s
    * - ``gate_full_flows_read``
-     - 1 and 2, without the option
-     - 258 checks passed, 1 failed (outputs of ``io0`` and ``io1`` not at
-       their reset values at the second clock edge of the first reset)
+     - 2
+     - 262 passed, 0 failed
+     - 13,737
+     - 12 s
    * - ``gate_full_flows_read``
-     - 3 and 4, without the option
+     - 3
+     - 261 passed, 0 failed
+     - 13,896
+     - 11 s
+   * - ``gate_full_flows_read``
+     - 4
      - 259 passed, 0 failed
+     - 13,808
+     - 12 s
    * - ``gate_full_mix``
-     - 1, without the option
-     - 104,733 passed, 1 failed (the same check, ``io0`` and ``io1``)
+     - 1
+     - 102,395 passed, 0 failed
+     - 54,244
+     - 59 s
    * - ``gate_full_mix``
-     - 3, without the option
-     - 104,734 passed, 0 failed
+     - 2
+     - 103,563 passed, 0 failed
+     - 54,273
+     - 53 s
+   * - ``gate_full_mix``
+     - 3
+     - 103,572 passed, 0 failed
+     - 54,909
+     - 59 s
+   * - ``gate_full_mix``
+     - 4
+     - 103,107 passed, 0 failed
+     - 54,696
+     - 58 s
+   * - ``gate_reset``
+     - none
+     - 201 passed, 0 failed
+     - 210
+     - 340 s (296 s of it compiling)
 
-The runs with the option took 6 to 8 s for ``flows_read`` and 30 to 37 s
-for ``mix``. The runs without the option were made on an earlier netlist, before the
-bandwidth tests' occupancy monitor left the gate build unable to compile.
-That monitor reads RTL state and is now left out of gate builds as the other
-binds are.
+Each ``gate_full_mix`` run issued 7,200 operations and named its three
+invariant checks as left out. ``gate_reset`` simulates 10 cycles of reset and
+200 after it. No run has failed a check, so none has shown a difference
+between the simulation and the synthesis semantics of the RTL.
 
-``gate-reset`` runs the netlist in Icarus from all-X, with every input idle
-and every way powered. It asserts ``rst_ni`` for 10 cycles, releases it, and
-checks that every control output is known (0 or 1) at the end of reset and
-in each of the next 200 cycles: the link valids and credits, ``irq_o``,
-``way_power_off_o``, the valid and ready bits of the memory and both I/O
-ports, and the APB ``ready``. ``dv/gate/dhn_gate_controls.sv`` picks those
-bits out of the bus structs, because Icarus cannot read ``dhn_pkg``. Icarus
-elaborates a vector with thousands of single-bit drivers very slowly, and
-took over 26 minutes on the netlist as written without finishing. It now
-reads a copy with every internal vector split into bits (Yosys
-``splitnets``), which had not finished compiling after 55 minutes on the
-shared machine either and was stopped, so this check still has no result.
+Before the level reset was modelled, when ``SEED`` changed only the initial
+state, seeds 1 and 2 of ``gate_full_flows_read`` and seed 1 of
+``gate_full_mix`` failed the reset-value check on the I/O ports' outputs at
+the second edge of the first reset. That was the zero-delay effect described
+in Verification (Gate-level runs), not a fault of the netlist. The first
+runs with ``--x-initial-edge`` still started ``rst_n`` high, and failed only
+on errors printed at time zero, when the option fired the port monitors
+before the first reset and they saw the netlist's random outputs. Starting
+``rst_n`` low keeps the monitors in their reset branches then, and removed
+those failures.
+
+What the runs leave out
+-----------------------
+
+The runs are zero-delay, so no timing is checked (no SDF, no setup or hold,
+no glitches on the gated clocks). They use generic cells, so the ASAP7 cell
+mapping and its Liberty functions, the ICG cell that replaces our clock gate
+in the flow, and the fakeram and fakeregfile macros of the larger builds are
+not simulated. Verilator is two-state, so the Verilator runs start from
+random values rather than X, and only ``gate_reset`` starts from X. The
+Pointer and full-size builds, the other top-level tests, the invariant
+checks and coverage are not run at gate level. The flat and hierarchical
+netlists are two syntheses of the same RTL, and neither is compared formally
+with the RTL.
 
 What has been run and what has not
 ==================================
@@ -730,8 +793,7 @@ units are queued behind it. ``dhn_poc`` and ``dhn_region_filter`` do not shrink 
 sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
 which neither has been laid out or synthesized yet. ``dhn_ingress``,
 ``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
-changes. ``make gate`` ran the two top-level tests on the small Full-map
-netlist with and without ``--x-initial-edge`` at the seeds in the table
-above (``SEED=<n>``), and both fail today. Its Icarus reset check has not
-finished. No layout has been checked with KLayout DRC or LVS, and no
+changes. ``make gate`` has been run on the present RTL on seeds 1 to 4, and
+both top-level tests and the Icarus reset check pass (Gate-level runs). No
+layout has been checked with KLayout DRC or LVS, and no
 gate-level run has used the ASAP7 netlist or any timing.

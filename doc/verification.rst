@@ -1144,36 +1144,102 @@ top-level invariant checkers.
 Gate-level runs
 ===============
 
-``make gate`` runs ``top_full_flows_read`` and ``top_full_mix`` on a generic
-Yosys netlist of the small Full-map build in Verilator, and runs the netlist
-from all-X in Icarus (``gate-reset``). ``doc/implementation.rst`` (Gate-level
-runs) describes the netlist and gives the results.
+``make gate`` runs a synthesized netlist of the small Full-map build
+(``DhnFullSmallCfg``) under the top-level testbench, outside CI. How the
+netlist is made, what it leaves out and the results of every run are in
+Synthesis and layout (Gate-level runs). Here we describe what the testbench
+does with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Run
+     - Simulator and netlist
+     - What it checks
+   * - ``gate_full_flows_read``
+     - Verilator, flat
+     - ``top_full_flows_read`` with its arguments, from random initial state
+   * - ``gate_full_mix``
+     - Verilator, flat
+     - ``top_full_mix`` with its arguments, from random initial state
+   * - ``gate_reset``
+     - Icarus, hierarchical
+     - every control output known at the end of reset and for 200 cycles
+       after it, from all-X
+
+The netlist replaces ``dhn_slice`` behind a shell with the same ports
+(``dv/gate/dhn_slice.sv``), so the tests drive and watch it as they do the
+RTL. Everything the testbench checks at the ports is checked as in an RTL
+run: the agents' reads against the reference model's shadow memory, the
+protocol and credit checks, the completion bound and the reset values. The
+define ``DHN_TB_GATE`` leaves out what reads RTL state, which is the
+invariant checker, the measurement binds and the region lookup count. A test
+that asks for an invariant check names it in the log instead, and any other
+read of slice state stops the run (``dv/gate/dhn_check_paths.svh``).
+
+``make gate`` runs both tests on every seed in ``GATE_SEEDS`` (1 to 4 by
+default) from one build, two at a time (``GATE_JOBS``), and writes each run
+to ``build/gate/runs/<test>.<seed>/``. The seed sets both Verilator's random
+initial state and the test's stimulus (``+seed``), in place of the fixed
+seed that the RTL test uses. ``make test-gate_full_mix SEED=<n>`` runs one
+test on one seed.
+
+Level reset
+-----------
 
 Every top-level test checks the slice's control outputs during reset and in
-cycles 0 to 2 after it. The outputs checked are the valids of SNP, RSP and
-DAT out, the credits of REQ, RSP and DAT in, the valids and readies of the
-memory port and of both I/O ports, the whole APB response, ``irq_o`` and
-``way_power_off_o``, and each must be 0. In the gate runs the check starts at
-the first clock edge that samples ``rst_ni`` low, which is what flops with a
-level-sensitive reset give.
+cycles 0 to 2 after it. They are the valids of SNP, RSP and DAT out, the
+credits of REQ, RSP and DAT in, the valids and readies of the memory port and
+of both I/O ports, the whole APB response, ``irq_o`` and ``way_power_off_o``,
+and each must be 0. In the gate runs the check starts at the first clock edge
+that samples ``rst_ni`` low, which is what flops with a level-sensitive reset
+give. The RTL builds start it at the third edge of a reset, for the reason
+below.
 
-A netlist flop is an ``always @(posedge clk or negedge rst)`` block, and from
-random initial state the slice's synchronized reset can start low, so the
-falling ``rst_ni`` makes no edge on it. The gate build therefore uses
-Verilator's ``--x-initial-edge``, which gives a signal that starts at 0 the
-negedge that an event-driven simulator gives on X to 0. Every flop whose reset
-starts low is reset at time zero, and every other flop at the fall of its
-reset, so no flop waits for a clock edge, gated or not. The option also
-fires the testbench's clocked blocks once at time zero, before the first
-reset, which makes the gate runs fail today (``doc/implementation.rst``,
-Gate-level runs).
+A netlist flop is an ``always @(posedge clk or negedge rst)`` block, and in a
+zero-delay simulator it resets only on an edge. From random initial state the
+slice's synchronized reset can start low, and then the fall of ``rst_ni``
+makes no edge on it. Such flops reset at their first clock edge, and the I/O
+ports' flops behind their clock gates one edge later still, although a real
+flop would already sit at its reset value. The gate build therefore defines
+``DHN_TB_LEVEL_RESET``, which starts ``rst_n`` low at time zero, and takes
+Verilator's ``--x-initial-edge``, which gives every signal the edge that an
+event-driven simulator gives on X to 0 or 1 at time zero. Every flop then
+resets at time zero, and every later reset is a real edge.
 
-The check samples at clock edges in a zero-delay run, so it says nothing
+Note that the option fires every clocked block once at time zero, a
+``posedge clk`` block included, although ``clk`` starts at 0 (Verilator
+5.052). The testbench's monitors are in their reset branches then, because
+``rst_n`` is already low. The reset-value check skips that time-zero pass,
+because it is not a clock edge and the flops reset by it have not updated
+yet. The blocks that wait on a named event (the agents' final checks and the
+wide-array scramble of ``dv/gate/dhn_check_paths.svh``) do so in a process,
+so that the option does not fire them.
+
+The check samples at clock edges of a zero-delay run, so it says nothing
 about the time between the assertion of ``rst_ni`` and the next edge, nor
 about glitches. Payload fields (flits, addresses, read data) are not checked
-under reset. The RTL builds do not use the option, and their check still
-starts at the third edge of a reset. ``gate-reset`` checks only that every
-control output is known, not that it is 0.
+under reset. We have not run a netlist with a planted reset fault through
+the Verilator gate build, because each build takes over half an hour. The
+check itself is the one that RTL builds run, started earlier.
+
+Reset from X in Icarus
+----------------------
+
+``gate_reset`` (``make gate-reset``) runs the netlist in Icarus from all-X
+with every input idle and every way powered. It asserts ``rst_ni`` for 10
+cycles, releases it, and checks that every control output is known (0 or 1)
+at the end of reset and in each of the next 200 cycles. The bits checked are
+the link valids and credits, ``irq_o``, ``way_power_off_o``, the valid and
+ready bits of the memory and both I/O ports, and the APB ``ready``.
+``dv/gate/dhn_gate_controls.sv`` picks those bits out of the bus structs,
+because Icarus cannot read ``dhn_pkg``. The run checks that the outputs are
+known, not that they are 0. Icarus is four-state and resets on the edge from
+X to 0, so this run does not need the time-zero edge that Verilator is given.
+We checked that the run can fail on a copy of the Icarus netlist in which the
+REQ credit flop resets to X. It reported ``req_crd`` unknown at the end of
+reset and in cycles 0 and 1 (198 passed, 3 failed).
 
 Coverage
 ========
