@@ -1032,6 +1032,7 @@ module dhn_top_tests #(
 `include "dhn_tests_cover.svh"
 `include "dhn_tests_handoff.svh"
 `include "dhn_tests_closure.svh"
+`include "dhn_tests_wb_shared.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1078,6 +1079,7 @@ module dhn_top_tests #(
         if (!known) run_cover(name, known);
         if (!known) run_handoff(name, known);
         if (!known) run_closure(name, known);
+        if (!known) run_wb_shared(name, known);
       end
     endcase
     if (sweep != ReqEvict) begin
