@@ -365,6 +365,18 @@ and fail when their target is missed.
        unchanged. Both builds. The S entry has one sharer, so at most the
        covergroup bin ``write_back_x_shared_one`` can be reached, and no
        coverage build has been run to see it.
+   * - ``wb_shared_many``, ``wb_shared_coarse``
+     - The same case with more readers. After A, agent 3 also reads the
+       line from C before C writes it back, so B's WriteBackFull meets an S
+       entry with two sharers (two pointers in Pointer). B must get one
+       Comp I and no WbGrant, memory must not be written after C's
+       write-back and must equal the shadow line, and the readers must keep
+       the line. The reference model's entry must read S with exactly the
+       readers before B's request arrives and after it, which shows that the
+       case was built. ``wb_shared_coarse`` runs on Pointer only, with agents
+       0, 3, 5 and 8 as readers. With C they are five holders, so the entry
+       turns coarse and stays coarse in S after C's write-back, and B's own
+       group bit is set although B is not the owner.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the
@@ -407,6 +419,14 @@ and fail when their target is missed.
        the entry and its register, and automatic mode must not choose the
        way again. Another agent then reads the line and gets the owner's
        data (design review DR-21). Both builds.
+   * - ``dr21_flush_damaged``
+     - The same damaged entry, with one clean line in every other set, met
+       by a flush of a quiet slice. Afterwards WAY_DAMAGED holds the way,
+       STATUS.WALK_DAMAGED is set, WAY_ENABLE is unchanged and no way
+       changed power. The damaged entry must be the only valid entry, its
+       register the only one in use, and the owner must still hold the line
+       dirty. Another agent then reads the line and gets the owner's data.
+       Both builds.
 
 Seed sweep
 ==========

@@ -464,6 +464,60 @@
     fixed_mesh(1);
   endtask
 
+  // A flush that meets the damaged entry keeps it and its register, takes
+  // every other entry, and leaves every way enabled
+  task automatic test_flush_damaged();
+    int owner = 0;
+    int reader = 1 % NumAgents;
+    int set = $urandom_range(CFG.NumSets - 1, 0);
+    line_t line;
+    line_t others[$];
+    int way;
+    int unsigned entries = 0;
+    logic [ApbDataW-1:0] data;
+    restart();
+    fixed_mesh(2);
+    line = fresh(set);
+    damage_entry(owner, line, 1'b1);
+    way = way_of(set);
+    tb_check(way >= 0, $sformatf("line %0h has no valid way in set %0d", line, set));
+    for (int other = 0; other < CFG.NumSets; other++) begin
+      if (other == set) continue;
+      others.push_back(fresh(other));
+      load(reader, others[$]);
+    end
+    $display("damaged flush: line %0h in set %0d way %0d", line, set, way);
+
+    // Flush of a quiet slice
+    power_events.delete();
+    run_flush("flush over a damaged entry");
+    apb_read(RegDamagedWays, data);
+    tb_check(data == (32'h1 << way), $sformatf("flush over damaged way %0d: WAY_DAMAGED %0h", way, data));
+    apb_read(RegStatus, data);
+    tb_check((data & StatusWalkDamaged) != 0, $sformatf("flush over damaged way %0d: STATUS %08h", way, data));
+    apb_read(RegWayEnable, data);
+    tb_check(data == AllWays, $sformatf("flush over damaged way %0d: WAY_ENABLE %0h", way, data));
+    tb_check(power_events.size() == 0, "a way changed power in the flush");
+    wait_slice_quiet("flush over a damaged entry");
+
+    // Only the damaged entry and its register remain
+    for (int each_way = 0; each_way < CFG.NumWays; each_way++) entries += way_entries(each_way);
+    tb_check(entries == 1 && u_invariants.narrow_valid(set, way),
+             $sformatf("%0d entries after the flush, expected the damaged one in set %0d way %0d", entries, set, way));
+    tb_check(regions_in_use() == 1 && line_covered(line),
+             $sformatf("%0d region registers in use after the flush, expected the damaged entry's", regions_in_use()));
+    foreach (others[index]) begin
+      tb_check(!agent_holds(reader, others[index]), $sformatf("agent %0d kept line %0h over the flush", reader,
+                                                              others[index]));
+    end
+    tb_check(holders.exists(line) && holders[line].dirty[owner], $sformatf("agent %0d lost line %0h", owner, line));
+    check_invariants("after a flush over a damaged entry");
+
+    read_damaged_line(owner, line, "after a flush over a damaged entry");
+    fixed_mesh(1);
+    restart();
+  endtask
+
   // Only power-offs, from first_way down, count of them
   function automatic bit powered_off_downward(int first_way, int count);
     int expected_way = first_way;
@@ -488,6 +542,7 @@
       "snoop_crossing": fork test_snoop_crossing(); join
       "auto_victims": fork test_auto_victims(); join
       "drain_damaged": fork test_drain_damaged(); join
+      "flush_damaged": fork test_flush_damaged(); join
       default: known = 1'b0;
     endcase
   endtask
