@@ -362,9 +362,8 @@ and fail when their target is missed.
      - The message model's finding M-8: a WriteBackFull held in the mesh
        while its line passes to another agent, is shared and written back,
        so that it meets an S entry and must get Comp I with memory
-       unchanged. Both builds. The S entry has one sharer, so at most the
-       covergroup bin ``write_back_x_shared_one`` can be reached, and no
-       coverage build has been run to see it.
+       unchanged. Both builds. The S entry has one sharer, so the test
+       reaches the covergroup bin ``write_back_x_shared_one``.
    * - ``wb_shared_many``, ``wb_shared_coarse``
      - The same case with more readers. After A, agent 3 also reads the
        line from C before C writes it back, so B's WriteBackFull meets an S
@@ -444,7 +443,9 @@ were run in the same way after the reference model's two I/O fixes (the
 merged write equal to the latest line, and the snoops of a request after an
 I/O read of the line), and every run passed there too. Neither run was made
 on the present tree, which has since gained the drain rule for damaged wide
-entries and the reference model's 8-bit ``home_txn`` keys.
+entries and the reference model's 8-bit ``home_txn`` keys. On the present
+tree only ``drain`` has been swept (seeds 1 to 20, all passed), beside the
+three kept seeds (Closure).
 
 .. list-table::
    :header-rows: 1
@@ -1343,6 +1344,98 @@ when such a row matches no bin.
 Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
 measure`` uses.
+
+Closure
+=======
+
+A release needs every feature and no known data corruption or hang. The
+table gives each item that was open at the last coverage run or that the
+documents called done, the test or proof that shows it, and what we saw
+when we ran it on the present tree. Every top-level test here ran in the
+coverage builds of ``top_full_small`` and ``top_ptr_small`` (``make test-<name>
+COVERAGE=1``), whose C++ was compiled at ``-O0`` (the generated makefile's
+``OPT_FAST`` and ``OPT_SLOW``) to fit the build into a loaded machine, and
+with a wall-clock limit of 3,000 s, and the ``drain`` sweep reused the same
+build. The cycle watchdogs and every check were unchanged. A bin named in
+the table was read from the test's own ``coverage.dat``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Item
+     - Test or proof
+     - Result
+   * - A stale WriteBackFull meeting an S entry with more than one sharer
+       (bin ``cg_request.x_op_state.write_back_x_shared_many``)
+     - ``top_full_wb_shared_many``, ``top_ptr_wb_shared_many``,
+       ``top_ptr_wb_shared_coarse``
+     - All three passed. The bin was hit once by each ``wb_shared_many``
+       test. The coarse test hit ``write_back_x_coarse`` twice (the owner's
+       write-back and the stale one). ``top_full_handoff_wb_shared`` and
+       ``top_ptr_handoff_wb_shared`` passed as well and hit
+       ``write_back_x_shared_one``.
+   * - Walks over damaged entries (design review DR-21)
+     - ``top_full_dr21_drain_damaged``, ``top_ptr_dr21_drain_damaged``, and
+       the new ``top_full_dr21_flush_damaged``, ``top_ptr_dr21_flush_damaged``
+     - All four passed. ``top_full_ecc_walks`` passed too.
+   * - The I/O write ordering seeds
+     - ``top_full_mix_seed1``, ``top_full_reset_traffic_seed17``
+     - Both passed (102,823 and 40,075 checks).
+   * - The I/O read seed
+     - ``top_full_io_order_seed17``
+     - Passed (20,135 checks).
+   * - The ``drain`` seeds
+     - ``top_full_drain`` (seed 18), and seeds 1 to 20 with ``make regress
+       REGRESS_TESTS=top_full_drain``
+     - Seed 18 passed (18,448 checks), and the sweep passed all 20 seeds,
+       the 13 that failed before the test's flush among them.
+   * - The POC proof's predecessor property (``a_prev_linked``, every entry
+       with a predecessor is linked from exactly one entry, BI entry or slot)
+     - ``make formal-poc``
+     - Passed, 42 properties bounded at depth 10 (abc bmc3), in 9 s.
+   * - The four bins lost after the set hash (CompareSwap and Max on a
+       coarse Pointer entry, a full-line I/O write on S with one sharer, a
+       partial I/O write on a coarse entry)
+     - ``top_ptr_coarse_ops``
+     - Passed. ``atomic_compare_x_coarse``, ``atomic_max_x_coarse``,
+       ``io_write_full_x_shared_one`` and ``io_write_part_x_coarse`` of
+       ``cg_request.x_op_state`` were hit once each.
+   * - A CleanUnique or an Evict whose region register was freed, reused or
+       widened while it waited
+     - ``top_full_region_freed``, ``top_ptr_region_freed``
+     - Both passed. Each hit ``clean_unique_x_miss`` twice,
+       ``clean_unique_x_widened`` and ``clean_unique_x_reused`` once and
+       ``evict_x_miss`` twice (``cg_request.x_op_region``).
+   * - SnpShared crossing an Evict or a WriteBackFull, and an owner's Evict
+       meeting the SnpOnce of an I/O read
+     - ``top_full_snoop_crossing``, ``top_ptr_snoop_crossing``
+     - Both passed. Each hit ``shared_x_evict``, ``shared_x_write_back`` and
+       ``once_x_evict`` of ``cg_snoop_crossing.x_snoop_request`` once.
+   * - Victims holding off an automatic drain
+     - ``top_full_auto_victims``, ``top_ptr_auto_victims``
+     - Both passed. 32 victims came at most 435 cycles apart (426 in
+       Pointer) with no drain, and the top way drained 4,094 cycles after
+       the last BI snoop (4,092 in Pointer), against a window of 4,096.
+   * - ``measure_auto_ways_streaming`` at the shipped size
+     - ``make measure``, test ``measure_auto_ways_streaming``
+     - Not run. Its Full-map build at the shipped size could not be compiled
+       in the time available on the loaded machine, and it stays a known
+       issue.
+
+The items were found on the tree as follows. The tests are named in
+``dv/tests/Makefile.inc``, the proof in ``dv/formal/proofs.sby`` (task
+``poc``, property ``a_prev_linked`` of ``dv/formal/dhn_poc_check.sv``), and
+the four bins lost after the set hash in the ``coarse_ops`` row of Top-level
+tests. A flush over a damaged entry had no test of its own, because
+``ecc_walks`` flushes over an injected wide double-bit error but checks only
+ECC_LOG and the invariants. ``dr21_flush_damaged`` was added for it.
+
+We also merged the 22 top-level runs of the table with ``make coverage
+COVERAGE=1 COVERAGE_TESTS="..."``. They hit 432 of the 550 reachable bins,
+with 93.8% of line points and 97.4% of branch points, and none of the bins
+named above was missed. The target fails on such a subset, as expected, and
+the whole coverage run of the suite has not been repeated.
 
 Build time
 ==========
