@@ -1419,9 +1419,15 @@ the table was read from the test's own ``coverage.dat``.
        the last BI snoop (4,092 in Pointer), against a window of 4,096.
    * - ``measure_auto_ways_streaming`` at the shipped size
      - ``make measure``, test ``measure_auto_ways_streaming``
-     - Not run. Its Full-map build at the shipped size could not be compiled
-       in the time available on the loaded machine, and it stays a known
-       issue.
+     - Failed on its last check, and it is listed as a known issue. Its
+       build at the shipped size was compiled at the default ``-Os``, and
+       the run ended after 234,771 cycles with 645,415 checks passed and
+       none of the reads, snoops or completion bounds wrong. With every way
+       on, the window saw 0 victims in 3,637 lines. Automatic mode then
+       started 8 drains, each with no victim in the 4,096 cycles before it,
+       and stopped at 8 enabled ways, where the last window saw 2,339
+       victims in 2,491 lines. The test requires no more victims per line
+       than with every way on.
 
 The items were found on the tree as follows. The tests are named in
 ``dv/tests/Makefile.inc``, the proof in ``dv/formal/proofs.sby`` (task
