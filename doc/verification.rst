@@ -1351,8 +1351,8 @@ Closure
 A release needs every feature and no known data corruption or hang. The
 table gives each item that was open at the last coverage run or that the
 documents called done, the test or proof that shows it, and what we saw
-when we ran it on the present tree. Every top-level test here ran in the
-coverage builds of ``top_full_small`` and ``top_ptr_small`` (``make test-<name>
+when we ran it on the present tree. Every top-level test here but the
+measurement ran in the coverage builds of ``top_full_small`` and ``top_ptr_small`` (``make test-<name>
 COVERAGE=1``), whose C++ was compiled at ``-O0`` (the generated makefile's
 ``OPT_FAST`` and ``OPT_SLOW``) to fit the build into a loaded machine, and
 with a wall-clock limit of 3,000 s, and the ``drain`` sweep reused the same
