@@ -1326,8 +1326,9 @@ The directory state and the region outcome are two crosses rather than one,
 because a region miss always finds state I and only the four allocating
 requests can widen or take a register. I/O bursts meet the directory states
 in ``cg_request`` through their line requests. The request queue and the
-CompAck table are not built yet, so queue full and CompAck table hit and full
-have no bins.
+CompAck table came after the covergroups, and a full queue and a CompAck
+table hit or full have no bins yet. The directed tests ``queue_retry``,
+``compack_full`` and ``cx_table_hazard`` build those cases.
 
 A figure under 90%, a cover point with no hit or a bin with no hit is
 printed as a ``MISS`` line, and the target fails. A bin is named in full,
