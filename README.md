@@ -44,7 +44,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,995 of 140,288 snoops (14.3%) with the set hash and the request queue. The run needs about 670 CPU seconds, more than a test's default limit of 600 s, so the figure comes from its binary and arguments run again with a limit of 3,000 s, where it passed. The test now has a limit of 3,600 s of its own | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
-| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The one bin missed is a listed known issue | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step) |
+| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The one bin missed there, `cg_request.x_op_state.write_back_x_shared_many`, was hit since by `top_full_wb_shared_many` and `top_ptr_wb_shared_many` in a coverage run of 22 tests, and the whole coverage run has not been repeated (`doc/verification.rst`, Closure) | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
 
 `measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size, and `measure_filter_r32` at the shipped Full-map size, on the design with the request queue, the set hash and the drain test's flush, before the drain rule for damaged wide entries changed the power and maintenance unit and before the hand-off of reads served from memory. They have not been repeated on the present tree.
 
@@ -61,8 +61,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
 | The read hand-off of the specification is not in the RTL | none | `doc/interface.rst` (Flits, Retry and credit grants, CompAck table) and the message model describe the hand-off of a read served from memory to a CompAck table of 64 slots once its memory read has issued, with an 8-bit `home_txn` (SNP, RSP and DAT flits of 79, 31 and 287 bits). The RTL still frees such an entry only when its CompData has gone out, with 32 slots and a 7-bit `home_txn`, so its flits are one bit narrower than the specification gives and no `home_txn` above 103 is ever sent. The reference model and the hand-off tests (`top_full_handoff_*`, `top_ptr_handoff_*`) check only the rules that both designs keep, which is why they pass. An RTL of the hand-off has been written and is not merged, because at the shipped Full-map size its reads stopped completing (`top_full_tags_*` reported reads open for over 100,000 cycles) and the POC unit test `poc_full` saw an Evict wait for a CompAck with the table full. |
 | The seed sweep has not been run on the present tree | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state and now starts at the third edge of a reset. Of the 16 Full-map runs that still failed with the corrected check, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model, now fixed and kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, which was a fault of the test, which now flushes first. After these fixes every test of the sweep passed seeds 1 to 20 (380 runs: 220 for the tests without I/O traffic, 140 for the seven Full-map I/O tests and 20 for the Pointer `mix`), but on trees before the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, so the sweep has not been run on the present tree (`doc/verification.rst`, Seed sweep). |
-| A covergroup bin is not reached | none | In the last `.ci/run`, 549 of 550 reachable bins were hit. The one missed, `cg_request.x_op_state.write_back_x_shared_many`, is a WriteBackFull meeting an S entry with more than one sharer. The message model showed that a stale WriteBackFull can meet an S entry (finding M-8), and `top_full_handoff_wb_shared` builds the case with one sharer, which hits `write_back_x_shared_one`. No test yet adds a second sharer before the WriteBackFull arrives. |
-| `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
+| Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
 | Lint, test and elab may take over ten minutes, and CI over its aims | none | The last idle run took 1,221 s for the three steps and 2,668 s in all on 8 cores, before the build changes. The latest run of the present tree took 3,164 s for the three steps and 4,068 s in all on 8 cores shared with a second CI run and a layout, so it does not show the idle figure. We estimate 5 to 11.5 minutes for the three steps and 8 to 16.5 minutes in all on an idle 8-core machine and 25 to 42 minutes on 2 cores, none of which has been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
