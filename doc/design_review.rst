@@ -7,7 +7,8 @@ who had only the requirements and the plan, and who worked concrete cases
 through it. A second review of the integration plan added five cases that
 the interface specification had to settle, and a third review, after the
 first bandwidth measurements, covered the hashed set index, the request
-queue and the bandwidth budget. Every fault below was fixed in the
+queue and the bandwidth budget. A fourth review covered the read hand-off.
+Every fault below was fixed in the
 plan or in the specification. The last column names the test or run that
 covers it and its result, or says what is not yet covered.
 
@@ -309,6 +310,61 @@ Review of the hashed set index and the bandwidth budget
      - ``hash_pair`` issues two lines of different agents that hash to one
        set back to back, on both builds (passes), and the assertion
        ``a_issue_new_set`` of ``dhn_poc_issue`` runs in every test.
+
+Review of the read hand-off
+===========================
+
+The third measurement gave 0.444 lines a cycle at 8 per agent, with the
+agents' 62 POC entries and their buffer lines both full while memory's 48
+reads were not. The revised plan hands a read served from memory to the
+CompAck table once its memory read has issued, reserves a lookup-path read's
+buffer line at F5 from a line picked ahead, lowers the agents' buffer floor
+to four lines and grows the table to 64 slots. One reviewer read the
+requirements and the revised plan and worked the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-18
+     - A set has two enabled ways, and two reads fill them and hand off. A
+       third read of the set finds both ways excluded as slot ways and
+       sleeps for a BI or same-set completion. Both CompAcks free their
+       slots and nothing wakes it. A walk that passed over a slot's way
+       waits for the same event.
+     - Hang
+     - A freed slot counts as a completion in its set. It wakes the set's
+       sleepers that wait for a victim, and the walk comes back to its way.
+     - ``top_full_handoff_two_ways``, ``top_full_handoff_victim_walk`` and
+       the ``top_ptr_handoff_*`` runs.
+   * - DR-19
+     - The owner forwards CompData carrying entry E's number. E is freed
+       at its CompData and reused by a request that waits for its own
+       CompAck, and the forwarded read's CompAck is taken as that
+       request's. A handed-off read that found the table full had the same
+       fault.
+     - Data corruption and hang
+     - A slot is taken when the number that the CompAck will carry is fixed
+       (with the memory read for a handed-off read), and that number names
+       the slot. A forwarded read keeps its entry until its CompAck, and an
+       entry that finds the table full keeps its place until its own
+       CompAck.
+     - ``top_full_handoff_reuse``, ``top_full_handoff_table_stream`` and
+       the ``top_ptr_handoff_*`` runs.
+   * - DR-20
+     - An AtomicAdd on an unheld line writes memory and returns the old
+       value. Its entry was freed at the AtomicData and its line released
+       before B, and a ReadShared of the line read memory before the write
+       had landed.
+     - Data corruption
+     - An entry with a memory write outstanding (atomic, I/O write, merged
+       line) frees only after the write's B response.
+     - ``top_full_handoff_write_b`` and the ``top_ptr_handoff_*`` runs.
 
 Protocol model findings
 =======================

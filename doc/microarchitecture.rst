@@ -83,18 +83,28 @@ leaves the REQ link FIFO and the ingress takes it into the request queue.
 The queue is empty, so the flit goes straight into the register that feeds
 the POC. In c1 the POC
 writes the entry and, in the same cycle, compares the line with every active
-POC entry (the CAM), with every BI entry, and with the region registers, and
-asks the buffer for a line. The region and BI result is registered at the
+POC entry (the CAM), with every BI entry, and with the region registers. No
+region register covers the line, so the entry also takes a buffer line in
+c1. The region and BI result is registered at the
 end of c1 and reaches the entry in c2, so that the region match never shares
-a cycle with the entry and memory-job logic. Nothing matches and no region
-register covers the line, so the entry is awake, has a buffer line, and
+a cycle with the entry and memory-job logic. Nothing matches, so the entry
+is awake, has a buffer line, and
 learns in c2 that the line is unheld. It sends its memory read job at once
 (AR request in c3, ARVALID in c4). It still goes through the pipeline once,
-to allocate its directory entry, and CompData leaves only after that entry
-is written and the data is in. An entry picked by F0 in c2 takes the
-registered result directly. CompData names a slot of the CompAck table, and
-once it has left, the entry retires into that slot and is free for the next
-request while agent 3's CompAck is still on its way.
+to allocate its directory entry. An entry picked by F0 in c2 takes the
+registered result directly. Once F5 has decided, the entry hands its line
+to a slot of the CompAck table while the read is still out, and the entry is
+free for the next request. The memory master sends the CompData from the
+buffer line when the data is in, and the slot keeps the line ordered until
+agent 3's CompAck arrives.
+
+Most reads of a stream are not region misses, because a widened register
+covers the lines just ahead of it. Such a read takes no buffer line at
+allocation. It is issued in c2, F5 in c7 finds no directory entry and takes
+the line that the buffer has picked ahead, and the memory job leaves through
+the F5 bypass with the CompData's requester, transaction, state and slot in
+it (ARVALID in c8). The entry frees in the next cycles. We never hold a POC
+entry or a buffer line for a read that is still waiting for F0.
 
 Had the line matched an active entry, the new entry would have gone to sleep
 at the tail of that line's chain. A chain is a linked list through the POC
@@ -453,19 +463,35 @@ return data is sent.
    * - Holder
      - Rule
    * - Agent read-type request (ReadShared, ReadUnique, CleanUnique, atomic)
-     - Reserves at allocation if it is awake and more than ``AgentBufFloor``
-       (10) lines are free, otherwise before it is next issued awake. An entry
-       that sleeps at allocation reserves only after it wakes. An entry that
-       goes back to sleep (behind a BI entry) before its memory read is
-       issued returns its line. A forwarded read returns its line when the
-       owner has forwarded.
+     - A region miss that is awake at allocation reserves there, since its
+       memory read leaves at once. Every other read takes its line when F5
+       sends it to memory or to a snoop that can return data, from the line
+       picked ahead. With none picked, the entry keeps its decision and waits
+       for a line from the reservation scheduler, which costs no replay. A
+       read that the owner forwards takes none, and one whose owner cannot
+       forward gets its line for the fallback read the same way. An entry
+       that goes back to sleep before its memory read is issued returns its
+       line.
    * - WriteBackFull whose requester is the owner
-     - Reserves before its WbGrant, under the same floor.
+     - Reserves before its WbGrant.
    * - BI entry
      - Any free line, so a dirty victim can always be written back.
    * - I/O port
      - Up to ``IoBufMax`` (8) lines, taken in the port's own request order,
        and one line per port is kept for that port alone.
+
+Agent requests take a line only while more than ``AgentBufFloor`` (4) lines
+are unreserved. At the target the agents' reads hold about 52 lines, each
+for about 115 cycles from the memory read to the last DAT flit, which leaves
+room for the floor and nothing more, so with memory the bound the buffer
+sits at its floor and some reads wait at F5 for a line.
+
+The line picked ahead is an agent reservation made early. The buffer takes
+the lowest free line into a register whenever the register is empty or
+being taken, and the agents' reservation port has not asked in that cycle,
+and counts it against the floor then. F5 only has to take the registered
+index, so the lookup keeps its 9-cycle budget. Note that one agent line is
+therefore always reserved while the buffer is above its floor.
 
 The rule that only awake entries hold lines matters. If sleeping entries
 reserved at allocation, a burst of same-line requests could hold every agent
@@ -521,49 +547,88 @@ against the state it finds when it leaves. The testbench reads
 CompAck table
 =============
 
-A read-type request is done once its CompData has gone out, except that its
-line must stay ordered until the CompAck comes back, so that a later snoop of
-the line cannot overtake the data. That wait is about 20 cycles and at the
-target about eight entries would sit through it. The CompAck table
-(``dhn_poc_compack``, ``CompAckSlots`` = 32) keeps the line's place instead,
-so the entry can be freed.
+A read-type request has nothing left to do once its grant has gone out,
+except that its line must stay ordered until the CompAck comes back, so that
+a later snoop of the line cannot overtake the data. A read served from memory
+is done even earlier, once its memory read is out, because the data path can
+send its CompData alone. The CompAck table (``dhn_poc_compack``,
+``CompAckSlots`` = 64) keeps the line's place in both cases, so the entry
+can be freed. At the target a streamed line holds its slot about 125 cycles,
+from memory read to CompAck, which is about 56 slots.
 
-The DAT and the RSP grant paths each hold one spare slot. A CompData, or a
-Comp that grants UC or UD, takes its path's spare as it leaves and carries
-``home_txn`` = 72 plus the slot. A spare that is taken is refilled from the
-free slots in the next cycle. A spare changes only while its path presents
-no job or the job is being taken, so a waiting flit keeps its ``home_txn``.
-When the path has no spare, the grant carries the entry index and the entry
-waits for its CompAck as before. Since each path holds its own spare, a
-CompData can find the table full while the RSP path still holds a free slot.
+Slot *s* is named by ``home_txn`` = 72 + *s* (``CompAckTxnBase``), so
+``home_txn`` is 8 bits (``HomeTxnW``) and runs to 135. A slot is taken when
+the number that the CompAck will carry is fixed, and it keeps that number
+until the CompAck. Three paths hold one spare slot each.
 
-Once the entry has nothing left but the CompAck, it retires through the
-normal retirement scheduler, but instead of waking the next entry of its
-chain it hands its place to the slot. The slot takes the entry's line, its
-recorded way, its next pointer and its tail flag. A newcomer that joins the
-chain in that same cycle is linked behind the slot. The slot's line is
-compared at allocation like the entries' and BI lines, so a later request of
-the line sleeps behind the slot, and its recorded way stays excluded from
-victim choice and from the walks, as the entry's was.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Path
+     - Takes its spare
+   * - Memory job
+     - When a read leaves for memory whose entry has made its F5 decision,
+       has no snoop outstanding and owes a CompData from memory. The job
+       then carries ``home_txn`` = 72 + *s* with the requester, the
+       transaction and the granted state. This covers the F5 bypass and a
+       read that waited for its line or for the snoops of its own pass.
+   * - Memory job, in flight
+     - When a read already in flight (a region miss, or a read that left
+       with no spare) has made its decision. A separate scheduler sends the
+       same fields to the memory master, in a cycle in which no memory job
+       is presented and no completion of that read reaches the POC.
+   * - DAT
+     - When a CompData with snoop data, or with memory data the entry
+       received itself, leaves.
+   * - RSP
+     - When a Comp that grants UC or UD leaves.
+
+A spare that is taken is refilled from the free slots in the next cycle. A
+spare changes only while its path presents no job or the job is being taken,
+so a waiting job keeps its ``home_txn``. With no free slot left, an idle
+memory spare moves to an empty DAT or RSP spare, so every slot can still be
+named by a CompData or Comp. When a path has no spare, the read stays in its
+entry, and its grant names the entry, which then waits for its own CompAck.
+A forwarded read always keeps its entry, because the forwarding snoop
+carries the entry's number and the owner puts it in the CompData.
+
+After its slot is taken the entry has nothing left but the CompAck, and it
+retires through the normal retirement scheduler. Instead of waking the next
+entry of its chain it hands its place to the slot, which takes the entry's
+line, its recorded way, its next pointer and its tail flag. A newcomer that
+joins the chain in that same cycle is linked behind the slot. The slot's
+line is compared at allocation like the entries' and BI lines, so a later
+request of the line sleeps behind the slot, and its recorded way stays
+excluded from victim choice and from the walks, as the entry's was.
+
+For a handed-off read the memory master keeps the CompData's fields per AXI
+ID. When the last R beat is written into the buffer it sets the ID's ready
+bit, the lowest ready ID is loaded into a job register, and the DAT egress
+takes that job beside the POC's, round-robin. The read's worst response goes
+in ``err``, and an error is also sent to the memory-error log with the line.
+R never waits for DAT-out, because the ready bits hold every finished read,
+and the line was reserved before the read left. The egress frees the line
+after the second flit.
 
 The CompAck frees the slot and wakes the next entry of the chain, which then
-looks the region registers up again as any woken entry does. Sleepers that
-wait on an excluded set try again, as they do when an entry of their set
-retires. A CompAck can also reach a slot before its entry has retired, for
-example when the retirement scheduler is busy. The table then passes it on
-to the entry, which retires in the ordinary way. A CompAck in the very cycle
-the entry retires is handled the same way, and no hand-off takes place.
+looks the region registers up again as any woken entry does. A freed slot
+also counts as a completion in its set, so sleepers that wait for a victim
+try again, and a walk that passed over its way comes back to it when it
+revisits the set. A CompAck can reach a slot before its entry has retired,
+for example when the retirement scheduler is busy. The table then passes it
+on to the entry, which retires in the ordinary way. A CompAck in the very
+cycle the entry retires is handled the same way, and no hand-off takes
+place.
 
-A CompData that the owner forwards carries the snoop's ``home_txn``, so its
-CompAck comes to the entry, and the entry waits for it as before. Evict,
-WriteBackFull, atomics and I/O requests expect no CompAck and retire as soon
-as their last response has left. The early hand-back of an entry that waits
-only for its CompAck, which the ingress used before the queue, is gone. The
-queue does not count entries, and an entry that would have waited now
-retires into the table.
+Evict, WriteBackFull, atomics and I/O requests expect no CompAck. An entry
+with a memory write outstanding (atomic, I/O write, granted WriteBackFull,
+merged line) frees only after the write's B response, so a read of the line
+never reaches memory ahead of the write.
 
-The testbench reads ``u_poc.compack_used`` (slots bound to a grant, whether
-or not their entry has retired) for the occupancy figures.
+The testbench reads ``u_poc.compack_used`` (slots bound to a grant or a
+memory job, whether or not their entry has retired) for the occupancy
+figures.
 
 Snoop engine, memory and data
 =============================
@@ -580,9 +645,12 @@ engine's record of the job.
 
 The memory master turns a job into a whole-line AXI transaction in one cycle
 (registered, bypassing an empty queue) with the buffer line as its ID. Read
-beats are written into the buffer as they come, in any order. The DAT egress
-reads a line out of the buffer and sends it as two flits, or one for
-AtomicData, and frees the line when the job says so.
+beats are written into the buffer as they come, in any order. A completion
+goes to the POC or the BI tracker, except for a handed-off read, whose
+CompData the memory master queues itself (see `CompAck table`_). The DAT
+egress takes jobs from the POC and from the memory master, reads a line out
+of the buffer and sends it as two flits, or one for AtomicData, and frees
+the line when the job says so.
 
 The I/O port merges a partial write over the owner's dirty data in the buffer with
 the burst's byte strobes, and writes memory under the strobes when there is
@@ -941,6 +1009,8 @@ resource a request waits for is itself waiting on a request.
   waits only for its CompAck, which comes on RSP-in and never waits on REQ.
   When the table is full the entry waits for the CompAck itself, which is
   the same wait.
+* A handed-off read's CompData waits only on DAT-out. Its data lands in a
+  line reserved before the read left, and R is always taken.
 
 A POC entry waits only on memory, snoop responses, egress credits, a BI
 entry, a buffer line or the entry or CompAck slot ahead of it in its chain.
@@ -951,7 +1021,10 @@ entry it came from, and no BI entry is placed ahead of it, because its way
 is excluded from victim choice and from the walks. Buffer lines are the one pool that could close a loop, and
 the reservation rules above keep every holder able to finish: awake agent
 entries only, with a floor that leaves lines for BI entries, and in-order
-reservation for each I/O port with one line kept for its oldest request.
+reservation for each I/O port with one line kept for its oldest request. A
+read that waits at F5 for a line waits only for lines that free without any
+request, because every agent line frees after its memory access and DAT
+flits.
 
 Budgets
 =======
@@ -968,20 +1041,20 @@ Budgets
        (c3), ARVALID (c4), one cycle of margin for arbitration.
    * - Accept to ARVALID, lookup with no snoop
      - 9 cycles: accept (c0), allocation (c1), F0 pick (c2), F1 to F5 (c3 to
-       c7) with the buffer already reserved, ARVALID from F5 through the
+       c7), the line picked ahead taken at F5, ARVALID from F5 through the
        bypassed AR queue (c8).
    * - Read bandwidth
-     - 48 reads outstanding for about 101 cycles each give 0.475 lines a
-       cycle against a target of 0.45. DAT-out carries 0.5 lines a cycle
-       under the measurement, which applies its backpressure at the memory's
-       readies and behind the mesh's per-agent queues, not at the slice's own
-       credit returns. 62 agent entries are the
-       tighter limit: a line holds its entry for about 107 cycles of memory
-       read and about 9 of directory pass ahead of it (almost every line of
-       a stream hits a widened region register). The 20 cycles of waiting
-       for CompAck move to the CompAck table, so about 116 cycles in all
-       give 0.53. 54 agent buffer lines held about 120 cycles give 0.45. The
-       measured figures follow.
+     - 48 reads outstanding for about 103 cycles each give 0.466 lines a
+       cycle against a target of 0.45, so a read must always be waiting to
+       issue AR. DAT-out carries 0.5 lines a cycle under the measurement,
+       which applies its backpressure at the memory's readies and behind the
+       mesh's per-agent queues, not at the slice's own credit returns. A
+       streamed line holds its POC entry only for its directory pass and its
+       wait for a memory read (about 25 cycles, and about 15 for its Evict),
+       a CompAck slot for about 125 cycles and a buffer line for about 115.
+       At 0.45 that is about 18 entries, 56 slots and 52 buffer lines, so the
+       entries and the buffer have room for the queueing at F0 and DAT-out,
+       which each run about 90% busy.
    * - Stage logic
      - About 20 gate levels at the slow corner. A 64-way 39-bit CAM compare,
        the region match and one 64-bit add each fit a stage. A pick over 64

@@ -8,7 +8,7 @@ package dhn_pkg;
   localparam int unsigned LineW = PaW - LineOffW - SliceIdW;  // PA[47:9]
   localparam int unsigned AgentIdW = 6;
   localparam int unsigned TxnW = 8;
-  localparam int unsigned HomeTxnW = 7;
+  localparam int unsigned HomeTxnW = 8;
   localparam int unsigned FlitW = 256;
   localparam int unsigned FlitBytes = FlitW / 8;
   localparam int unsigned LineBits = 512;
@@ -35,7 +35,7 @@ package dhn_pkg;
   // CompAck table's slots
   localparam int unsigned BiTxnBase = 64;
   localparam int unsigned CompAckTxnBase = 72;
-  localparam int unsigned MaxCompAckSlots = 32;
+  localparam int unsigned MaxCompAckSlots = 64;
 
   // Configuration
   typedef struct packed {
@@ -74,11 +74,11 @@ package dhn_pkg;
       NumRegions: 64,
       PocEntries: 64,
       ReqQueueDepth: 128,
-      CompAckSlots: 32,
+      CompAckSlots: 64,
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,
-      AgentBufFloor: 10,
+      AgentBufFloor: 4,
       IoBufMax: 8,
       MaxReads: 48,
       MaxWrites: 16,
@@ -101,11 +101,11 @@ package dhn_pkg;
       NumRegions: 64,
       PocEntries: 64,
       ReqQueueDepth: 128,
-      CompAckSlots: 32,
+      CompAckSlots: 64,
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,
-      AgentBufFloor: 10,
+      AgentBufFloor: 4,
       IoBufMax: 8,
       MaxReads: 48,
       MaxWrites: 16,
@@ -129,11 +129,11 @@ package dhn_pkg;
       NumRegions: 64,
       PocEntries: 64,
       ReqQueueDepth: 128,
-      CompAckSlots: 32,
+      CompAckSlots: 64,
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,
-      AgentBufFloor: 10,
+      AgentBufFloor: 4,
       IoBufMax: 8,
       MaxReads: 48,
       MaxWrites: 16,
@@ -162,7 +162,7 @@ package dhn_pkg;
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,
-      AgentBufFloor: 10,
+      AgentBufFloor: 4,
       IoBufMax: 8,
       MaxReads: 48,
       MaxWrites: 16,
@@ -601,12 +601,18 @@ package dhn_pkg;
   } snoop_done_t;
 
   // Memory job: a whole-line read into a buffer line, or a write from one
+  // A handed-off read also carries its CompData: requester, transaction and
+  // granted state, with the CompAck slot as home_txn
   typedef struct packed {
     logic [HomeTxnW-1:0]  home_txn;
     logic                 write;
     logic [LineW-1:0]     line;
     logic [BufIdxW-1:0]   buf_line;
     logic [LineBytes-1:0] strb;
+    logic                 handoff;
+    logic [AgentIdW-1:0]  tgt;
+    logic [TxnW-1:0]      txn;
+    line_state_e          state;
   } mem_job_t;
 
   typedef struct packed {

@@ -11,6 +11,8 @@ bind dhn_data_buffer dhn_buffer_check #(
     .bi_rsv_idx_o   (bi_rsv_idx_o),
     .io_rsv_gnt_o   (io_rsv_gnt_o),
     .io_rsv_idx_o   (io_rsv_idx_o),
+    .ahead_refill   (ahead_refill),
+    .lowest_idx     (lowest_idx),
     .unreserved_o   (unreserved_o),
     .free_valid_i   (free_valid_i),
     .free_idx_i     (free_idx_i),

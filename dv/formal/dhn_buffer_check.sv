@@ -1,6 +1,6 @@
 // Free list of dhn_data_buffer: every line is free, staged for an I/O port
-// or held by exactly one requester, the counts add up to BufLines, and a grant
-// never hands out a held line
+// or held by exactly one requester or the line picked ahead, the counts add up
+// to BufLines, and a grant never hands out a held line
 module dhn_buffer_check #(
     parameter int unsigned Lines = 4,
     parameter int unsigned NumFreePorts = 3,
@@ -15,6 +15,8 @@ module dhn_buffer_check #(
     input logic [        IdxW-1:0]           bi_rsv_idx_o,
     input logic [             1:0]           io_rsv_gnt_o,
     input logic [             1:0][IdxW-1:0] io_rsv_idx_o,
+    input logic                              ahead_refill,
+    input logic [        IdxW-1:0]           lowest_idx,
     input logic [      CountW-1:0]           unreserved_o,
     input logic [NumFreePorts-1:0]           free_valid_i,
     input logic [NumFreePorts-1:0][IdxW-1:0] free_idx_i,
@@ -37,6 +39,10 @@ module dhn_buffer_check #(
     granted = '0;
     both_granted = '0;
     if (agent_rsv_gnt_o) granted[agent_rsv_idx_o] = 1'b1;
+    if (ahead_refill) begin
+      both_granted[lowest_idx] = granted[lowest_idx];
+      granted[lowest_idx] = 1'b1;
+    end
     if (bi_rsv_gnt_o) begin
       both_granted[bi_rsv_idx_o] = granted[bi_rsv_idx_o];
       granted[bi_rsv_idx_o] = 1'b1;

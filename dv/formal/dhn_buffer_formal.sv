@@ -7,6 +7,7 @@ module dhn_buffer_formal #(
     input logic                 agent_rsv_req_i,
     input logic                 bi_rsv_req_i,
     input logic [1:0]           io_rsv_req_i,
+    input logic                 ahead_take_i,
     input logic [2:0]           free_valid_i,
     input logic [2:0][IdxW-1:0] free_idx_i
 );
@@ -28,6 +29,8 @@ module dhn_buffer_formal #(
 
   logic agent_gnt;
   logic [IdxW-1:0] agent_idx;
+  logic ahead_valid;
+  logic [IdxW-1:0] ahead_idx;
   logic bi_gnt;
   logic [IdxW-1:0] bi_idx;
   logic [1:0] io_gnt;
@@ -46,6 +49,9 @@ module dhn_buffer_formal #(
       .agent_rsv_req_i(agent_rsv_req_i),
       .agent_rsv_gnt_o(agent_gnt),
       .agent_rsv_idx_o(agent_idx),
+      .ahead_valid_o  (ahead_valid),
+      .ahead_idx_o    (ahead_idx),
+      .ahead_take_i   (ahead_take_i && ahead_valid),
       .bi_rsv_req_i   (bi_rsv_req_i),
       .bi_rsv_gnt_o   (bi_gnt),
       .bi_rsv_idx_o   (bi_idx),
@@ -80,6 +86,8 @@ module dhn_buffer_formal #(
       .bi_rsv_idx_o   (bi_idx),
       .io_rsv_gnt_o   (io_gnt),
       .io_rsv_idx_o   (io_idx),
+      .ahead_refill   (u_buffer.ahead_refill),
+      .lowest_idx     (u_buffer.lowest_idx),
       .unreserved_o   (unreserved),
       .free_valid_i   (free_valid_i),
       .free_idx_i     (free_idx_i),
@@ -92,7 +100,8 @@ module dhn_buffer_formal #(
   for (genvar port = 0; port < 3; port++) begin : g_free
     // verilog_format: off
     m_free_held: assume property (@(posedge clk_i)
-      !free_valid_i[port] || (32'(free_idx_i[port]) < Lines && u_check.held_q[free_idx_i[port]]));
+      !free_valid_i[port] || (32'(free_idx_i[port]) < Lines && u_check.held_q[free_idx_i[port]]
+          && !(ahead_valid && ahead_idx == free_idx_i[port])));
     // verilog_format: on
     for (genvar other = 0; other < port; other++) begin : g_other
       // verilog_format: off

@@ -353,7 +353,11 @@ module dhn_victim_bi #(
           write: 1'b1,
           line: write_line,
           buf_line: write_buf,
-          strb: '1
+          strb: '1,
+          handoff: 1'b0,
+          tgt: '0,
+          txn: '0,
+          state: dhn_pkg::StI
       };
     end else if (mem_job_ready_i) begin
       mem_job_valid_o <= 1'b0;

@@ -3,7 +3,8 @@
 // A job reads its line one flit a cycle (beat 0, then beat 1 unless it is a
 // single-flit AtomicData) and each flit joins a short output queue. A read is
 // issued only while the queue has a slot kept for its data, because the buffer
-// returns read data without a handshake.
+// returns read data without a handshake. Jobs come from the POC and from the
+// memory master's handed-off reads, taken round-robin.
 module dhn_dat_egress #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::dat_job_t,
@@ -18,6 +19,9 @@ module dhn_dat_egress #(
     input  logic job_valid_i,
     input  job_t job_i,
     output logic job_ready_o,
+    input  logic mem_job_valid_i,
+    input  job_t mem_job_i,
+    output logic mem_job_ready_o,
 
     // Data buffer read port
     output logic             buf_rd_valid_o,
@@ -50,6 +54,32 @@ module dhn_dat_egress #(
 
   assign unused_job_fill = ^job_fill;
 
+  // Job arbitration
+  logic [1:0] job_req;
+  logic [1:0] job_gnt;
+  logic job_winner;
+  logic job_any;
+  logic job_push_ready;
+  job_t job;
+
+  assign job_req = {mem_job_valid_i, job_valid_i} & {2{job_push_ready}};
+
+  dhn_rr_arb #(
+      .N(2)
+  ) u_job_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (job_req),
+      .advance_i(job_any),
+      .gnt_o    (job_gnt),
+      .gnt_idx_o(job_winner),
+      .valid_o  (job_any)
+  );
+
+  assign job = job_winner ? mem_job_i : job_i;
+  assign job_ready_o = job_gnt[0];
+  assign mem_job_ready_o = job_gnt[1];
+
   dhn_fifo #(
       .T    (job_t),
       .Depth(JobDepth)
@@ -57,9 +87,9 @@ module dhn_dat_egress #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(job_valid_i),
-      .push_ready_o(job_ready_o),
-      .push_data_i (job_i),
+      .push_valid_i(job_any),
+      .push_ready_o(job_push_ready),
+      .push_data_i (job),
       .pop_valid_o (head_valid),
       .pop_ready_i (head_done),
       .pop_data_o  (head),
@@ -159,6 +189,10 @@ module dhn_dat_egress #(
   a_job_stable: assert property (job_valid_i && !job_ready_o
     |=> job_valid_i && $stable(job_i));
   a_job_line_range: assert property (job_valid_i |-> 32'(job_i.buf_line) < CFG.BufLines);
+  a_mem_job_stable: assert property (mem_job_valid_i && !mem_job_ready_o
+    |=> mem_job_valid_i && $stable(mem_job_i));
+  a_jobs_distinct: assert property (job_valid_i && mem_job_valid_i
+    |-> job_i.buf_line != mem_job_i.buf_line);
   a_rd_stable: assert property (buf_rd_valid_o && !buf_rd_ready_i
     |=> buf_rd_valid_o && $stable(buf_rd_idx_o) && $stable(buf_rd_beat_o));
   a_rd_return: assert property (buf_rd_data_valid_i == inflight_q);

@@ -5,6 +5,7 @@
 // from a free vector. The agent takes the lowest free line and the
 // back-invalidation tracker the highest, both found from flops, while each I/O
 // port keeps one line staged for itself and gets a new one after taking it.
+// One more agent line is picked ahead for F5, which cannot wait for a pick.
 module dhn_data_buffer #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter int unsigned NumWritePorts = 2,
@@ -22,6 +23,9 @@ module dhn_data_buffer #(
     input  logic                        agent_rsv_req_i,
     output logic                        agent_rsv_gnt_o,
     output logic [  IdxW-1:0]           agent_rsv_idx_o,
+    output logic                        ahead_valid_o,
+    output logic [  IdxW-1:0]           ahead_idx_o,
+    input  logic                        ahead_take_i,
     input  logic                        bi_rsv_req_i,
     output logic                        bi_rsv_gnt_o,
     output logic [  IdxW-1:0]           bi_rsv_idx_o,
@@ -108,6 +112,8 @@ module dhn_data_buffer #(
   logic [NumIo-1:0] stage_valid_q;
   logic [NumIo-1:0][IdxW-1:0] stage_idx_q;
   logic refill_turn_q;
+  logic ahead_valid_q;
+  logic [IdxW-1:0] ahead_idx_q;
 
   logic [Lines-1:0] lowest_onehot;
   logic [Lines-1:0] highest_onehot;
@@ -128,6 +134,15 @@ module dhn_data_buffer #(
   assign agent_gnt = agent_rsv_req_i && agent_room_q && (bi_gnt ? two_free_q : any_free_q);
   assign io_gnt = io_rsv_req_i & stage_valid_q;
 
+  // The line picked ahead is an agent reservation made early, so it counts
+  // against the floor when it is picked. The agent port goes first.
+  logic ahead_refill;
+  logic agent_low;
+
+  assign ahead_refill = (!ahead_valid_q || ahead_take_i) && !agent_rsv_req_i && agent_room_q
+      && (bi_gnt ? two_free_q : any_free_q);
+  assign agent_low = agent_gnt || ahead_refill;
+
   // Stage refill, one port a cycle, from whichever end the grants left alone
   logic refill_port;
   logic refill_want;
@@ -144,8 +159,8 @@ module dhn_data_buffer #(
   end
 
   assign refill_want = !(&stage_valid_q);
-  assign refill_from_high = !bi_gnt && (agent_gnt ? two_free_q : any_free_q);
-  assign refill_from_low = bi_gnt && !agent_gnt && two_free_q;
+  assign refill_from_high = !bi_gnt && (agent_low ? two_free_q : any_free_q);
+  assign refill_from_low = bi_gnt && !agent_low && two_free_q;
   assign refill = refill_want && (refill_from_high || refill_from_low);
   assign refill_idx = refill_from_high ? highest_idx : lowest_idx;
 
@@ -159,7 +174,7 @@ module dhn_data_buffer #(
   always_comb begin
     taken = '0;
     if (bi_gnt) taken = taken | highest_onehot;
-    if (agent_gnt) taken = taken | lowest_onehot;
+    if (agent_low) taken = taken | lowest_onehot;
     if (refill) taken = taken | (refill_from_high ? highest_onehot : lowest_onehot);
 
     released = '0;
@@ -171,8 +186,9 @@ module dhn_data_buffer #(
       end
     end
 
-    taken_count = CountW'(bi_gnt) + CountW'(agent_gnt) + CountW'(refill);
-    granted_count = CountW'(bi_gnt) + CountW'(agent_gnt) + CountW'(io_gnt[0]) + CountW'(io_gnt[1]);
+    taken_count = CountW'(bi_gnt) + CountW'(agent_low) + CountW'(refill);
+    granted_count = CountW'(bi_gnt) + CountW'(agent_low) + CountW'(io_gnt[0])
+        + CountW'(io_gnt[1]);
 
     free_d = (free_q & ~taken) | released;
     vector_count_d = vector_count_q + released_count - taken_count;
@@ -196,6 +212,22 @@ module dhn_data_buffer #(
       agent_room_q <= unreserved_d > CountW'(CFG.AgentBufFloor);
     end
   end
+
+  // Line picked ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_valid_q <= 1'b0;
+      ahead_idx_q   <= '0;
+    end else if (ahead_refill) begin
+      ahead_valid_q <= 1'b1;
+      ahead_idx_q   <= lowest_idx;
+    end else if (ahead_take_i) begin
+      ahead_valid_q <= 1'b0;
+    end
+  end
+
+  assign ahead_valid_o = ahead_valid_q;
+  assign ahead_idx_o   = ahead_idx_q;
 
   // Staged I/O lines
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -350,6 +382,11 @@ module dhn_data_buffer #(
     agent_rsv_gnt_o && bi_rsv_gnt_o |-> agent_rsv_idx_o != bi_rsv_idx_o);
   a_agent_floor: assert property (
     agent_rsv_gnt_o |-> 32'(unreserved_q) > CFG.AgentBufFloor);
+  a_ahead_floor: assert property (ahead_refill |-> 32'(unreserved_q) > CFG.AgentBufFloor);
+  a_ahead_take_valid: assert property (ahead_take_i |-> ahead_valid_q);
+  a_ahead_not_free: assert property (ahead_valid_q |-> !free_q[ArrayIdxW'(ahead_idx_q)]
+    && !(staged[ArrayIdxW'(ahead_idx_q)]));
+  a_ahead_agent_distinct: assert property (!(agent_gnt && ahead_refill));
   a_taken_count: assert property (32'(taken_count) == $countones(taken));
 
   // Release only reserved lines, each once

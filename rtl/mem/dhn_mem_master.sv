@@ -4,13 +4,16 @@
 // The AXI id of a transfer is its buffer line, and since read data may return
 // in any order and interleaved, we track the beat and the worst response per
 // id. Read beats go straight into the buffer, write beats are read out of it,
-// and a completion goes back to the side that owns the home transaction.
+// and a completion goes back to the side that owns the home transaction. A
+// handed-off read has no owner left: when its last beat is in we queue its
+// CompData for the DAT egress ourselves, per id, so R never waits for DAT.
 module dhn_mem_master #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::mem_job_t,
     parameter type done_t = dhn_pkg::mem_done_t,
     parameter type mem_req_t = dhn_pkg::mem_axi_req_t,
     parameter type mem_rsp_t = dhn_pkg::mem_axi_rsp_t,
+    parameter type dat_job_t = dhn_pkg::dat_job_t,
     localparam int unsigned IdxW = dhn_pkg::BufIdxW,
     localparam int unsigned BeatW = dhn_pkg::FlitW,
     localparam int unsigned MaskW = dhn_pkg::FlitBytes
@@ -26,10 +29,20 @@ module dhn_mem_master #(
     input  logic  bi_job_valid_i,
     input  job_t  bi_job_i,
     output logic  bi_job_ready_o,
+    input  logic  late_valid_i,
+    input  job_t  late_i,
     output logic  poc_done_valid_o,
     output done_t poc_done_o,
     output logic  bi_done_valid_o,
     output done_t bi_done_o,
+
+    // CompData of handed-off reads, and their memory errors for the log
+    output logic                     dat_job_valid_o,
+    output dat_job_t                 dat_job_o,
+    input  logic                     dat_job_ready_i,
+    output logic                     handoff_err_valid_o,
+    output dhn_pkg::resp_err_e       handoff_err_o,
+    output logic [dhn_pkg::LineW-1:0] handoff_err_line_o,
 
     // Data buffer write port (read data)
     output logic             buf_wr_valid_o,
@@ -262,10 +275,31 @@ module dhn_mem_master #(
   logic [Lines-1:0] read_beat_q;
   resp_err_e [Lines-1:0] read_err_q;
   logic [HomeTxnW-1:0] write_home_txn_q[Lines];
+  logic [Lines-1:0] handed_q;
+  logic [AgentIdW-1:0] handed_tgt_q[Lines];
+  logic [TxnW-1:0] handed_txn_q[Lines];
+  line_state_e handed_state_q[Lines];
+  logic [LineW-1:0] read_line_q[Lines];
+
+  // A read already in flight can be handed off later, and then its
+  // CompData fields come with the hand-off
+  logic [SlotW-1:0] late_slot;
+
+  assign late_slot = SlotW'(late_i.buf_line);
 
   always_ff @(posedge clk_i) begin
     if (job_take[ChRead]) begin
       read_home_txn_q[job_slot] <= job.home_txn;
+      handed_tgt_q[job_slot] <= job.tgt;
+      handed_txn_q[job_slot] <= job.txn;
+      handed_state_q[job_slot] <= job.state;
+      read_line_q[job_slot] <= job.line;
+    end
+    if (late_valid_i) begin
+      read_home_txn_q[late_slot] <= late_i.home_txn;
+      handed_tgt_q[late_slot] <= late_i.tgt;
+      handed_txn_q[late_slot] <= late_i.txn;
+      handed_state_q[late_slot] <= late_i.state;
     end
     if (job_take[ChWrite]) begin
       write_home_txn_q[job_slot] <= job.home_txn;
@@ -362,8 +396,11 @@ module dhn_mem_master #(
   assign b_slot = SlotW'(b_head.idx);
   assign r_head_slot = SlotW'(r_head.idx);
   assign b_home_txn = write_home_txn_q[b_slot];
+  logic r_handed;
+
   assign b_to_bi = 32'(b_home_txn) >= BiTxnBase;
-  assign r_to_bi = 32'(r_head.home_txn) >= BiTxnBase;
+  assign r_handed = handed_q[r_head_slot] || (late_valid_i && late_slot == r_head_slot);
+  assign r_to_bi = !r_handed && 32'(r_head.home_txn) >= BiTxnBase;
 
   assign buf_wr_valid_o = r_head_valid;
   assign buf_wr_idx_o = r_head.idx;
@@ -400,13 +437,13 @@ module dhn_mem_master #(
       poc_done_valid_q <= 1'b0;
       bi_done_valid_q  <= 1'b0;
     end else begin
-      poc_done_valid_q <= (b_done && !b_to_bi) || (r_done && !r_to_bi);
+      poc_done_valid_q <= (b_done && !b_to_bi) || (r_done && !r_to_bi && !r_handed);
       bi_done_valid_q  <= (b_done && b_to_bi) || (r_done && r_to_bi);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_done && !r_to_bi) begin
+    if (r_done && !r_to_bi && !r_handed) begin
       poc_done_q <= read_done;
     end else if (b_done && !b_to_bi) begin
       poc_done_q <= write_done;
@@ -422,6 +459,104 @@ module dhn_mem_master #(
   assign poc_done_o = poc_done_q;
   assign bi_done_valid_o = bi_done_valid_q;
   assign bi_done_o = bi_done_q;
+
+  // CompData of handed-off reads. A read whose last beat is in waits in its
+  // id's ready bit, and the lowest ready id goes to a job register.
+  logic [Lines-1:0] ready_q;
+  resp_err_e [Lines-1:0] ready_err_q;
+  logic [Lines-1:0] ready_pick;
+  logic [Lines-1:0] ready_below;
+  logic dat_valid_q;
+  dat_job_t dat_job_q;
+  logic dat_load;
+  logic [SlotW-1:0] dat_load_slot;
+  logic handed_set;
+  logic handed_clear;
+
+  always_comb begin
+    ready_below = ready_q;
+    for (int unsigned distance = 1; distance < Lines; distance *= 2) begin
+      ready_below = ready_below | (ready_below << distance);
+    end
+    ready_pick = ready_q & ~(ready_below << 1);
+    dat_load_slot = '0;
+    for (int unsigned line = 0; line < Lines; line++) begin
+      if (ready_pick[line]) dat_load_slot = dat_load_slot | SlotW'(line);
+    end
+  end
+
+  assign dat_load = (ready_q != '0) && (!dat_valid_q || dat_job_ready_i);
+  assign handed_set = job_take[ChRead] && job.handoff;
+  assign handed_clear = r_done && r_handed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+      ready_q <= '0;
+      ready_err_q <= '0;
+      dat_valid_q <= 1'b0;
+    end else begin
+      if (handed_clear) begin
+        handed_q[r_head_slot] <= 1'b0;
+        ready_q[r_head_slot] <= 1'b1;
+        ready_err_q[r_head_slot] <= r_head.err;
+      end
+      if (handed_set) begin
+        handed_q[job_slot] <= 1'b1;
+      end
+      if (late_valid_i && !(r_done && late_slot == r_head_slot)) begin
+        handed_q[late_slot] <= 1'b1;
+      end
+      if (dat_load) begin
+        ready_q[dat_load_slot] <= 1'b0;
+        dat_valid_q <= 1'b1;
+      end else if (dat_job_ready_i) begin
+        dat_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_load) begin
+      dat_job_q <= '0;
+      dat_job_q.tgt <= handed_tgt_q[dat_load_slot];
+      dat_job_q.op <= DatCompData;
+      dat_job_q.txn <= handed_txn_q[dat_load_slot];
+      dat_job_q.home_txn <= read_home_txn_q[dat_load_slot];
+      dat_job_q.state <= handed_state_q[dat_load_slot];
+      dat_job_q.err <= ready_err_q[dat_load_slot];
+      dat_job_q.buf_line <= IdxW'(dat_load_slot);
+      dat_job_q.single_flit <= 1'b0;
+      dat_job_q.free_after <= 1'b1;
+    end
+  end
+
+  assign dat_job_valid_o = dat_valid_q;
+  assign dat_job_o = dat_job_q;
+
+  // Memory errors of handed-off reads. They never meet a POC completion,
+  // because a POC write response waits for any POC-side last read beat.
+  logic handoff_err_valid_q;
+  resp_err_e handoff_err_q;
+  logic [LineW-1:0] handoff_err_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handoff_err_valid_q <= 1'b0;
+      handoff_err_q <= RespOkay;
+      handoff_err_line_q <= '0;
+    end else begin
+      handoff_err_valid_q <= handed_clear && r_head.err inside {RespSlvErr, RespDecErr};
+      if (handed_clear) begin
+        handoff_err_q <= r_head.err;
+        handoff_err_line_q <= read_line_q[r_head_slot];
+      end
+    end
+  end
+
+  assign handoff_err_valid_o = handoff_err_valid_q;
+  assign handoff_err_o = handoff_err_q;
+  assign handoff_err_line_o = handoff_err_line_q;
 
   // Write data. A beat is read from the buffer only while the W queue has a
   // slot for it, because read data comes back without a handshake.
@@ -545,7 +680,22 @@ module dhn_mem_master #(
   a_job_line_range: assert property (job_any |-> 32'(job.buf_line) < Lines);
   a_read_id_free: assert property (job_take[ChRead] |-> !read_busy_q[job_slot]);
   a_write_id_free: assert property (job_take[ChWrite] |-> !write_busy_q[job_slot]);
-  a_poc_txn: assert property (poc_job_valid_i |-> 32'(poc_job_i.home_txn) < BiTxnBase);
+  a_poc_txn: assert property (poc_job_valid_i |-> 32'(poc_job_i.home_txn) < BiTxnBase
+    || (poc_job_i.handoff && 32'(poc_job_i.home_txn) >= CompAckTxnBase));
+  a_late_in_flight: assert property (late_valid_i |-> read_busy_q[late_slot]
+    && !handed_q[late_slot] && late_i.handoff && 32'(late_i.home_txn) >= CompAckTxnBase);
+  a_late_not_new: assert property (late_valid_i && job_take[ChRead] |-> late_slot != job_slot);
+  a_bi_no_handoff: assert property (bi_job_valid_i |-> !bi_job_i.handoff);
+  a_handoff_read_only: assert property (poc_job_valid_i && poc_job_i.handoff |-> !poc_job_i.write);
+
+  // A handed-off read's CompData never holds back R, and each id is sent once
+  a_r_ready_handed: assert property (handed_clear |-> !ready_q[r_head_slot]);
+  a_ready_not_handed: assert property ((ready_q & handed_q) == '0);
+  a_ready_id_idle: assert property ((ready_q & read_busy_q) == '0);
+  a_dat_job_stable: assert property (dat_job_valid_o && !dat_job_ready_i
+    |=> dat_job_valid_o && $stable(dat_job_o));
+  a_read_id_ready_free: assert property (job_take[ChRead] |-> !ready_q[job_slot]
+    && !(dat_valid_q && dat_job_q.buf_line == IdxW'(job_slot)));
   a_bi_txn: assert property (bi_job_valid_i |-> 32'(bi_job_i.home_txn) >= BiTxnBase);
 
   // AXI outputs hold until taken

@@ -6,7 +6,8 @@
 // carries out its own F5 plan through one round-robin scheduler per output. A
 // finished entry retires, one a cycle, and wakes the next entry of its chain.
 // An entry that waits only for a CompAck retires into the CompAck table, which
-// keeps its line's hazard until the CompAck arrives.
+// keeps its line's hazard until the CompAck arrives, and a read served from
+// memory gets there as soon as its memory read leaves with its CompData.
 module dhn_poc #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type req_flit_t = dhn_pkg::req_flit_t,
@@ -71,6 +72,9 @@ module dhn_poc #(
     output logic            buf_rsv_req_o,
     input  logic            buf_rsv_gnt_i,
     input  logic [BufW-1:0] buf_rsv_idx_i,
+    input  logic            buf_ahead_valid_i,
+    input  logic [BufW-1:0] buf_ahead_idx_i,
+    output logic            buf_ahead_take_o,
     output logic            buf_free_valid_o,
     output logic [BufW-1:0] buf_free_idx_o,
 
@@ -97,6 +101,8 @@ module dhn_poc #(
     output logic      mem_job_valid_o,
     output mem_job_t  mem_job_o,
     input  logic      mem_job_ready_i,
+    output logic      late_handoff_valid_o,
+    output mem_job_t  late_handoff_o,
     input  logic      mem_done_valid_i,
     input  mem_done_t mem_done_i,
 
@@ -210,6 +216,7 @@ module dhn_poc #(
   logic alloc_io_fast;
   logic [N-1:0] result_onehot;
   logic result_proceed;
+  logic [IdxW-1:0] result_idx;
   logic retire_fire;
   logic [IdxW-1:0] retire_idx;
   logic [N-1:0] retire_onehot;
@@ -229,7 +236,8 @@ module dhn_poc #(
   logic [SetW-1:0] slot_freed_set;
 
   assign alloc_set = SetW'(dhn_pkg::set_of(CFG, alloc_line));
-  assign result_onehot = decode(result_valid_i, IdxW'(result_i.poc_idx));
+  assign result_idx = IdxW'(result_i.poc_idx);
+  assign result_onehot = decode(result_valid_i, result_idx);
   assign result_proceed = result_valid_i && result_i.outcome == OutProceed;
 
   dhn_poc_store #(
@@ -301,7 +309,9 @@ module dhn_poc #(
   assign alloc_read = is_atomic(
       alloc_op
   ) || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
-  assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read;
+  // Only a region-miss read reserves at allocation, because its memory read
+  // leaves at once. A lookup-path read takes its line at F5.
+  assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read && !alloc_region_hit;
   assign alloc_io_fast = alloc_fire && alloc_io && alloc_awake && alloc_op == ReqIoRead;
 
   // I/O ports and the choice of request for the allocation stage
@@ -401,6 +411,8 @@ module dhn_poc #(
   logic bufsel_req;
   logic bufsel_take;
   logic [N-1:0] buf_gnt;
+  logic [N-1:0] ahead_gnt;
+  logic ahead_take;
 
   assign bufsel_req = bufsel_valid && wants_buf[bufsel_idx] && !alloc_buf_req;
   assign bufsel_take = bufsel_valid && !alloc_buf_req && (buf_rsv_gnt_i || !wants_buf[bufsel_idx]);
@@ -421,7 +433,23 @@ module dhn_poc #(
       .onehot_o    (bufsel_onehot)
   );
 
-  // Spare CompAck slots of the two grant jobs
+  // Line picked ahead for a read that F5 sends to memory, or to a snoop that
+  // can return data. A forwarded read takes none. With none picked the read
+  // waits in its entry for the scheduler above.
+  logic result_read;
+  logic result_forward;
+
+  assign result_read = result_proceed && (is_atomic(entry_op[result_idx])
+      || entry_op[result_idx] inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
+      && result_i.grant inside {GrantCompData, GrantAtomic};
+  assign result_forward = result_i.snoop_valid
+      && result_i.snoop_op inside {SnpSharedFwd, SnpUniqueFwd};
+  assign ahead_take = result_read && !result_forward && !buf_valid[result_idx]
+      && !buf_gnt[result_idx] && buf_ahead_valid_i;
+  assign ahead_gnt = ahead_take ? result_onehot : '0;
+  assign buf_ahead_take_o = ahead_take;
+
+  // Spare CompAck slots of the grant and memory jobs
   logic dat_slot_valid;
   logic [SlotW-1:0] dat_slot;
   logic dat_slot_waiting;
@@ -432,16 +460,32 @@ module dhn_poc #(
   logic rsp_slot_waiting;
   logic rsp_slot_bind;
   logic [IdxW-1:0] rsp_slot_entry;
+  logic mem_slot_valid;
+  logic [SlotW-1:0] mem_slot;
+  logic mem_slot_waiting;
+  logic mem_slot_bind;
+  logic [IdxW-1:0] mem_slot_entry;
+  logic [N-1:0] handoff_ok;
+  logic [N-1:0] late_handoff_ok;
+  logic bypass_handoff;
+  logic late_valid;
+  logic [IdxW-1:0] late_idx;
+  logic [N-1:0] late_onehot;
+  logic late_fire;
+  logic mem_bind;
+  logic [IdxW-1:0] mem_bind_entry;
 
   // Memory jobs, buffer release, snoop jobs and Comp or WbGrant responses
-  logic [IdxW-1:0] result_idx;
   logic result_bypass;
   logic [N-1:0] mem_take;
   logic [N-1:0] buf_free_apply;
   logic [N-1:0] snoop_take;
   logic [N-1:0] rsp_take;
 
-  assign result_idx = IdxW'(result_i.poc_idx);
+  // A read decided at F5 without snoops can leave with its CompData, so its
+  // entry frees as soon as the memory job is taken
+  assign bypass_handoff = result_proceed && !result_i.snoop_valid
+      && result_i.grant == GrantCompData && allocates(entry_op[result_idx]);
   assign result_bypass = result_proceed && !result_i.snoop_valid && (result_i.grant == GrantAtomic
       || (result_i.grant inside {GrantCompData, GrantIo} && !result_i.mem_write));
 
@@ -468,6 +512,16 @@ module dhn_poc #(
       .bypass_ok_i      (bypass_ok),
       .bypass_valid_i   (result_bypass),
       .bypass_idx_i     (result_idx),
+      .bypass_line_valid_i(ahead_take),
+      .bypass_line_i    (buf_ahead_idx_i),
+      .bypass_handoff_i (bypass_handoff),
+      .bypass_state_i   (result_i.grant_state),
+      .handoff_ok_i     (handoff_ok),
+      .mem_slot_valid_i (mem_slot_valid),
+      .mem_slot_i       (mem_slot),
+      .mem_slot_waiting_o(mem_slot_waiting),
+      .mem_slot_bind_o  (mem_slot_bind),
+      .mem_slot_entry_o (mem_slot_entry),
       .fast_valid_i     (region_late_fast_q && !region_late_hit_q),
       .fast_idx_i       (region_late_idx_q),
       .mem_strb_i       (io_mem_strb),
@@ -497,6 +551,41 @@ module dhn_poc #(
       .slot_bind_o      (rsp_slot_bind),
       .slot_bind_entry_o(rsp_slot_entry)
   );
+
+  // Hand-off of a read whose memory read is already in flight. It uses the
+  // memory job's spare only while no memory job is presented, and the memory
+  // master takes it in the cycle it is sent. A winner whose read completes
+  // meanwhile is dropped.
+  dhn_poc_sched #(
+      .N(N)
+  ) u_late (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (late_handoff_ok),
+      .take_i      (late_valid && (late_fire || !late_handoff_ok[late_idx])),
+      .load_valid_i(1'b0),
+      .load_idx_i  ('0),
+      .valid_o     (late_valid),
+      .idx_o       (late_idx),
+      .onehot_o    (late_onehot)
+  );
+
+  assign late_fire = late_valid && late_handoff_ok[late_idx] && mem_slot_valid
+      && !mem_job_valid_o;
+  assign mem_bind = mem_slot_bind || late_fire;
+  assign mem_bind_entry = mem_slot_bind ? mem_slot_entry : late_idx;
+  assign late_handoff_valid_o = late_fire;
+
+  always_comb begin
+    late_handoff_o = '0;
+    late_handoff_o.home_txn = HomeTxnW'(CompAckTxnBase + 32'(mem_slot));
+    late_handoff_o.line = entry_line[late_idx];
+    late_handoff_o.buf_line = buf_idx[late_idx];
+    late_handoff_o.handoff = 1'b1;
+    late_handoff_o.tgt = entry_src[late_idx];
+    late_handoff_o.txn = entry_txn[late_idx];
+    late_handoff_o.state = grant_state[late_idx];
+  end
 
   // CompData
   logic [N-1:0] dat_take;
@@ -560,6 +649,11 @@ module dhn_poc #(
       .rsp_waiting_i       (rsp_slot_waiting),
       .rsp_bind_i          (rsp_slot_bind),
       .rsp_bind_entry_i    (rsp_slot_entry),
+      .mem_spare_valid_o   (mem_slot_valid),
+      .mem_spare_o         (mem_slot),
+      .mem_waiting_i       (mem_slot_waiting),
+      .mem_bind_i          (mem_bind),
+      .mem_bind_entry_i    (mem_bind_entry),
       .handoff_i           (handoff),
       .handoff_slot_i      (ack_slot[retire_idx]),
       .handoff_line_i      (retire_line),
@@ -719,8 +813,8 @@ module dhn_poc #(
         .result_i(result_onehot[entry]),
         .result_data_i(result_i),
         .wants_buf_o(wants_buf[entry]),
-        .buf_gnt_i(buf_gnt[entry]),
-        .buf_gnt_idx_i(buf_rsv_idx_i),
+        .buf_gnt_i(buf_gnt[entry] || ahead_gnt[entry]),
+        .buf_gnt_idx_i(ahead_gnt[entry] ? buf_ahead_idx_i : buf_rsv_idx_i),
         .buf_valid_o(buf_valid[entry]),
         .buf_idx_o(buf_idx[entry]),
         .wants_buf_free_o(wants_buf_free[entry]),
@@ -735,6 +829,10 @@ module dhn_poc #(
         .bypass_ok_o(bypass_ok[entry]),
         .mem_take_i(mem_take[entry]),
         .mem_done_i(mem_done_onehot[entry]),
+        .handoff_ok_o(handoff_ok[entry]),
+        .late_handoff_ok_o(late_handoff_ok[entry]),
+        .handoff_take_i(mem_bind && mem_bind_entry == IdxW'(entry)),
+        .handoff_slot_i(mem_slot),
         .mem_err_i(mem_done_i.err),
         .wants_dat_o(wants_dat[entry]),
         .dat_take_i(dat_take[entry]),
@@ -767,7 +865,8 @@ module dhn_poc #(
 
   // Fields the entries do not use
   logic unused_inputs;
-  assign unused_inputs = ^{alloc_flit_i, mem_done_i.write, alu_done_txn_i, alu_sent_txn_i};
+  assign unused_inputs = ^{alloc_flit_i, mem_done_i.write, alu_done_txn_i, alu_sent_txn_i,
+      late_onehot};
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -797,6 +896,11 @@ module dhn_poc #(
   a_slot_ack_entry: assert property (slot_ack_valid |-> entry_valid[slot_ack_idx]
     && ack_slot_valid[slot_ack_idx]);
   a_no_bi_beside_slot: assert property (alloc_fire |-> !(alloc_slot_match && alloc_bi_hit));
+  a_ahead_free: assert property (ahead_take |-> !buf_gnt[result_idx] && entry_valid[result_idx]);
+  a_handoff_mem_take: assert property (mem_slot_bind |-> mem_take[mem_slot_entry]);
+  a_late_alone: assert property (late_fire |-> !mem_slot_bind && !mem_done_onehot[late_idx]);
+  a_mem_done_not_handed: assert property (mem_done_valid_i && !mem_done_i.write
+    |-> entry_valid[IdxW'(mem_done_i.home_txn)]);
   a_dat_bind_one: assert property (!(dat_slot_bind && rsp_slot_bind
     && dat_slot_entry == rsp_slot_entry));
   a_alu_done_entry: assert property (alu_done_valid_i

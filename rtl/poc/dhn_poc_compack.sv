@@ -1,11 +1,11 @@
 // CompAck table: slots that keep a line's hazard after its POC entry is freed.
 //
-// The DAT and RSP grant jobs each hold a spare slot, and a grant that needs a
-// CompAck takes it when it leaves, with home_txn = CompAckTxnBase + slot. Once
-// the entry has nothing left but the CompAck it retires into its slot, which
-// then holds the line, its recorded way and the entry's place in the line's
-// chain. The CompAck frees the slot and wakes the next entry of the chain, or,
-// if the entry has not retired yet, goes on to the entry.
+// The DAT, RSP and memory-read jobs each hold a spare slot. A job whose grant
+// needs a CompAck takes it when the job leaves, and home_txn is then
+// CompAckTxnBase + slot. Once the entry has nothing left but the CompAck it
+// retires into its slot, which then holds the line, its recorded way and the
+// entry's place in the line's chain. The CompAck frees the slot and wakes the
+// next entry of the chain, or goes on to the entry if it has not retired yet.
 module dhn_poc_compack #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned Slots = CFG.CompAckSlots,
@@ -32,6 +32,11 @@ module dhn_poc_compack #(
     input  logic             rsp_waiting_i,
     input  logic             rsp_bind_i,
     input  logic [ IdxW-1:0] rsp_bind_entry_i,
+    output logic             mem_spare_valid_o,
+    output logic [SlotW-1:0] mem_spare_o,
+    input  logic             mem_waiting_i,
+    input  logic             mem_bind_i,
+    input  logic [ IdxW-1:0] mem_bind_entry_i,
 
     // Entry retiring into its slot
     input logic             handoff_i,
@@ -112,15 +117,31 @@ module dhn_poc_compack #(
   logic [SlotW-1:0] dat_spare_q;
   logic rsp_spare_valid_q;
   logic [SlotW-1:0] rsp_spare_q;
+  logic mem_spare_valid_q;
+  logic [SlotW-1:0] mem_spare_q;
   logic dat_reload;
   logic rsp_reload;
+  logic mem_reload;
   logic [Slots-1:0] dat_pick;
   logic [Slots-1:0] rsp_pick;
+  logic [Slots-1:0] mem_pick;
 
   assign dat_reload = dat_bind_i || (!dat_spare_valid_q && !dat_waiting_i);
   assign rsp_reload = rsp_bind_i || (!rsp_spare_valid_q && !rsp_waiting_i);
+  assign mem_reload = mem_bind_i || (!mem_spare_valid_q && !mem_waiting_i);
   assign dat_pick   = dat_reload ? first_set(free_q) : '0;
   assign rsp_pick   = rsp_reload ? first_set(free_q & ~dat_pick) : '0;
+  assign mem_pick   = mem_reload ? first_set(free_q & ~dat_pick & ~rsp_pick) : '0;
+
+  // With no free slot left, an idle memory spare moves to an empty grant
+  // spare, so that every slot can still be named by a CompData or Comp
+  logic mem_idle;
+  logic dat_steal;
+  logic rsp_steal;
+
+  assign mem_idle  = mem_spare_valid_q && !mem_waiting_i && !mem_bind_i;
+  assign dat_steal = dat_reload && dat_pick == '0 && !dat_bind_i && mem_idle;
+  assign rsp_steal = rsp_reload && rsp_pick == '0 && !rsp_bind_i && mem_idle && !dat_steal;
 
   // CompAck
   logic [Slots-1:0] ack_onehot;
@@ -150,10 +171,12 @@ module dhn_poc_compack #(
   logic [Slots-1:0] handoff_onehot;
   logic [Slots-1:0] dat_bind_onehot;
   logic [Slots-1:0] rsp_bind_onehot;
+  logic [Slots-1:0] mem_bind_onehot;
 
   assign handoff_onehot  = decode(handoff_i, handoff_slot_i);
   assign dat_bind_onehot = decode(dat_bind_i, dat_spare_q);
   assign rsp_bind_onehot = decode(rsp_bind_i, rsp_spare_q);
+  assign mem_bind_onehot = decode(mem_bind_i, mem_spare_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -162,18 +185,33 @@ module dhn_poc_compack #(
       dat_spare_q <= '0;
       rsp_spare_valid_q <= 1'b0;
       rsp_spare_q <= '0;
+      mem_spare_valid_q <= 1'b0;
+      mem_spare_q <= '0;
       used_q <= '0;
     end else begin
-      free_q <= (free_q & ~dat_pick & ~rsp_pick) | ack_onehot;
-      if (dat_reload) begin
+      free_q <= (free_q & ~dat_pick & ~rsp_pick & ~mem_pick) | ack_onehot;
+      if (dat_steal) begin
+        dat_spare_valid_q <= 1'b1;
+        dat_spare_q <= mem_spare_q;
+      end else if (dat_reload) begin
         dat_spare_valid_q <= dat_pick != '0;
         dat_spare_q <= encode(dat_pick);
       end
-      if (rsp_reload) begin
+      if (rsp_steal) begin
+        rsp_spare_valid_q <= 1'b1;
+        rsp_spare_q <= mem_spare_q;
+      end else if (rsp_reload) begin
         rsp_spare_valid_q <= rsp_pick != '0;
         rsp_spare_q <= encode(rsp_pick);
       end
-      used_q <= used_q + UsedW'(dat_bind_i) + UsedW'(rsp_bind_i) - UsedW'(compack_valid_i);
+      if (dat_steal || rsp_steal) begin
+        mem_spare_valid_q <= 1'b0;
+      end else if (mem_reload) begin
+        mem_spare_valid_q <= mem_pick != '0;
+        mem_spare_q <= encode(mem_pick);
+      end
+      used_q <= used_q + UsedW'(dat_bind_i) + UsedW'(rsp_bind_i) + UsedW'(mem_bind_i)
+          - UsedW'(compack_valid_i);
     end
   end
 
@@ -191,7 +229,7 @@ module dhn_poc_compack #(
         way_valid_q[slot] <= 1'b0;
         next_valid_q[slot] <= 1'b0;
         tail_q[slot] <= 1'b0;
-      end else if (dat_bind_onehot[slot] || rsp_bind_onehot[slot]) begin
+      end else if (dat_bind_onehot[slot] || rsp_bind_onehot[slot] || mem_bind_onehot[slot]) begin
         bound_q[slot] <= 1'b1;
       end else if (handoff_onehot[slot]) begin
         active_q[slot] <= 1'b1;
@@ -209,6 +247,8 @@ module dhn_poc_compack #(
         entry_q[slot] <= dat_bind_entry_i;
       end else if (rsp_bind_onehot[slot]) begin
         entry_q[slot] <= rsp_bind_entry_i;
+      end else if (mem_bind_onehot[slot]) begin
+        entry_q[slot] <= mem_bind_entry_i;
       end
       if (handoff_onehot[slot]) begin
         line_q[slot] <= handoff_line_i;
@@ -225,6 +265,8 @@ module dhn_poc_compack #(
   assign dat_spare_o = dat_spare_q;
   assign rsp_spare_valid_o = rsp_spare_valid_q;
   assign rsp_spare_o = rsp_spare_q;
+  assign mem_spare_valid_o = mem_spare_valid_q;
+  assign mem_spare_o = mem_spare_q;
   assign used_o = used_q;
 
   // Ways held by active slots of the queried set, answered a cycle later
@@ -267,10 +309,21 @@ module dhn_poc_compack #(
   default disable iff (!rst_ni);
 
   logic [Slots-1:0] spares;
-  assign spares = decode(dat_spare_valid_q, dat_spare_q) | decode(rsp_spare_valid_q, rsp_spare_q);
+  assign spares = decode(dat_spare_valid_q, dat_spare_q) | decode(rsp_spare_valid_q, rsp_spare_q)
+      | decode(mem_spare_valid_q, mem_spare_q);
 
+  // A slot is never taken twice
   a_spares_differ: assert property (dat_spare_valid_q && rsp_spare_valid_q
     |-> dat_spare_q != rsp_spare_q);
+  a_mem_spare_differs: assert property (mem_spare_valid_q
+    |-> !(dat_spare_valid_q && dat_spare_q == mem_spare_q)
+        && !(rsp_spare_valid_q && rsp_spare_q == mem_spare_q));
+  a_bind_unbound: assert property (((dat_bind_onehot | rsp_bind_onehot | mem_bind_onehot)
+    & (bound_q | free_q)) == '0);
+  a_mem_bind_spare: assert property (mem_bind_i |-> mem_spare_valid_q);
+  a_mem_spare_stable: assert property (mem_spare_valid_q && !mem_bind_i && !dat_steal && !rsp_steal
+    |=> mem_spare_valid_q && $stable(mem_spare_q));
+  a_steal_idle: assert property (dat_steal || rsp_steal |-> !mem_waiting_i && !mem_bind_i);
   a_states_disjoint: assert property ((free_q & (spares | bound_q)) == '0
     && (spares & bound_q) == '0);
   a_active_bound: assert property ((active_q & ~bound_q) == '0);

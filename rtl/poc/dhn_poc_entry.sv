@@ -6,7 +6,9 @@
 // response to send, CompAck, writeback data, memory write) that the owning
 // schedulers clear one by one, and the entry asks to retire when all are clear
 // and its buffer line has been handed back. An entry whose grant took a
-// CompAck slot retires without waiting for the CompAck.
+// CompAck slot retires without waiting for the CompAck. A read served from
+// memory can hand its CompData and its buffer line to the memory read itself,
+// and then retires before the data is back.
 module dhn_poc_entry #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type pipe_result_t = dhn_pkg::pipe_result_t,
@@ -73,6 +75,10 @@ module dhn_poc_entry #(
     output logic               bypass_ok_o,
     input  logic               mem_take_i,
     input  logic               mem_done_i,
+    output logic               handoff_ok_o,
+    output logic               late_handoff_ok_o,
+    input  logic               handoff_take_i,
+    input  logic [SlotW-1:0]   handoff_slot_i,
     input  dhn_pkg::resp_err_e mem_err_i,
 
     // Responses to the requester
@@ -267,7 +273,7 @@ module dhn_poc_entry #(
       || mem_write_q || write_wait_q || alu_q || alu_wait_q;
   assign buf_wanted = decided_q ? ((snoop_q && snoop_returns_data(
       snoop_op_q
-  )) || mem_read_q || (rsp_q && rsp_op_q == RspWbGrant)) : read_type;
+  )) || mem_read_q || (rsp_q && rsp_op_q == RspWbGrant)) : (read_type && mem_read_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,6 +519,17 @@ module dhn_poc_entry #(
       if (io_release_i) begin
         io_hold_q <= 1'b0;
       end
+
+      // Hand-off with the memory read. The data path now owns the line and
+      // sends the CompData, so nothing of the read stays here but the slot.
+      if (handoff_take_i) begin
+        mem_read_q   <= 1'b0;
+        mem_wait_q   <= 1'b0;
+        dat_q        <= 1'b0;
+        buf_valid_q  <= 1'b0;
+        slot_valid_q <= 1'b1;
+        slot_q       <= handoff_slot_i;
+      end
     end
   end
 
@@ -524,10 +541,7 @@ module dhn_poc_entry #(
   assign awake_o = awake_q;
   assign waiting_o = waiting_q;
   assign wants_lookup_o = awake_q && pass_q && lookup_q && !in_pipe_q;
-  // A read takes its pass only with a buffer line, so that nothing it owes
-  // after F5 waits for one.
-  assign wants_issue_o = awake_q && pass_q && !lookup_q && !in_pipe_q
-      && (buf_valid_q || !read_type);
+  assign wants_issue_o = awake_q && pass_q && !lookup_q && !in_pipe_q;
   assign pass_o = rewrite_q ? PassRewrite : PassLookup;
   assign region_hit_o = region_hit_q;
   assign holders_o = targets_q;
@@ -547,6 +561,14 @@ module dhn_poc_entry #(
   assign wants_mem_o = buf_valid_q && (mem_read_q || mem_write_q);
   assign mem_write_o = mem_write_q;
   assign bypass_ok_o = buf_valid_q && !data_q && !mem_read_q && !mem_wait_q;
+  assign handoff_ok_o = acked && decided_q && !pass_q && !in_pipe_q && dat_q && mem_read_q
+      && !snoop_q && !snoop_wait_q && !slot_valid_q && grant_q == GrantCompData;
+
+  // A read whose memory read left before its decision, at allocation or
+  // without a slot, hands off while the read is still in flight
+  assign late_handoff_ok_o = acked && decided_q && !pass_q && !in_pipe_q && dat_q && mem_wait_q
+      && !mem_done_i && !data_q && buf_valid_q && !snoop_q && !snoop_wait_q && !slot_valid_q
+      && grant_q == GrantCompData;
 
   assign wants_dat_o = dat_q && data_q && !mem_wait_q;
   assign wants_alu_o = alu_q && data_q && !mem_wait_q && !mem_read_q && buf_valid_q;
@@ -586,12 +608,15 @@ module dhn_poc_entry #(
   a_buf_single: assert property (buf_gnt_i |-> !buf_valid_q);
   a_free_owned: assert property (buf_free_i |-> buf_valid_q);
   a_dat_has_line: assert property (dat_take_i |-> buf_valid_q && data_q);
-  a_mem_has_line: assert property (mem_take_i |-> buf_valid_q);
+  a_mem_has_line: assert property (mem_take_i |-> buf_valid_q || buf_gnt_i);
   a_alu_take_wanted: assert property (alu_take_i |-> wants_alu_o);
   a_alu_done_expected: assert property (alu_done_i |-> alu_wait_q);
   a_alu_sent_expected: assert property (alu_sent_i |-> reply_q);
   a_io_release_expected: assert property (io_release_i |-> io_hold_q && !write_wait_q);
   a_io_has_line: assert property (io_entry && decided_q |-> buf_valid_q);
+  a_handoff_read: assert property (handoff_take_i |-> (mem_take_i || late_handoff_ok_o) && acked
+    && !slot_valid_q);
+  a_handoff_retires: assert property (handoff_take_i |=> !buf_valid_q && !dat_q && !mem_wait_q);
   // verilog_format: on
 `endif
 

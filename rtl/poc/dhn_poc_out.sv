@@ -1,5 +1,7 @@
 // Memory jobs, buffer releases, snoop jobs and the Comp and WbGrant responses
-// of the POC entries, each picked round-robin from a registered winner.
+// of the POC entries, each picked round-robin from a registered winner. A
+// memory read that can carry its CompData takes the memory job's spare
+// CompAck slot as it leaves.
 module dhn_poc_out #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type rsp_flit_t = dhn_pkg::rsp_flit_t,
@@ -31,6 +33,16 @@ module dhn_poc_out #(
     input  logic     [                 N-1:0] bypass_ok_i,
     input  logic                              bypass_valid_i,
     input  logic     [              IdxW-1:0] bypass_idx_i,
+    input  logic                              bypass_line_valid_i,
+    input  logic     [  dhn_pkg::BufIdxW-1:0] bypass_line_i,
+    input  logic                              bypass_handoff_i,
+    input  dhn_pkg::line_state_e              bypass_state_i,
+    input  logic     [                 N-1:0] handoff_ok_i,
+    input  logic                              mem_slot_valid_i,
+    input  logic     [             SlotW-1:0] mem_slot_i,
+    output logic                              mem_slot_waiting_o,
+    output logic                              mem_slot_bind_o,
+    output logic     [              IdxW-1:0] mem_slot_entry_o,
     input  logic                              fast_valid_i,
     input  logic     [              IdxW-1:0] fast_idx_i,
     input  logic     [dhn_pkg::LineBytes-1:0] mem_strb_i,
@@ -80,7 +92,8 @@ module dhn_poc_out #(
   logic mem_load;
   logic [IdxW-1:0] mem_load_idx;
 
-  assign mem_bypass = !memsel_valid && bypass_valid_i && bypass_ok_i[bypass_idx_i];
+  assign mem_bypass = !memsel_valid && bypass_valid_i
+      && (bypass_ok_i[bypass_idx_i] || bypass_line_valid_i);
   assign mem_load = (mem_bypass && !mem_job_ready_i) || (fast_valid_i && memsel_free);
   assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? bypass_idx_i : fast_idx_i;
 
@@ -105,13 +118,46 @@ module dhn_poc_out #(
   assign mem_take_o = !mem_job_ready_i ? '0 : memsel_valid ? memsel_onehot
       : mem_bypass ? N'(1) << bypass_idx_i : '0;
 
+  // Hand-off of a read with its memory job. A read presented before its F5
+  // decision can become eligible while it waits, so the choice made in the
+  // first cycle of a job is held until the job is taken.
+  logic mem_handoff;
+  logic mem_handoff_now;
+  logic mem_held_q;
+  logic mem_handoff_q;
+
+  assign mem_handoff_now = mem_slot_valid_i
+      && (memsel_valid ? handoff_ok_i[memsel_idx] : bypass_handoff_i);
+  assign mem_handoff = mem_held_q ? mem_handoff_q : mem_handoff_now;
+  assign mem_slot_waiting_o = mem_job_valid_o && !mem_job_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_held_q <= 1'b0;
+      mem_handoff_q <= 1'b0;
+    end else begin
+      mem_held_q <= mem_slot_waiting_o;
+      mem_handoff_q <= mem_handoff;
+    end
+  end
+  assign mem_slot_bind_o = mem_job_valid_o && mem_job_ready_i && mem_handoff;
+  assign mem_slot_entry_o = mem_idx_o;
+
   always_comb begin
     mem_job_o = '0;
-    mem_job_o.home_txn = HomeTxnW'(mem_idx_o);
+    mem_job_o.home_txn = mem_handoff ? HomeTxnW'(CompAckTxnBase + 32'(mem_slot_i))
+        : HomeTxnW'(mem_idx_o);
     mem_job_o.write = memsel_valid && mem_write_i[memsel_idx];
     mem_job_o.line = entry_line_i[mem_idx_o];
-    mem_job_o.buf_line = buf_idx_i[mem_idx_o];
+    mem_job_o.buf_line = (!memsel_valid && bypass_line_valid_i) ? bypass_line_i
+        : buf_idx_i[mem_idx_o];
     mem_job_o.strb = mem_strb_i;
+    mem_job_o.handoff = mem_handoff;
+    if (mem_handoff) begin
+      mem_job_o.tgt = entry_src_i[mem_idx_o];
+      mem_job_o.txn = entry_txn_i[mem_idx_o];
+      mem_job_o.state = memsel_valid ? grant_state_i[memsel_idx] : bypass_state_i;
+    end
   end
 
   // Buffer release
@@ -219,6 +265,9 @@ module dhn_poc_out #(
   a_mem_stable: assert property (mem_job_valid_o && !mem_job_ready_i
     |=> mem_job_valid_o && $stable(mem_job_o));
   a_mem_still_wanted: assert property (memsel_valid |-> wants_mem_i[memsel_idx]);
+  a_handoff_read: assert property (mem_job_valid_o && mem_job_o.handoff |-> !mem_job_o.write);
+  a_handoff_eligible: assert property (mem_slot_bind_o |-> (memsel_valid ? handoff_ok_i[memsel_idx]
+    : bypass_handoff_i));
   a_snoop_stable: assert property (snoop_job_valid_o && !snoop_job_ready_i
     |=> snoop_job_valid_o && $stable(snoop_job_o));
   a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i

@@ -409,6 +409,9 @@ module dhn_slice #(
   logic                                 poc_buf_rsv_req;
   logic                                 poc_buf_rsv_gnt;
   logic [   BufIdxW-1:0]                poc_buf_rsv_idx;
+  logic                                 buf_ahead_valid;
+  logic [   BufIdxW-1:0]                buf_ahead_idx;
+  logic                                 buf_ahead_take;
   logic                                 poc_buf_free_valid;
   logic [   BufIdxW-1:0]                poc_buf_free_idx;
   logic [ FreePorts-1:0]                buf_free_valid;
@@ -449,6 +452,9 @@ module dhn_slice #(
       .agent_rsv_req_i(poc_buf_rsv_req),
       .agent_rsv_gnt_o(poc_buf_rsv_gnt),
       .agent_rsv_idx_o(poc_buf_rsv_idx),
+      .ahead_valid_o  (buf_ahead_valid),
+      .ahead_idx_o    (buf_ahead_idx),
+      .ahead_take_i   (buf_ahead_take),
       .bi_rsv_req_i   (bi_buf_rsv_req),
       .bi_rsv_gnt_o   (bi_buf_rsv_gnt),
       .bi_rsv_idx_o   (bi_buf_rsv_idx),
@@ -479,6 +485,14 @@ module dhn_slice #(
   logic                  poc_mem_done_valid;
   mem_done_t             poc_mem_done;
   logic      [LineW-1:0] poc_mem_done_line;
+  logic                  late_handoff_valid;
+  mem_job_t              late_handoff;
+  logic                  handoff_dat_job_valid;
+  dat_job_t              handoff_dat_job;
+  logic                  handoff_dat_job_ready;
+  logic                  handoff_err_valid;
+  resp_err_e             handoff_err;
+  logic      [LineW-1:0] handoff_err_line;
 
   dhn_mem_master #(
       .CFG      (CFG),
@@ -494,10 +508,18 @@ module dhn_slice #(
       .bi_job_valid_i     (bi_mem_job_valid),
       .bi_job_i           (bi_mem_job),
       .bi_job_ready_o     (bi_mem_job_ready),
+      .late_valid_i       (late_handoff_valid),
+      .late_i             (late_handoff),
       .poc_done_valid_o   (poc_mem_done_valid),
       .poc_done_o         (poc_mem_done),
       .bi_done_valid_o    (bi_mem_done_valid),
       .bi_done_o          (bi_mem_done),
+      .dat_job_valid_o    (handoff_dat_job_valid),
+      .dat_job_o          (handoff_dat_job),
+      .dat_job_ready_i    (handoff_dat_job_ready),
+      .handoff_err_valid_o(handoff_err_valid),
+      .handoff_err_o      (handoff_err),
+      .handoff_err_line_o (handoff_err_line),
       .buf_wr_valid_o     (buf_wr_valid[WrMem]),
       .buf_wr_ready_i     (buf_wr_ready[WrMem]),
       .buf_wr_idx_o       (buf_wr_idx[WrMem]),
@@ -785,6 +807,9 @@ module dhn_slice #(
       .buf_rsv_req_o        (poc_buf_rsv_req),
       .buf_rsv_gnt_i        (poc_buf_rsv_gnt),
       .buf_rsv_idx_i        (poc_buf_rsv_idx),
+      .buf_ahead_valid_i    (buf_ahead_valid),
+      .buf_ahead_idx_i      (buf_ahead_idx),
+      .buf_ahead_take_o     (buf_ahead_take),
       .buf_free_valid_o     (poc_buf_free_valid),
       .buf_free_idx_o       (poc_buf_free_idx),
       .op_valid_o           (op_valid),
@@ -804,6 +829,8 @@ module dhn_slice #(
       .mem_job_valid_o      (poc_mem_job_valid),
       .mem_job_o            (poc_mem_job),
       .mem_job_ready_i      (poc_mem_job_ready),
+      .late_handoff_valid_o (late_handoff_valid),
+      .late_handoff_o       (late_handoff),
       .mem_done_valid_i     (poc_mem_done_valid),
       .mem_done_i           (poc_mem_done),
       .dat_job_valid_o      (dat_job_valid),
@@ -894,6 +921,9 @@ module dhn_slice #(
       .job_valid_i        (dat_job_valid),
       .job_i              (dat_job),
       .job_ready_o        (dat_job_ready),
+      .mem_job_valid_i    (handoff_dat_job_valid),
+      .mem_job_i          (handoff_dat_job),
+      .mem_job_ready_o    (handoff_dat_job_ready),
       .buf_rd_valid_o     (buf_rd_valid[RdEgress]),
       .buf_rd_ready_i     (buf_rd_ready[RdEgress]),
       .buf_rd_idx_o       (buf_rd_idx[RdEgress]),
@@ -961,10 +991,12 @@ module dhn_slice #(
   // ready signals rise with the first REQ credit
   assign cg_work = {io_work | {NumIoPorts{init_done && !io_open_q}}, alu_work || alu_busy};
 
-  assign mem_err_valid[0] = poc_mem_done_valid && (poc_mem_done.err inside {RespSlvErr, RespDecErr});
-  assign mem_err_write[0] = poc_mem_done.write;
-  assign mem_err_resp[0] = poc_mem_done.err;
-  assign mem_err_line[0] = poc_mem_done_line;
+  // A handed-off read's error never comes in the same cycle as a POC one
+  assign mem_err_valid[0] = handoff_err_valid
+      || (poc_mem_done_valid && (poc_mem_done.err inside {RespSlvErr, RespDecErr}));
+  assign mem_err_write[0] = !handoff_err_valid && poc_mem_done.write;
+  assign mem_err_resp[0] = handoff_err_valid ? handoff_err : poc_mem_done.err;
+  assign mem_err_line[0] = handoff_err_valid ? handoff_err_line : poc_mem_done_line;
   assign mem_err_valid[1] = wb_err_valid;
   assign mem_err_write[1] = 1'b1;
   assign mem_err_resp[1] = RespSlvErr;
@@ -1035,6 +1067,7 @@ module dhn_slice #(
   // The ALU must be clocked in every cycle it has work
   a_alu_job_clocked: assert property (alu_job_valid |-> cg_enable[0] || test_en_i);
   a_alu_busy_clocked: assert property (alu_busy |-> cg_enable[0] || test_en_i);
+  a_handoff_err_alone: assert property (handoff_err_valid |-> !poc_mem_done_valid);
   // verilog_format: on
 `endif
 

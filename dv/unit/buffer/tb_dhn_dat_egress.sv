@@ -1,4 +1,5 @@
-// DAT egress: flit order, headers, data, line release and full-rate streaming
+// DAT egress: flit order, headers, data, line release and full-rate streaming,
+// with jobs from the POC and from handed-off memory reads
 `timescale 1ns / 1ps
 module tb_dhn_dat_egress;
 
@@ -17,6 +18,9 @@ module tb_dhn_dat_egress;
   logic job_valid = 1'b0;
   dat_job_t job = '0;
   logic job_ready;
+  logic mem_job_valid = 1'b0;
+  dat_job_t mem_job = '0;
+  logic mem_job_ready;
   logic rd_valid;
   logic rd_ready = 1'b0;
   logic [BufIdxW-1:0] rd_idx;
@@ -37,6 +41,9 @@ module tb_dhn_dat_egress;
       .job_valid_i        (job_valid),
       .job_i              (job),
       .job_ready_o        (job_ready),
+      .mem_job_valid_i    (mem_job_valid),
+      .mem_job_i          (mem_job),
+      .mem_job_ready_o    (mem_job_ready),
       .buf_rd_valid_o     (rd_valid),
       .buf_rd_ready_i     (rd_ready),
       .buf_rd_idx_o       (rd_idx),
@@ -77,6 +84,8 @@ module tb_dhn_dat_egress;
   logic [BufIdxW-1:0] read_idx;
   logic read_beat;
   bit job_taken = 0;
+  bit mem_job_taken = 0;
+  int unsigned mem_jobs_taken = 0;
   int unsigned flits = 0;
   int unsigned jobs_made = 0;
   int unsigned ready_pct = 70;
@@ -110,6 +119,20 @@ module tb_dhn_dat_egress;
       job = made;
       jobs_made++;
     end
+
+    // CompData of a handed-off read, which names a CompAck slot
+    if (mem_job_taken) mem_job_valid = 0;
+    mem_job_taken = 0;
+    if (!mem_job_valid && allow_jobs && jobs_made < Jobs && $urandom_range(99) < 40
+        && make_job(made)) begin
+      made.op = DatCompData;
+      made.single_flit = 1'b0;
+      made.free_after = 1'b1;
+      made.home_txn = HomeTxnW'(CompAckTxnBase + $urandom_range(CFG.CompAckSlots - 1));
+      mem_job_valid = 1;
+      mem_job = made;
+      jobs_made++;
+    end
     rd_ready = $urandom_range(99) < ready_pct;
     dat_ready = $urandom_range(99) < ready_pct;
     rd_data_valid = read_pending;
@@ -117,11 +140,19 @@ module tb_dhn_dat_egress;
   endtask
 
   task automatic observe();
+    check(!(job_ready && mem_job_ready), "both job ports taken in one cycle");
     if (job_valid && job_ready) begin
       sent.push_back(job);
       sent_data.push_back(contents[job.buf_line]);
       reading.push_back(job);
       job_taken = 1;
+    end
+    if (mem_job_valid && mem_job_ready) begin
+      sent.push_back(mem_job);
+      sent_data.push_back(contents[mem_job.buf_line]);
+      reading.push_back(mem_job);
+      mem_job_taken = 1;
+      mem_jobs_taken++;
     end
     read_pending = rd_valid && rd_ready;
     if (read_pending) begin
@@ -195,6 +226,7 @@ module tb_dhn_dat_egress;
     while (jobs_made < Jobs) run(1, 1);
     run(100, 0);
     check(sent.size() == 0 && frees_expected.size() == 0, "jobs left over");
+    check(mem_jobs_taken > 0 && !mem_job_valid, "no handed-off CompData went through");
 
     // No backpressure: two-flit jobs stream at one flit a cycle
     ready_pct   = 100;

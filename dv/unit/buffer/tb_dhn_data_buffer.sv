@@ -1,4 +1,5 @@
-// Data buffer: reservation floor, release, byte-enable writes and bank arbitration
+// Data buffer: reservation floor, the line picked ahead, release, byte-enable
+// writes and bank arbitration
 `timescale 1ns / 1ps
 module tb_dhn_data_buffer;
 
@@ -21,6 +22,9 @@ module tb_dhn_data_buffer;
   logic agent_req = 1'b0;
   logic agent_gnt;
   logic [BufIdxW-1:0] agent_idx;
+  logic ahead_valid;
+  logic [BufIdxW-1:0] ahead_idx;
+  logic ahead_take = 1'b0;
   logic bi_req = 1'b0;
   logic bi_gnt;
   logic [BufIdxW-1:0] bi_idx;
@@ -54,6 +58,9 @@ module tb_dhn_data_buffer;
       .agent_rsv_req_i(agent_req),
       .agent_rsv_gnt_o(agent_gnt),
       .agent_rsv_idx_o(agent_idx),
+      .ahead_valid_o  (ahead_valid),
+      .ahead_idx_o    (ahead_idx),
+      .ahead_take_i   (ahead_take),
       .bi_rsv_req_i   (bi_req),
       .bi_rsv_gnt_o   (bi_gnt),
       .bi_rsv_idx_o   (bi_idx),
@@ -99,6 +106,8 @@ module tb_dhn_data_buffer;
   logic [FlitW-1:0] read_value[NumRd];
   bit read_known[NumRd];
   int unsigned agent_grants = 0;
+  int ahead_model = -1;
+  int unsigned ahead_takes = 0;
   int unsigned floor_denials = 0;
   int unsigned bank_conflicts = 0;
   int unsigned partial_writes = 0;
@@ -118,7 +127,7 @@ module tb_dhn_data_buffer;
     int unsigned start = $urandom_range(Lines - 1);
     for (int unsigned step = 0; step < Lines; step++) begin
       int unsigned line = (start + step) % Lines;
-      if (reserved[line]) return line;
+      if (reserved[line] && int'(line) != ahead_model) return line;
     end
     return -1;
   endfunction
@@ -134,6 +143,12 @@ module tb_dhn_data_buffer;
 
   // Reservation outcome of this cycle against the model, just before the edge
   task automatic observe_reservations();
+    // A new line picked ahead is reserved when it is picked
+    if (ahead_valid && int'(ahead_idx) != ahead_model) begin
+      take(ahead_idx, "line picked ahead");
+      ahead_model = int'(ahead_idx);
+    end
+    if (!ahead_valid) ahead_model = -1;
     check(32'(unreserved) == Lines - reserved_count, $sformatf(
           "unreserved %0d want %0d", unreserved, Lines - reserved_count));
     // Every staged I/O line and the two free-vector picks are free lines
@@ -143,6 +158,11 @@ module tb_dhn_data_buffer;
       if (!agent_gnt) floor_denials++;
     end else begin
       check(!agent_gnt, "agent grant without a request");
+    end
+    if (ahead_take) begin
+      check(ahead_valid, "line picked ahead taken while none is offered");
+      ahead_model = -1;
+      ahead_takes++;
     end
     if (bi_req && Lines - reserved_count > 2) check(bi_gnt, "BI refused with free lines");
     if (!bi_req) check(!bi_gnt, "BI grant without a request");
@@ -248,6 +268,7 @@ module tb_dhn_data_buffer;
         end
       end
       agent_req = $urandom_range(99) < 30;
+      ahead_take = ahead_valid && $urandom_range(99) < 30;
       bi_req = $urandom_range(99) < 10;
       io_req = {$urandom_range(99) < 5, $urandom_range(99) < 5};
       free_valid = '0;
@@ -287,8 +308,9 @@ module tb_dhn_data_buffer;
     observe_data();
     repeat (Lines + 4) step(0);
     agent_req = 0;
-    check(agent_grants == Lines - Floor, $sformatf(
-          "agent took %0d lines, want %0d", agent_grants, Lines - Floor));
+    check(agent_grants + (ahead_model >= 0) == Lines - Floor, $sformatf(
+          "agent took %0d lines and %0d ahead, want %0d", agent_grants, ahead_model >= 0,
+          Lines - Floor));
 
     // BI takes what is left outside the two staged I/O lines
     bi_grants = 0;
@@ -319,12 +341,13 @@ module tb_dhn_data_buffer;
     check(unreserved == 0, "lines left over");
 
     // Release everything, three ports a cycle
-    for (int unsigned round = 0; round < Lines && reserved_list_size() > 0; round++) begin
+    for (int unsigned round = 0; round < Lines && reserved_list_size() > (ahead_model >= 0);
+         round++) begin
       int unsigned port;
       port = 0;
       free_valid = '0;
       foreach (reserved[line]) begin
-        if (reserved[line] && port < NumFree) begin
+        if (reserved[line] && int'(line) != ahead_model && port < NumFree) begin
           free_valid[port] = 1;
           free_idx[port]   = BufIdxW'(line);
           port++;
@@ -337,17 +360,19 @@ module tb_dhn_data_buffer;
       free_valid = '0;
     end
     repeat (4) step(0);
-    check(32'(unreserved) == Lines, $sformatf(
+    check(32'(unreserved) == Lines - 1 && ahead_valid, $sformatf(
           "%0d lines came back, %0d in the model", unreserved, reserved_count));
 
     // Random reservations, releases, writes with byte enables and reads
     repeat (Cycles) step(1);
     agent_req = 0;
+    ahead_take = 0;
     bi_req = 0;
     io_req = 0;
     free_valid = '0;
 
     check(floor_denials > 100, $sformatf("floor reached %0d times", floor_denials));
+    check(ahead_takes > 1000, $sformatf("lines taken ahead %0d", ahead_takes));
     check(bank_conflicts > 100, $sformatf("bank conflicts %0d", bank_conflicts));
     check(partial_writes > 1000, $sformatf("partial writes %0d", partial_writes));
     check(reads_checked > 1000, $sformatf("reads checked %0d", reads_checked));

@@ -1,4 +1,5 @@
-// Memory master against an AXI slave that reorders, interleaves and stalls
+// Memory master against an AXI slave that reorders, interleaves and stalls,
+// with reads handed off at issue or in flight
 `timescale 1ns / 1ps
 module tb_dhn_mem_master;
 
@@ -27,6 +28,14 @@ module tb_dhn_mem_master;
   mem_done_t poc_done;
   logic bi_done_valid;
   mem_done_t bi_done;
+  logic late_valid = 1'b0;
+  mem_job_t late = '0;
+  logic dat_job_valid;
+  dat_job_t dat_job;
+  logic dat_job_ready = 1'b0;
+  logic handoff_err_valid;
+  resp_err_e handoff_err;
+  logic [LineW-1:0] handoff_err_line;
   logic buf_wr_valid;
   logic buf_wr_ready = 1'b0;
   logic [BufIdxW-1:0] buf_wr_idx;
@@ -54,10 +63,18 @@ module tb_dhn_mem_master;
       .bi_job_valid_i     (bi_job_valid),
       .bi_job_i           (bi_job),
       .bi_job_ready_o     (bi_job_ready),
+      .late_valid_i       (late_valid),
+      .late_i             (late),
       .poc_done_valid_o   (poc_done_valid),
       .poc_done_o         (poc_done),
       .bi_done_valid_o    (bi_done_valid),
       .bi_done_o          (bi_done),
+      .dat_job_valid_o    (dat_job_valid),
+      .dat_job_o          (dat_job),
+      .dat_job_ready_i    (dat_job_ready),
+      .handoff_err_valid_o(handoff_err_valid),
+      .handoff_err_o      (handoff_err),
+      .handoff_err_line_o (handoff_err_line),
       .buf_wr_valid_o     (buf_wr_valid),
       .buf_wr_ready_i     (buf_wr_ready),
       .buf_wr_idx_o       (buf_wr_idx),
@@ -146,6 +163,10 @@ module tb_dhn_mem_master;
     resp_err_e expect_err;
     bit bus_seen;
     int unsigned accept_cycle;
+    bit handed;
+    logic [AgentIdW-1:0] tgt;
+    logic [TxnW-1:0] tag;
+    line_state_e state;
   } job_rec_t;
 
   job_rec_t jobs[BiTxnBase+8];
@@ -193,12 +214,18 @@ module tb_dhn_mem_master;
   int unsigned errors_seen = 0;
   int unsigned done_reads = 0;
   int unsigned done_writes = 0;
+  int unsigned handed_at_issue = 0;
+  int unsigned handed_late = 0;
+  int unsigned handed_sent = 0;
+  int unsigned handed_errors = 0;
+  int unsigned handed_lost = 0;
   int unsigned last_r_id = 0;
   bit last_r_first = 0;
   int unsigned last_ar_id = 0;
 
   // Traffic knobs
   int unsigned job_pct = 40;
+  int unsigned handoff_pct = 30;
   int unsigned ready_pct = 75;
   int unsigned max_latency = 40;
 
@@ -273,8 +300,21 @@ module tb_dhn_mem_master;
       jobs[txn].expect_line = memory_line(line_addr(jobs[txn].line));
     end
 
+    // A handed-off read names slot txn, so slots never collide
+    jobs[txn].handed = 0;
+    jobs[txn].tgt = AgentIdW'($urandom());
+    jobs[txn].tag = TxnW'($urandom());
+    jobs[txn].state = line_state_e'($urandom_range(3));
     job = '0;
     job.home_txn = HomeTxnW'(txn);
+    if (!from_bi && !jobs[txn].write && $urandom_range(99) < handoff_pct) begin
+      jobs[txn].handed = 1;
+      job.home_txn = HomeTxnW'(CompAckTxnBase + txn);
+      job.handoff = 1'b1;
+      job.tgt = jobs[txn].tgt;
+      job.txn = jobs[txn].tag;
+      job.state = jobs[txn].state;
+    end
     job.write = jobs[txn].write;
     job.line = jobs[txn].line;
     job.buf_line = BufIdxW'(buf_line);
@@ -317,7 +357,10 @@ module tb_dhn_mem_master;
   function automatic void check_done(mem_done_t done, bit bi_side);
     int unsigned txn = done.home_txn;
     check((txn >= BiTxnBase) == bi_side, $sformatf("done txn %0d on the wrong side", txn));
+    check(txn < BiTxnBase + 8, $sformatf("done names home_txn %0d", txn));
+    if (txn >= BiTxnBase + 8) return;
     check(jobs[txn].active && jobs[txn].accepted, $sformatf("done for idle txn %0d", txn));
+    check(!jobs[txn].handed, $sformatf("done for handed-off read txn %0d", txn));
     if (!jobs[txn].active) return;
     check(jobs[txn].bus_seen, $sformatf("done before the bus for txn %0d", txn));
     check(done.write == jobs[txn].write, $sformatf("done write flag txn %0d", txn));
@@ -356,6 +399,31 @@ module tb_dhn_mem_master;
         bi_job = job;
       end
     end
+
+    // Hand-off of a read in flight, never of one whose completion is out now
+    late_valid = 0;
+    if (allow_jobs && $urandom_range(99) < 10) begin
+      int candidates[$];
+      for (int unsigned txn = 0; txn < BiTxnBase; txn++) begin
+        if (jobs[txn].active && jobs[txn].accepted && !jobs[txn].write && !jobs[txn].handed
+            && !(poc_done_valid && int'(poc_done.home_txn) == txn)) begin
+          candidates.push_back(txn);
+        end
+      end
+      if (candidates.size() > 0) begin
+        int unsigned txn = candidates[$urandom_range(candidates.size() - 1)];
+        late = '0;
+        late.home_txn = HomeTxnW'(CompAckTxnBase + txn);
+        late.line = jobs[txn].line;
+        late.buf_line = BufIdxW'(jobs[txn].buf_line);
+        late.handoff = 1'b1;
+        late.tgt = jobs[txn].tgt;
+        late.txn = jobs[txn].tag;
+        late.state = jobs[txn].state;
+        late_valid = 1;
+      end
+    end
+    dat_job_ready = $urandom_range(99) < ready_pct;
 
     // Buffer ports
     buf_wr_ready = $urandom_range(99) < ready_pct;
@@ -400,9 +468,10 @@ module tb_dhn_mem_master;
     int txn;
 
     if (poc_job_valid && poc_job_ready) begin
-      jobs[poc_job.home_txn].accepted = 1;
-      jobs[poc_job.home_txn].accept_cycle = cycle;
-      if (poc_job.write) write_order.push_back(poc_job.home_txn);
+      int unsigned txn = poc_job.handoff ? poc_job.home_txn - CompAckTxnBase : poc_job.home_txn;
+      jobs[txn].accepted = 1;
+      jobs[txn].accept_cycle = cycle;
+      if (poc_job.write) write_order.push_back(txn);
       poc_job_taken = 1;
     end
     if (bi_job_valid && bi_job_ready) begin
@@ -416,6 +485,42 @@ module tb_dhn_mem_master;
     // Completions (registered, so they never see this cycle's bus)
     if (poc_done_valid) check_done(poc_done, 0);
     if (bi_done_valid) check_done(bi_done, 1);
+    if (late_valid) begin
+      jobs[late.home_txn - CompAckTxnBase].handed = 1;
+      handed_late++;
+    end
+    if (poc_job_valid && poc_job_ready && poc_job.handoff) handed_at_issue++;
+
+    // CompData of handed-off reads, from the line the read filled
+    if (handoff_err_valid) begin
+      bit known = 0;
+      foreach (jobs[txn]) begin
+        if (jobs[txn].active && jobs[txn].handed && jobs[txn].line == handoff_err_line
+            && jobs[txn].expect_err == handoff_err) known = 1;
+      end
+      check(known && handoff_err inside {RespSlvErr, RespDecErr}, $sformatf(
+            "error %0d logged for line %h", handoff_err, handoff_err_line));
+      handed_errors++;
+    end
+    if (dat_job_valid && dat_job_ready) begin
+      int txn = int'(dat_job.home_txn) - int'(CompAckTxnBase);
+      check(txn >= 0 && txn < BiTxnBase, $sformatf("CompData names home_txn %0d", dat_job.home_txn));
+      if (txn >= 0 && txn < BiTxnBase) begin
+        check(jobs[txn].active && jobs[txn].handed && jobs[txn].bus_seen
+                && find_job(jobs[txn].buf_line, 0, 1) == txn,
+              $sformatf("CompData for txn %0d that is not a handed-off read", txn));
+        check(dat_job.tgt == jobs[txn].tgt && dat_job.txn == jobs[txn].tag
+                && dat_job.state == jobs[txn].state && dat_job.op == DatCompData
+                && int'(dat_job.buf_line) == jobs[txn].buf_line && dat_job.free_after
+                && !dat_job.single_flit && dat_job.err == jobs[txn].expect_err,
+              $sformatf("CompData fields for txn %0d", txn));
+        check(buffer_line[jobs[txn].buf_line] == jobs[txn].expect_line, $sformatf(
+              "CompData for txn %0d before its line is in", txn));
+        if (jobs[txn].active) finish_job(txn);
+        handed_sent++;
+        done_reads++;
+      end
+    end
 
     // Buffer ports
     read_pending = buf_rd_valid && buf_rd_ready;
@@ -587,10 +692,13 @@ module tb_dhn_mem_master;
     rst_n = 1'b0;
     poc_job_valid = 0;
     bi_job_valid = 0;
+    late_valid = 0;
     mem_rsp = '0;
+    foreach (jobs[txn]) if (jobs[txn].active && jobs[txn].handed) handed_lost++;
     reset_models();
     #1;
-    check(!mem_req.r_ready && !mem_req.b_ready && !poc_done_valid && !bi_done_valid,
+    check(!mem_req.r_ready && !mem_req.b_ready && !poc_done_valid && !bi_done_valid
+            && !dat_job_valid && !handoff_err_valid,
           "outputs in reset");
     @(negedge clk);
     rst_n = 1'b1;
@@ -609,8 +717,14 @@ module tb_dhn_mem_master;
     check(errors_seen > 100, $sformatf("error responses %0d", errors_seen));
     check(done_reads > 1000 && done_writes > 500, $sformatf(
           "completions %0d reads %0d writes", done_reads, done_writes));
+    check(handed_at_issue > 100 && handed_late > 100 && handed_errors > 10
+            && handed_sent == handed_at_issue + handed_late - handed_lost, $sformatf(
+          "hand-offs %0d at issue, %0d in flight, %0d CompData, %0d errors", handed_at_issue,
+          handed_late, handed_sent, handed_errors));
     $display("reads %0d writes %0d interleaved %0d max outstanding %0d/%0d", done_reads,
              done_writes, interleaved, max_reads_at_bus, max_writes_at_bus);
+    $display("hand-offs %0d at issue and %0d in flight, %0d CompData sent", handed_at_issue,
+             handed_late, handed_sent);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -159,6 +159,9 @@ module tb_dhn_poc #(
   logic buf_rsv_req;
   logic buf_rsv_gnt;
   logic [BufIdxW-1:0] buf_rsv_idx;
+  logic buf_ahead_valid;
+  logic [BufIdxW-1:0] buf_ahead_idx;
+  logic buf_ahead_take;
   logic buf_free_valid;
   logic [BufIdxW-1:0] buf_free_idx;
   logic op_valid;
@@ -179,6 +182,8 @@ module tb_dhn_poc #(
   logic mem_job_valid;
   mem_job_t mem_job;
   logic mem_job_ready;
+  logic late_handoff_valid;
+  mem_job_t late_handoff;
   logic mem_done_valid;
   mem_done_t mem_done;
   logic dat_job_valid;
@@ -252,6 +257,9 @@ module tb_dhn_poc #(
       .buf_rsv_req_o     (buf_rsv_req),
       .buf_rsv_gnt_i     (buf_rsv_gnt),
       .buf_rsv_idx_i     (buf_rsv_idx),
+      .buf_ahead_valid_i (buf_ahead_valid),
+      .buf_ahead_idx_i   (buf_ahead_idx),
+      .buf_ahead_take_o  (buf_ahead_take),
       .buf_free_valid_o  (buf_free_valid),
       .buf_free_idx_o    (buf_free_idx),
       .op_valid_o        (op_valid),
@@ -272,6 +280,8 @@ module tb_dhn_poc #(
       .mem_job_valid_o   (mem_job_valid),
       .mem_job_o         (mem_job),
       .mem_job_ready_i   (mem_job_ready),
+      .late_handoff_valid_o(late_handoff_valid),
+      .late_handoff_o    (late_handoff),
       .mem_done_valid_i  (mem_done_valid),
       .mem_done_i        (mem_done),
       .dat_job_valid_o   (dat_job_valid),
@@ -399,6 +409,9 @@ module tb_dhn_poc #(
   int unsigned n_fwd_fallback = 0;
   int unsigned n_early_read = 0;
   int unsigned n_bypass = 0;
+  int unsigned n_ahead = 0;
+  int unsigned n_handoff = 0;
+  int unsigned n_late_handoff = 0;
   int unsigned n_chain_sleep = 0;
   int unsigned n_bi_new = 0;
   int unsigned n_slot_grant = 0;
@@ -1325,6 +1338,19 @@ module tb_dhn_poc #(
       buf_filled[line_idx] = 1'b0;
       if (t >= 0) txn_buf[t] = line_idx;
     end
+    if (buf_ahead_take) begin
+      int line_idx = int'(buf_ahead_idx);
+      int t = entry_txn[int'(result.poc_idx)];
+      check(buf_ahead_valid && result_valid && result.outcome == OutProceed,
+            "line picked ahead taken outside an F5 result");
+      check(buf_owner[line_idx] == -1, "line picked ahead is in use");
+      check(t >= 0 && !txn_buf.exists(t), $sformatf("txn %0d took a second buffer line", t));
+      check(t >= 0 && !txns[t].forward, $sformatf("forwarded txn %0d took a buffer line", t));
+      buf_owner[line_idx]  = t;
+      buf_filled[line_idx] = 1'b0;
+      if (t >= 0) txn_buf[t] = line_idx;
+      n_ahead++;
+    end
     if (buf_free_valid) begin
       int line_idx = int'(buf_free_idx);
       check(buf_owner[line_idx] >= 0, "release of a free line");
@@ -1338,9 +1364,10 @@ module tb_dhn_poc #(
     if (alloc_valid && alloc_ready && !u_poc.alloc_awake) n_chain_sleep++;
     if (bi_new_valid) n_bi_new++;
     if (mem_job_valid && mem_job_ready && !mem_job.write) begin
-      int t = entry_txn[int'(mem_job.home_txn)];
+      int e = mem_job.handoff ? int'(u_poc.mem_slot_entry) : int'(mem_job.home_txn);
+      int t = entry_txn[e];
       if (t >= 0 && !txns[t].decided) n_early_read++;
-      if (result_valid && result.poc_idx == PocIdxW'(mem_job.home_txn)) n_bypass++;
+      if (result_valid && int'(result.poc_idx) == e) n_bypass++;
     end
     if (snoop_done_valid && snoop_done.home_txn < HomeTxnW'(N)) begin
       int t = entry_txn[int'(snoop_done.home_txn)];
@@ -1376,9 +1403,10 @@ module tb_dhn_poc #(
       end
     end
 
-    // Memory jobs
+    // Memory jobs. A handed-off read names its CompAck slot and carries its
+    // CompData, which the data path sends once the line is in.
     if (mem_job_valid && mem_job_ready) begin
-      int e = int'(mem_job.home_txn);
+      int e = mem_job.handoff ? int'(u_poc.mem_slot_entry) : int'(mem_job.home_txn);
       int t = entry_txn[e];
       int line_idx = int'(mem_job.buf_line);
       event_t ev;
@@ -1400,6 +1428,28 @@ module tb_dhn_poc #(
               "memory read for a request that takes no data");
         buf_filled[line_idx] = 1'b0;
         ev.line = txns[t].line;
+        if (mem_job.handoff) begin
+          line_state_e want = txns[t].grant_state;
+          check(txns[t].decided && txns[t].home_data && txns[t].ack_exp && !txns[t].grant_sent
+                  && (!txns[t].snoop_exp || txns[t].snoop_done)
+                  && !(txns[t].forward && txns[t].fwded),
+                $sformatf("txn %0d handed off before its plan allows (%b%b%b%b%b%b%b)", t,
+                          txns[t].decided, txns[t].home_data, txns[t].ack_exp,
+                          txns[t].grant_sent, txns[t].snoop_exp, txns[t].snoop_done,
+                          txns[t].forward));
+          if (txns[t].dirty && want == StUC) want = StUD;
+          check(int'(mem_job.tgt) == txns[t].agent && int'(mem_job.txn) == txns[t].tag
+                  && mem_job.state == want,
+                $sformatf("txn %0d handed-off CompData fields", t));
+          grant_home_txn(t, int'(mem_job.home_txn), txns[t].ack_exp, "handed-off CompData");
+          txns[t].grant_sent = 1'b1;
+          buf_owner[line_idx] = -1;
+          txn_buf.delete(t);
+          ev.kind = EvAgentData;
+          ev.agent = txns[t].agent;
+          ev.state = want;
+          n_handoff++;
+        end
       end else if (t >= 0 && is_atomic(txns[t].op)) begin
         check(txns[t].alu_done && buf_filled[line_idx] && buf_content[line_idx] == txns[t].line,
               $sformatf("txn %0d wrote memory before its ALU job was done", t));
@@ -1409,8 +1459,65 @@ module tb_dhn_poc #(
               "memory write before the writeback data");
         txns[t].mem_writes++;
       end
-      ev.agent = line_idx;
+      if (!mem_job.handoff) ev.agent = line_idx;
       push_event(ev);
+    end
+
+    // Hand-off of a read in flight. Its completion, pending or queued, now
+    // brings the CompData instead of a memory completion.
+    if (late_handoff_valid) begin
+      int t = entry_txn[int'(u_poc.late_idx)];
+      int line_idx = int'(late_handoff.buf_line);
+      line_state_e want;
+      check(t >= 0 && txns[t].decided && txns[t].home_data && txns[t].ack_exp
+              && !txns[t].grant_sent && txns[t].mem_reads == 1
+              && !(txns[t].forward && txns[t].fwded)
+              && (!txns[t].snoop_exp || txns[t].snoop_done) && !(mem_job_valid && mem_job_ready),
+            $sformatf("txn %0d handed off in flight before its plan allows (%b%b%b%b%b%b%b)", t,
+                      txns[t].decided, txns[t].home_data, txns[t].ack_exp, txns[t].grant_sent,
+                      txns[t].mem_reads, txns[t].snoop_exp, txns[t].snoop_done));
+      if (t >= 0) begin
+        mem_done_t kept[$];
+        want = txns[t].grant_state;
+        if (txns[t].dirty && want == StUC) want = StUD;
+        check(int'(late_handoff.tgt) == txns[t].agent && int'(late_handoff.txn) == txns[t].tag
+                && late_handoff.state == want && late_handoff.line == txns[t].line
+                && buf_owner[line_idx] == t,
+              $sformatf("txn %0d hand-off in flight fields", t));
+        grant_home_txn(t, int'(late_handoff.home_txn), txns[t].ack_exp, "handed-off CompData");
+        txns[t].grant_sent = 1'b1;
+        buf_owner[line_idx] = -1;
+        txn_buf.delete(t);
+        foreach (mem_done_q[i]) begin
+          if (mem_done_q[i].write || int'(mem_done_q[i].home_txn) != txns[t].entry) begin
+            kept.push_back(mem_done_q[i]);
+          end
+        end
+        mem_done_q = kept;
+        foreach (events[i]) begin
+          if (events[i].kind == EvMemDone && events[i].txn == t && !events[i].mem.write) begin
+            events[i].kind = EvAgentData;
+            events[i].agent = txns[t].agent;
+            events[i].state = want;
+          end
+        end
+        begin
+          bit queued = 1'b0;
+          foreach (events[i]) queued |= events[i].kind == EvAgentData && events[i].txn == t;
+          if (!queued) begin
+            event_t ev;
+            ev = new_event();
+            ev.due = cycle + 1;
+            ev.kind = EvAgentData;
+            ev.txn = t;
+            ev.agent = txns[t].agent;
+            ev.state = want;
+            push_event(ev);
+          end
+        end
+        n_handoff++;
+        n_late_handoff++;
+      end
     end
 
     // ALU jobs
@@ -1780,6 +1887,18 @@ module tb_dhn_poc #(
       end
       buf_room <= (free - buf_other) > int'(CFG.AgentBufFloor);
       buf_rsv_idx <= BufIdxW'(lowest < 0 ? 0 : lowest);
+
+      // The line picked ahead is the highest free one, offered while two
+      // lines stay above the floor so that it never meets the agent port
+      begin
+        int highest = -1;
+        for (int i = BufN - 1; i >= 0 && highest < 0; i--) begin
+          if (buf_owner[i] == -1) highest = i;
+        end
+        buf_ahead_valid <= (free - buf_other) > int'(CFG.AgentBufFloor) + 1 && highest != lowest
+            && $urandom_range(99) < 90;
+        buf_ahead_idx <= BufIdxW'(highest < 0 ? 0 : highest);
+      end
     end
 
     // Ingress grants turn into resends
@@ -2207,6 +2326,8 @@ module tb_dhn_poc #(
     bi_new_valid = 0;
     bi_done_valid = 0;
     buf_room = 0;
+    buf_ahead_valid = 0;
+    buf_ahead_idx = '0;
     snoop_done_valid = 0;
     mem_done_valid = 0;
     compack_valid = 0;
@@ -2257,6 +2378,7 @@ module tb_dhn_poc #(
     int count_before = next_txn;
     for (int k = 0; k < 4; k++) n_outcome[k] = 0;
     {n_retry, n_grant, n_fwd_fallback, n_early_read, n_bypass, n_chain_sleep, n_bi_new} = '0;
+    {n_ahead, n_handoff, n_late_handoff} = '0;
     {n_slot_grant, n_entry_grant, n_slot_handoff, n_queue_wait} = '0;
     cover_pct = 20;
     replay_pct = 3;
@@ -2284,6 +2406,9 @@ module tb_dhn_poc #(
     $display("  %0d grants with a CompAck slot, %0d with the entry, %0d entries retired into a slot",
              n_slot_grant, n_entry_grant, n_slot_handoff);
     $display("  %0d requests queued behind others", n_queue_wait);
+    $display("  %0d lines taken at F5 from the line picked ahead, %0d reads handed off (%0d in flight)",
+             n_ahead, n_handoff, n_late_handoff);
+    check(n_ahead > 0 && n_handoff > 0, "random traffic took no line at F5 or handed off no read");
     check(n_slot_handoff > 0 && n_queue_wait > 0 && (Full || n_entry_grant > 0),
           "random traffic did not use the CompAck table, fill it and queue requests");
   endtask
@@ -2383,6 +2508,8 @@ module tb_dhn_poc #(
     bi_done_valid = 0;
     bi_done_idx = '0;
     buf_room = 0;
+    buf_ahead_valid = 0;
+    buf_ahead_idx = '0;
     buf_rsv_idx = '0;
     snoop_job_ready = 0;
     snoop_done_valid = 0;

@@ -27,7 +27,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 - 64 counting region registers in front of the filter, with the covering, free and widening choice, one increment and two decrements a cycle, and region-miss reads that go to memory from the cycle after allocation (the region result is registered).
 - The F0 to F6 snoop-filter pipeline over four banks (`dhn_sf_pipe`, `dhn_sf_lookup`, `dhn_sf_resolve`), with a set index hashed from the tag once at POC allocation and carried with the operation, the narrow way-valid array and its 6-bit partial tag folded from all 27 tag bits, reads of only the partially matching wide ways, per-way copies of the write data, the set interlock, per-bank write queues, SECDED on both arrays with write-back of corrected words, the narrow rebuild after an uncorrectable error, and the all-present broadcast with an exact rewrite after a wide uncorrectable error.
 - Victim choice by fewest sharers and the 8-entry back-invalidation tracker on its own gated clock, with BI entries at the head of their line's chain and the BI line compare in F4.
-- The 64-entry POC with the hazard CAM, per-line sleep chains, buffer reservation by awake entries only, and completion on the memory B response. A 32-slot CompAck table keeps a line's hazard after its entry is freed, so an entry waits for its CompAck only when the table is full or the owner forwarded the data.
+- The 64-entry POC with the hazard CAM, per-line sleep chains, buffer reservation by awake entries only, and completion on the memory B response. A 64-slot CompAck table keeps a line's hazard after its entry is freed, so an entry waits for its CompAck only when the table is full or the owner forwarded the data. A read served from memory hands its line to the table as soon as its memory read has issued, and the memory master sends its CompData from the data buffer.
 - The 64-line data buffer, the DAT egress, the DAT-in router and the 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
 - Power and maintenance over APB: the whole register map, the init, flush, drain and way-init walks run one at a time in the order asked for, with entries of active requests revisited every REVISIT_WAIT cycles, a drained way powered off only once empty, way re-enable after power-good, automatic way shutdown between LOW_WM and HIGH_WM with hysteresis, held off while allocations take victims, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker with gated-cycle counters, the ECC error log with interrupt, error injection, and 45 event counters. `sw/dhn_regs.h` is the register header.
 
