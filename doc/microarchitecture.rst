@@ -559,39 +559,41 @@ from memory read to CompAck, which is about 56 slots.
 Slot *s* is named by ``home_txn`` = 72 + *s* (``CompAckTxnBase``), so
 ``home_txn`` is 8 bits (``HomeTxnW``) and runs to 135. A slot is taken when
 the number that the CompAck will carry is fixed, and it keeps that number
-until the CompAck. Three paths hold one spare slot each.
+until the CompAck. Three paths can take one.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Path
-     - Takes its spare
-   * - Memory job
-     - When a read leaves for memory whose entry has made its F5 decision,
-       has no snoop outstanding and owes a CompData from memory. The job
-       then carries ``home_txn`` = 72 + *s* with the requester, the
-       transaction and the granted state. This covers the F5 bypass and a
-       read that waited for its line or for the snoops of its own pass.
-   * - Memory job, in flight
-     - When a read already in flight (a region miss, or a read that left
-       with no spare) has made its decision. A separate scheduler sends the
-       same fields to the memory master, in a cycle in which no memory job
-       is presented and no completion of that read reaches the POC.
+     - Takes a slot
    * - DAT
      - When a CompData with snoop data, or with memory data the entry
        received itself, leaves.
    * - RSP
      - When a Comp that grants UC or UD leaves.
+   * - Memory
+     - When a read leaves for memory whose entry has made its F5 decision,
+       has no snoop outstanding and owes a CompData from memory. The job
+       then carries ``home_txn`` = 72 + *s* with the requester, the
+       transaction and the granted state. This covers the F5 bypass and a
+       read that waited for its line or for the snoops of its pass. In a
+       cycle with no memory job, a read already in flight (a region miss, or
+       a read that left without a slot) that has made its decision sends the
+       same fields to the memory master instead, unless its completion
+       reaches the POC in that cycle.
 
-A spare that is taken is refilled from the free slots in the next cycle. A
-spare changes only while its path presents no job or the job is being taken,
-so a waiting job keeps its ``home_txn``. With no free slot left, an idle
-memory spare moves to an empty DAT or RSP spare, so every slot can still be
-named by a CompData or Comp. When a path has no spare, the read stays in its
-entry, and its grant names the entry, which then waits for its own CompAck.
-A forwarded read always keeps its entry, because the forwarding snoop
-carries the entry's number and the owner puts it in the CompData.
+The table keeps two spare slots, refilled from the free slots in the cycle
+after they are taken. A path that presents a job needing a slot claims a
+spare, DAT first, then RSP, then memory, so a memory job never leaves a
+grant without a slot. A job that waits keeps the claim of its first cycle,
+with or without a slot, so its ``home_txn`` never changes. When no spare is
+left, the read stays in its entry, and its grant names the entry, which then
+waits for its own CompAck. For example, with four slots and agent 1 holding
+back its CompAcks, four reads of fresh lines take all four slots, and the
+fifth read's CompData names its entry. A forwarded read
+always keeps its entry, because the forwarding snoop carries the entry's
+number and the owner puts it in the CompData.
 
 After its slot is taken the entry has nothing left but the CompAck, and it
 retires through the normal retirement scheduler. Instead of waking the next

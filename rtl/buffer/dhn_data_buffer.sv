@@ -187,8 +187,7 @@ module dhn_data_buffer #(
     end
 
     taken_count = CountW'(bi_gnt) + CountW'(agent_low) + CountW'(refill);
-    granted_count = CountW'(bi_gnt) + CountW'(agent_low) + CountW'(io_gnt[0])
-        + CountW'(io_gnt[1]);
+    granted_count = CountW'(bi_gnt) + CountW'(agent_low) + CountW'(io_gnt[0]) + CountW'(io_gnt[1]);
 
     free_d = (free_q & ~taken) | released;
     vector_count_d = vector_count_q + released_count - taken_count;

@@ -5,8 +5,8 @@
 // in any order and interleaved, we track the beat and the worst response per
 // id. Read beats go straight into the buffer, write beats are read out of it,
 // and a completion goes back to the side that owns the home transaction. A
-// handed-off read has no owner left: when its last beat is in we queue its
-// CompData for the DAT egress ourselves, per id, so R never waits for DAT.
+// handed-off read has no owner left, so when its last beat is in we queue its
+// CompData for the DAT egress ourselves, per id, and R never waits for DAT.
 module dhn_mem_master #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::mem_job_t,
@@ -37,12 +37,12 @@ module dhn_mem_master #(
     output done_t bi_done_o,
 
     // CompData of handed-off reads, and their memory errors for the log
-    output logic                     dat_job_valid_o,
-    output dat_job_t                 dat_job_o,
-    input  logic                     dat_job_ready_i,
-    output logic                     handoff_err_valid_o,
-    output dhn_pkg::resp_err_e       handoff_err_o,
-    output logic [dhn_pkg::LineW-1:0] handoff_err_line_o,
+    output logic                                    dat_job_valid_o,
+    output dat_job_t                                dat_job_o,
+    input  logic                                    dat_job_ready_i,
+    output logic                                    handoff_err_valid_o,
+    output dhn_pkg::resp_err_e                      handoff_err_o,
+    output logic               [dhn_pkg::LineW-1:0] handoff_err_line_o,
 
     // Data buffer write port (read data)
     output logic             buf_wr_valid_o,
@@ -634,10 +634,10 @@ module dhn_mem_master #(
       .count_o     (w_count)
   );
 
-  // Unused queue fills
+  // Unused queue fills, and hand-off fields that the read's id already has
   logic unused_fills;
 
-  assign unused_fills = ^{r_fill, b_fill, write_fill};
+  assign unused_fills = ^{r_fill, b_fill, write_fill, late_i.write, late_i.line, late_i.strb};
 
   // Bus outputs
   always_comb begin

@@ -439,9 +439,10 @@ module dhn_poc #(
   logic result_read;
   logic result_forward;
 
-  assign result_read = result_proceed && (is_atomic(entry_op[result_idx])
-      || entry_op[result_idx] inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})
-      && result_i.grant inside {GrantCompData, GrantAtomic};
+  assign result_read = result_proceed && (is_atomic(
+      entry_op[result_idx]
+  ) || entry_op[result_idx] inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) &&
+      result_i.grant inside {GrantCompData, GrantAtomic};
   assign result_forward = result_i.snoop_valid
       && result_i.snoop_op inside {SnpSharedFwd, SnpUniqueFwd};
   assign ahead_take = result_read && !result_forward && !buf_valid[result_idx]
@@ -450,6 +451,10 @@ module dhn_poc #(
   assign buf_ahead_take_o = ahead_take;
 
   // Spare CompAck slots of the grant and memory jobs
+  logic dat_slot_want;
+  logic rsp_slot_want;
+  logic mem_slot_want;
+  logic late_want;
   logic dat_slot_valid;
   logic [SlotW-1:0] dat_slot;
   logic dat_slot_waiting;
@@ -485,7 +490,9 @@ module dhn_poc #(
   // A read decided at F5 without snoops can leave with its CompData, so its
   // entry frees as soon as the memory job is taken
   assign bypass_handoff = result_proceed && !result_i.snoop_valid
-      && result_i.grant == GrantCompData && allocates(entry_op[result_idx]);
+      && result_i.grant == GrantCompData && allocates(
+      entry_op[result_idx]
+  );
   assign result_bypass = result_proceed && !result_i.snoop_valid && (result_i.grant == GrantAtomic
       || (result_i.grant inside {GrantCompData, GrantIo} && !result_i.mem_write));
 
@@ -495,61 +502,63 @@ module dhn_poc #(
       .snoop_job_t(snoop_job_t),
       .mem_job_t  (mem_job_t)
   ) u_out (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .entry_line_i     (entry_line),
-      .entry_src_i      (entry_src),
-      .entry_txn_i      (entry_txn),
-      .snoop_op_i       (snoop_op),
-      .holders_i        (holders),
-      .buf_valid_i      (buf_valid),
-      .buf_idx_i        (buf_idx),
-      .rsp_op_i         (rsp_op),
-      .grant_state_i    (grant_state),
-      .err_i            (err),
-      .wants_mem_i      (wants_mem),
-      .mem_write_i      (mem_write),
-      .bypass_ok_i      (bypass_ok),
-      .bypass_valid_i   (result_bypass),
-      .bypass_idx_i     (result_idx),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .entry_line_i       (entry_line),
+      .entry_src_i        (entry_src),
+      .entry_txn_i        (entry_txn),
+      .snoop_op_i         (snoop_op),
+      .holders_i          (holders),
+      .buf_valid_i        (buf_valid),
+      .buf_idx_i          (buf_idx),
+      .rsp_op_i           (rsp_op),
+      .grant_state_i      (grant_state),
+      .err_i              (err),
+      .wants_mem_i        (wants_mem),
+      .mem_write_i        (mem_write),
+      .bypass_ok_i        (bypass_ok),
+      .bypass_valid_i     (result_bypass),
+      .bypass_idx_i       (result_idx),
       .bypass_line_valid_i(ahead_take),
-      .bypass_line_i    (buf_ahead_idx_i),
-      .bypass_handoff_i (bypass_handoff),
-      .bypass_state_i   (result_i.grant_state),
-      .handoff_ok_i     (handoff_ok),
-      .mem_slot_valid_i (mem_slot_valid),
-      .mem_slot_i       (mem_slot),
-      .mem_slot_waiting_o(mem_slot_waiting),
-      .mem_slot_bind_o  (mem_slot_bind),
-      .mem_slot_entry_o (mem_slot_entry),
-      .fast_valid_i     (region_late_fast_q && !region_late_hit_q),
-      .fast_idx_i       (region_late_idx_q),
-      .mem_strb_i       (io_mem_strb),
-      .mem_idx_o        (mem_out_idx),
-      .mem_take_o       (mem_take),
-      .mem_job_valid_o  (mem_job_valid_o),
-      .mem_job_o        (mem_job_o),
-      .mem_job_ready_i  (mem_job_ready_i),
-      .wants_buf_free_i (wants_buf_free),
-      .buf_free_apply_o (buf_free_apply),
-      .buf_free_valid_o (buf_free_valid_o),
-      .buf_free_idx_o   (buf_free_idx_o),
-      .wants_snoop_i    (wants_snoop),
-      .snoop_take_o     (snoop_take),
-      .snoop_job_valid_o(snoop_job_valid_o),
-      .snoop_job_o      (snoop_job_o),
-      .snoop_job_ready_i(snoop_job_ready_i),
-      .wants_rsp_i      (wants_rsp),
-      .rsp_take_o       (rsp_take),
-      .rsp_valid_o      (rsp_valid_o),
-      .rsp_flit_o       (rsp_flit_o),
-      .rsp_ready_i      (rsp_ready_i),
-      .ack_pending_i    (ack_pending),
-      .slot_valid_i     (rsp_slot_valid),
-      .slot_i           (rsp_slot),
-      .slot_waiting_o   (rsp_slot_waiting),
-      .slot_bind_o      (rsp_slot_bind),
-      .slot_bind_entry_o(rsp_slot_entry)
+      .bypass_line_i      (buf_ahead_idx_i),
+      .bypass_handoff_i   (bypass_handoff),
+      .bypass_state_i     (result_i.grant_state),
+      .handoff_ok_i       (handoff_ok),
+      .mem_slot_want_o    (mem_slot_want),
+      .mem_slot_valid_i   (mem_slot_valid),
+      .mem_slot_i         (mem_slot),
+      .mem_slot_waiting_o (mem_slot_waiting),
+      .mem_slot_bind_o    (mem_slot_bind),
+      .mem_slot_entry_o   (mem_slot_entry),
+      .fast_valid_i       (region_late_fast_q && !region_late_hit_q),
+      .fast_idx_i         (region_late_idx_q),
+      .mem_strb_i         (io_mem_strb),
+      .mem_idx_o          (mem_out_idx),
+      .mem_take_o         (mem_take),
+      .mem_job_valid_o    (mem_job_valid_o),
+      .mem_job_o          (mem_job_o),
+      .mem_job_ready_i    (mem_job_ready_i),
+      .wants_buf_free_i   (wants_buf_free),
+      .buf_free_apply_o   (buf_free_apply),
+      .buf_free_valid_o   (buf_free_valid_o),
+      .buf_free_idx_o     (buf_free_idx_o),
+      .wants_snoop_i      (wants_snoop),
+      .snoop_take_o       (snoop_take),
+      .snoop_job_valid_o  (snoop_job_valid_o),
+      .snoop_job_o        (snoop_job_o),
+      .snoop_job_ready_i  (snoop_job_ready_i),
+      .wants_rsp_i        (wants_rsp),
+      .rsp_take_o         (rsp_take),
+      .rsp_valid_o        (rsp_valid_o),
+      .rsp_flit_o         (rsp_flit_o),
+      .rsp_ready_i        (rsp_ready_i),
+      .ack_pending_i      (ack_pending),
+      .slot_want_o        (rsp_slot_want),
+      .slot_valid_i       (rsp_slot_valid),
+      .slot_i             (rsp_slot),
+      .slot_waiting_o     (rsp_slot_waiting),
+      .slot_bind_o        (rsp_slot_bind),
+      .slot_bind_entry_o  (rsp_slot_entry)
   );
 
   // Hand-off of a read whose memory read is already in flight. It uses the
@@ -570,8 +579,8 @@ module dhn_poc #(
       .onehot_o    (late_onehot)
   );
 
-  assign late_fire = late_valid && late_handoff_ok[late_idx] && mem_slot_valid
-      && !mem_job_valid_o;
+  assign late_want = late_valid && late_handoff_ok[late_idx] && !mem_job_valid_o;
+  assign late_fire = late_want && mem_slot_valid;
   assign mem_bind = mem_slot_bind || late_fire;
   assign mem_bind_entry = mem_slot_bind ? mem_slot_entry : late_idx;
   assign late_handoff_valid_o = late_fire;
@@ -603,6 +612,7 @@ module dhn_poc #(
       .grant_state_i  (grant_state),
       .err_i          (err),
       .ack_pending_i  (ack_pending),
+      .want_o         (dat_slot_want),
       .slot_valid_i   (dat_slot_valid),
       .slot_i         (dat_slot),
       .waiting_o      (dat_slot_waiting),
@@ -639,16 +649,19 @@ module dhn_poc #(
   ) u_compack (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .dat_want_i          (dat_slot_want),
       .dat_spare_valid_o   (dat_slot_valid),
       .dat_spare_o         (dat_slot),
       .dat_waiting_i       (dat_slot_waiting),
       .dat_bind_i          (dat_slot_bind),
       .dat_bind_entry_i    (dat_slot_entry),
+      .rsp_want_i          (rsp_slot_want),
       .rsp_spare_valid_o   (rsp_slot_valid),
       .rsp_spare_o         (rsp_slot),
       .rsp_waiting_i       (rsp_slot_waiting),
       .rsp_bind_i          (rsp_slot_bind),
       .rsp_bind_entry_i    (rsp_slot_entry),
+      .mem_want_i          (mem_slot_want || late_want),
       .mem_spare_valid_o   (mem_slot_valid),
       .mem_spare_o         (mem_slot),
       .mem_waiting_i       (mem_slot_waiting),

@@ -1,11 +1,12 @@
 // CompAck table: slots that keep a line's hazard after its POC entry is freed.
 //
-// The DAT, RSP and memory-read jobs each hold a spare slot. A job whose grant
-// needs a CompAck takes it when the job leaves, and home_txn is then
-// CompAckTxnBase + slot. Once the entry has nothing left but the CompAck it
-// retires into its slot, which then holds the line, its recorded way and the
-// entry's place in the line's chain. The CompAck frees the slot and wakes the
-// next entry of the chain, or goes on to the entry if it has not retired yet.
+// Two spare slots are shared by the DAT, RSP and memory-read jobs. A job whose
+// grant needs a CompAck claims a spare while it is presented and binds it as
+// it leaves, and home_txn is then CompAckTxnBase + slot. Once the entry has
+// nothing left but the CompAck it retires into its slot, which then holds the
+// line, its recorded way and the entry's place in the line's chain. The
+// CompAck frees the slot and wakes the next entry of the chain, or goes on to
+// the entry if it has not retired yet.
 module dhn_poc_compack #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned Slots = CFG.CompAckSlots,
@@ -20,18 +21,21 @@ module dhn_poc_compack #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Spare slots of the two grant jobs. A spare changes only while its job
-    // is not waiting, so a presented job keeps its home_txn.
+    // Spare claims of the grant and memory jobs. A job that waits keeps the
+    // claim of its first cycle, so a presented job keeps its home_txn.
+    input  logic             dat_want_i,
     output logic             dat_spare_valid_o,
     output logic [SlotW-1:0] dat_spare_o,
     input  logic             dat_waiting_i,
     input  logic             dat_bind_i,
     input  logic [ IdxW-1:0] dat_bind_entry_i,
+    input  logic             rsp_want_i,
     output logic             rsp_spare_valid_o,
     output logic [SlotW-1:0] rsp_spare_o,
     input  logic             rsp_waiting_i,
     input  logic             rsp_bind_i,
     input  logic [ IdxW-1:0] rsp_bind_entry_i,
+    input  logic             mem_want_i,
     output logic             mem_spare_valid_o,
     output logic [SlotW-1:0] mem_spare_o,
     input  logic             mem_waiting_i,
@@ -112,36 +116,64 @@ module dhn_poc_compack #(
   logic [Slots-1:0] tail_q;
   logic [UsedW-1:0] used_q;
 
-  // Spares
-  logic dat_spare_valid_q;
-  logic [SlotW-1:0] dat_spare_q;
-  logic rsp_spare_valid_q;
-  logic [SlotW-1:0] rsp_spare_q;
-  logic mem_spare_valid_q;
-  logic [SlotW-1:0] mem_spare_q;
-  logic dat_reload;
-  logic rsp_reload;
-  logic mem_reload;
-  logic [Slots-1:0] dat_pick;
-  logic [Slots-1:0] rsp_pick;
-  logic [Slots-1:0] mem_pick;
+  // Spares and claims. The paths claim in the order DAT, RSP, memory, so a
+  // grant is never left without a slot by a memory job.
+  localparam int unsigned NumSpares = 2;
+  localparam int unsigned NumPaths = 3;
 
-  assign dat_reload = dat_bind_i || (!dat_spare_valid_q && !dat_waiting_i);
-  assign rsp_reload = rsp_bind_i || (!rsp_spare_valid_q && !rsp_waiting_i);
-  assign mem_reload = mem_bind_i || (!mem_spare_valid_q && !mem_waiting_i);
-  assign dat_pick   = dat_reload ? first_set(free_q) : '0;
-  assign rsp_pick   = rsp_reload ? first_set(free_q & ~dat_pick) : '0;
-  assign mem_pick   = mem_reload ? first_set(free_q & ~dat_pick & ~rsp_pick) : '0;
+  logic [NumSpares-1:0] spare_valid_q;
+  logic [NumSpares-1:0][SlotW-1:0] spare_q;
+  logic [NumPaths-1:0] want;
+  logic [NumPaths-1:0] waiting;
+  logic [NumPaths-1:0] binds;
+  logic [NumPaths-1:0] held_q;
+  logic [NumPaths-1:0] held_valid_q;
+  logic [NumPaths-1:0] held_sel_q;
+  logic [NumPaths-1:0] claim_valid;
+  logic [NumPaths-1:0] claim_sel;
+  logic [NumSpares-1:0] held_on;
+  logic [NumSpares-1:0] bind_spare;
+  logic [NumSpares-1:0] reload;
+  logic [NumSpares-1:0][Slots-1:0] pick;
 
-  // With no free slot left, an idle memory spare moves to an empty grant
-  // spare, so that every slot can still be named by a CompData or Comp
-  logic mem_idle;
-  logic dat_steal;
-  logic rsp_steal;
+  assign want = {mem_want_i, rsp_want_i, dat_want_i};
+  assign waiting = {mem_waiting_i, rsp_waiting_i, dat_waiting_i};
+  assign binds = {mem_bind_i, rsp_bind_i, dat_bind_i};
 
-  assign mem_idle  = mem_spare_valid_q && !mem_waiting_i && !mem_bind_i;
-  assign dat_steal = dat_reload && dat_pick == '0 && !dat_bind_i && mem_idle;
-  assign rsp_steal = rsp_reload && rsp_pick == '0 && !rsp_bind_i && mem_idle && !dat_steal;
+  always_comb begin
+    logic [NumSpares-1:0] taken;
+    held_on = '0;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      if (held_q[path] && held_valid_q[path]) held_on[held_sel_q[path]] = 1'b1;
+    end
+    taken = held_on | ~spare_valid_q;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      claim_valid[path] = 1'b0;
+      claim_sel[path]   = 1'b0;
+      if (held_q[path]) begin
+        claim_valid[path] = held_valid_q[path];
+        claim_sel[path]   = held_sel_q[path];
+      end else if (want[path] && !taken[0]) begin
+        claim_valid[path] = 1'b1;
+        taken[0] = 1'b1;
+      end else if (want[path] && !taken[1]) begin
+        claim_valid[path] = 1'b1;
+        claim_sel[path] = 1'b1;
+        taken[1] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    bind_spare = '0;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      if (binds[path]) bind_spare[claim_sel[path]] = 1'b1;
+    end
+  end
+
+  assign reload  = bind_spare | ~spare_valid_q;
+  assign pick[0] = reload[0] ? first_set(free_q) : '0;
+  assign pick[1] = reload[1] ? first_set(free_q & ~pick[0]) : '0;
 
   // CompAck
   logic [Slots-1:0] ack_onehot;
@@ -174,42 +206,30 @@ module dhn_poc_compack #(
   logic [Slots-1:0] mem_bind_onehot;
 
   assign handoff_onehot  = decode(handoff_i, handoff_slot_i);
-  assign dat_bind_onehot = decode(dat_bind_i, dat_spare_q);
-  assign rsp_bind_onehot = decode(rsp_bind_i, rsp_spare_q);
-  assign mem_bind_onehot = decode(mem_bind_i, mem_spare_q);
+  assign dat_bind_onehot = decode(dat_bind_i, dat_spare_o);
+  assign rsp_bind_onehot = decode(rsp_bind_i, rsp_spare_o);
+  assign mem_bind_onehot = decode(mem_bind_i, mem_spare_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
-      dat_spare_valid_q <= 1'b0;
-      dat_spare_q <= '0;
-      rsp_spare_valid_q <= 1'b0;
-      rsp_spare_q <= '0;
-      mem_spare_valid_q <= 1'b0;
-      mem_spare_q <= '0;
+      spare_valid_q <= '0;
+      spare_q <= '0;
+      held_q <= '0;
+      held_valid_q <= '0;
+      held_sel_q <= '0;
       used_q <= '0;
     end else begin
-      free_q <= (free_q & ~dat_pick & ~rsp_pick & ~mem_pick) | ack_onehot;
-      if (dat_steal) begin
-        dat_spare_valid_q <= 1'b1;
-        dat_spare_q <= mem_spare_q;
-      end else if (dat_reload) begin
-        dat_spare_valid_q <= dat_pick != '0;
-        dat_spare_q <= encode(dat_pick);
+      free_q <= (free_q & ~pick[0] & ~pick[1]) | ack_onehot;
+      for (int unsigned spare = 0; spare < NumSpares; spare++) begin
+        if (reload[spare]) begin
+          spare_valid_q[spare] <= pick[spare] != '0;
+          spare_q[spare] <= encode(pick[spare]);
+        end
       end
-      if (rsp_steal) begin
-        rsp_spare_valid_q <= 1'b1;
-        rsp_spare_q <= mem_spare_q;
-      end else if (rsp_reload) begin
-        rsp_spare_valid_q <= rsp_pick != '0;
-        rsp_spare_q <= encode(rsp_pick);
-      end
-      if (dat_steal || rsp_steal) begin
-        mem_spare_valid_q <= 1'b0;
-      end else if (mem_reload) begin
-        mem_spare_valid_q <= mem_pick != '0;
-        mem_spare_q <= encode(mem_pick);
-      end
+      held_q <= waiting;
+      held_valid_q <= claim_valid;
+      held_sel_q <= claim_sel;
       used_q <= used_q + UsedW'(dat_bind_i) + UsedW'(rsp_bind_i) + UsedW'(mem_bind_i)
           - UsedW'(compack_valid_i);
     end
@@ -261,12 +281,12 @@ module dhn_poc_compack #(
     end
   end
 
-  assign dat_spare_valid_o = dat_spare_valid_q;
-  assign dat_spare_o = dat_spare_q;
-  assign rsp_spare_valid_o = rsp_spare_valid_q;
-  assign rsp_spare_o = rsp_spare_q;
-  assign mem_spare_valid_o = mem_spare_valid_q;
-  assign mem_spare_o = mem_spare_q;
+  assign dat_spare_valid_o = claim_valid[0];
+  assign dat_spare_o = spare_q[claim_sel[0]];
+  assign rsp_spare_valid_o = claim_valid[1];
+  assign rsp_spare_o = spare_q[claim_sel[1]];
+  assign mem_spare_valid_o = claim_valid[2];
+  assign mem_spare_o = spare_q[claim_sel[2]];
   assign used_o = used_q;
 
   // Ways held by active slots of the queried set, answered a cycle later
@@ -309,36 +329,34 @@ module dhn_poc_compack #(
   default disable iff (!rst_ni);
 
   logic [Slots-1:0] spares;
-  assign spares = decode(dat_spare_valid_q, dat_spare_q) | decode(rsp_spare_valid_q, rsp_spare_q)
-      | decode(mem_spare_valid_q, mem_spare_q);
+  assign spares = decode(spare_valid_q[0], spare_q[0]) | decode(spare_valid_q[1], spare_q[1]);
 
-  // A slot is never taken twice
-  a_spares_differ: assert property (dat_spare_valid_q && rsp_spare_valid_q
-    |-> dat_spare_q != rsp_spare_q);
-  a_mem_spare_differs: assert property (mem_spare_valid_q
-    |-> !(dat_spare_valid_q && dat_spare_q == mem_spare_q)
-        && !(rsp_spare_valid_q && rsp_spare_q == mem_spare_q));
+  // A slot is never taken twice, and a waiting job keeps its claim
+  a_spares_differ: assert property (&spare_valid_q |-> spare_q[0] != spare_q[1]);
+  a_claims_differ: assert property (claim_valid[0] && claim_valid[1] |-> claim_sel[0] != claim_sel[1]);
+  a_claims_differ_mem: assert property (claim_valid[2] |-> !(claim_valid[0] && claim_sel[0] == claim_sel[2])
+    && !(claim_valid[1] && claim_sel[1] == claim_sel[2]));
+  a_claim_valid_spare: assert property (claim_valid[0] |-> spare_valid_q[claim_sel[0]]);
+  a_claim_valid_spare_rsp: assert property (claim_valid[1] |-> spare_valid_q[claim_sel[1]]);
+  a_claim_valid_spare_mem: assert property (claim_valid[2] |-> spare_valid_q[claim_sel[2]]);
+  a_bind_claimed: assert property ((binds & ~claim_valid) == '0);
   a_bind_unbound: assert property (((dat_bind_onehot | rsp_bind_onehot | mem_bind_onehot)
     & (bound_q | free_q)) == '0);
-  a_mem_bind_spare: assert property (mem_bind_i |-> mem_spare_valid_q);
-  a_mem_spare_stable: assert property (mem_spare_valid_q && !mem_bind_i && !dat_steal && !rsp_steal
-    |=> mem_spare_valid_q && $stable(mem_spare_q));
-  a_steal_idle: assert property (dat_steal || rsp_steal |-> !mem_waiting_i && !mem_bind_i);
+  a_dat_claim_stable: assert property (dat_waiting_i |=> dat_spare_valid_o == $past(dat_spare_valid_o)
+    && (!dat_spare_valid_o || dat_spare_o == $past(dat_spare_o)));
+  a_rsp_claim_stable: assert property (rsp_waiting_i |=> rsp_spare_valid_o == $past(rsp_spare_valid_o)
+    && (!rsp_spare_valid_o || rsp_spare_o == $past(rsp_spare_o)));
+  a_mem_claim_stable: assert property (mem_waiting_i |=> mem_spare_valid_o == $past(mem_spare_valid_o)
+    && (!mem_spare_valid_o || mem_spare_o == $past(mem_spare_o)));
   a_states_disjoint: assert property ((free_q & (spares | bound_q)) == '0
     && (spares & bound_q) == '0);
   a_active_bound: assert property ((active_q & ~bound_q) == '0);
   a_used_count: assert property (32'(used_q) == 32'($countones(bound_q)));
-  a_bind_spare: assert property (dat_bind_i |-> dat_spare_valid_q);
-  a_rsp_bind_spare: assert property (rsp_bind_i |-> rsp_spare_valid_q);
   a_compack_bound: assert property (compack_valid_i |-> bound_q[compack_slot_i]);
   a_handoff_bound: assert property (handoff_i |-> bound_q[handoff_slot_i]
     && !active_q[handoff_slot_i] && !ack_onehot[handoff_slot_i]);
   a_one_tail: assert property ($onehot0(tail_match));
   a_one_line: assert property ($onehot0(line_match));
-  a_dat_spare_stable: assert property (dat_spare_valid_q && !dat_bind_i |=> dat_spare_valid_q
-    && $stable(dat_spare_q));
-  a_rsp_spare_stable: assert property (rsp_spare_valid_q && !rsp_bind_i |=> rsp_spare_valid_q
-    && $stable(rsp_spare_q));
   // verilog_format: on
 `endif
 

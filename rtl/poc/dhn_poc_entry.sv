@@ -70,16 +70,16 @@ module dhn_poc_entry #(
     input  snoop_done_t      snoop_done_data_i,
 
     // Memory job
-    output logic               wants_mem_o,
-    output logic               mem_write_o,
-    output logic               bypass_ok_o,
-    input  logic               mem_take_i,
-    input  logic               mem_done_i,
-    output logic               handoff_ok_o,
-    output logic               late_handoff_ok_o,
-    input  logic               handoff_take_i,
-    input  logic [SlotW-1:0]   handoff_slot_i,
-    input  dhn_pkg::resp_err_e mem_err_i,
+    output logic                           wants_mem_o,
+    output logic                           mem_write_o,
+    output logic                           bypass_ok_o,
+    input  logic                           mem_take_i,
+    input  logic                           mem_done_i,
+    output logic                           handoff_ok_o,
+    output logic                           late_handoff_ok_o,
+    input  logic                           handoff_take_i,
+    input  logic               [SlotW-1:0] handoff_slot_i,
+    input  dhn_pkg::resp_err_e             mem_err_i,
 
     // Responses to the requester
     output logic                             wants_dat_o,

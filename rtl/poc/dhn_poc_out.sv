@@ -28,29 +28,30 @@ module dhn_poc_out #(
     input dhn_pkg::resp_err_e   [N-1:0]                        err_i,
 
     // Memory master, with the F5 bypass and the allocation fast path
-    input  logic     [                 N-1:0] wants_mem_i,
-    input  logic     [                 N-1:0] mem_write_i,
-    input  logic     [                 N-1:0] bypass_ok_i,
-    input  logic                              bypass_valid_i,
-    input  logic     [              IdxW-1:0] bypass_idx_i,
-    input  logic                              bypass_line_valid_i,
-    input  logic     [  dhn_pkg::BufIdxW-1:0] bypass_line_i,
-    input  logic                              bypass_handoff_i,
-    input  dhn_pkg::line_state_e              bypass_state_i,
-    input  logic     [                 N-1:0] handoff_ok_i,
-    input  logic                              mem_slot_valid_i,
-    input  logic     [             SlotW-1:0] mem_slot_i,
-    output logic                              mem_slot_waiting_o,
-    output logic                              mem_slot_bind_o,
-    output logic     [              IdxW-1:0] mem_slot_entry_o,
-    input  logic                              fast_valid_i,
-    input  logic     [              IdxW-1:0] fast_idx_i,
-    input  logic     [dhn_pkg::LineBytes-1:0] mem_strb_i,
-    output logic     [              IdxW-1:0] mem_idx_o,
-    output logic     [                 N-1:0] mem_take_o,
-    output logic                              mem_job_valid_o,
-    output mem_job_t                          mem_job_o,
-    input  logic                              mem_job_ready_i,
+    input  logic                 [                 N-1:0] wants_mem_i,
+    input  logic                 [                 N-1:0] mem_write_i,
+    input  logic                 [                 N-1:0] bypass_ok_i,
+    input  logic                                          bypass_valid_i,
+    input  logic                 [              IdxW-1:0] bypass_idx_i,
+    input  logic                                          bypass_line_valid_i,
+    input  logic                 [  dhn_pkg::BufIdxW-1:0] bypass_line_i,
+    input  logic                                          bypass_handoff_i,
+    input  dhn_pkg::line_state_e                          bypass_state_i,
+    input  logic                 [                 N-1:0] handoff_ok_i,
+    output logic                                          mem_slot_want_o,
+    input  logic                                          mem_slot_valid_i,
+    input  logic                 [             SlotW-1:0] mem_slot_i,
+    output logic                                          mem_slot_waiting_o,
+    output logic                                          mem_slot_bind_o,
+    output logic                 [              IdxW-1:0] mem_slot_entry_o,
+    input  logic                                          fast_valid_i,
+    input  logic                 [              IdxW-1:0] fast_idx_i,
+    input  logic                 [dhn_pkg::LineBytes-1:0] mem_strb_i,
+    output logic                 [              IdxW-1:0] mem_idx_o,
+    output logic                 [                 N-1:0] mem_take_o,
+    output logic                                          mem_job_valid_o,
+    output mem_job_t                                      mem_job_o,
+    input  logic                                          mem_job_ready_i,
 
     // Data buffer release
     input  logic [               N-1:0] wants_buf_free_i,
@@ -72,6 +73,7 @@ module dhn_poc_out #(
     output rsp_flit_t             rsp_flit_o,
     input  logic                  rsp_ready_i,
     input  logic      [    N-1:0] ack_pending_i,
+    output logic                  slot_want_o,
     input  logic                  slot_valid_i,
     input  logic      [SlotW-1:0] slot_i,
     output logic                  slot_waiting_o,
@@ -118,28 +120,16 @@ module dhn_poc_out #(
   assign mem_take_o = !mem_job_ready_i ? '0 : memsel_valid ? memsel_onehot
       : mem_bypass ? N'(1) << bypass_idx_i : '0;
 
-  // Hand-off of a read with its memory job. A read presented before its F5
-  // decision can become eligible while it waits, so the choice made in the
-  // first cycle of a job is held until the job is taken.
+  // Hand-off of a read with its memory job. The table answers the want with
+  // a claim that it holds while the job waits, so a read that was presented
+  // before its F5 decision stays without a slot until it is taken.
   logic mem_handoff;
-  logic mem_handoff_now;
-  logic mem_held_q;
-  logic mem_handoff_q;
 
-  assign mem_handoff_now = mem_slot_valid_i
+  assign mem_slot_want_o = mem_job_valid_o
       && (memsel_valid ? handoff_ok_i[memsel_idx] : bypass_handoff_i);
-  assign mem_handoff = mem_held_q ? mem_handoff_q : mem_handoff_now;
+  assign mem_handoff = mem_job_valid_o && mem_slot_valid_i;
   assign mem_slot_waiting_o = mem_job_valid_o && !mem_job_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mem_held_q <= 1'b0;
-      mem_handoff_q <= 1'b0;
-    end else begin
-      mem_held_q <= mem_slot_waiting_o;
-      mem_handoff_q <= mem_handoff;
-    end
-  end
   assign mem_slot_bind_o = mem_job_valid_o && mem_job_ready_i && mem_handoff;
   assign mem_slot_entry_o = mem_idx_o;
 
@@ -154,8 +144,8 @@ module dhn_poc_out #(
     mem_job_o.strb = mem_strb_i;
     mem_job_o.handoff = mem_handoff;
     if (mem_handoff) begin
-      mem_job_o.tgt = entry_src_i[mem_idx_o];
-      mem_job_o.txn = entry_txn_i[mem_idx_o];
+      mem_job_o.tgt   = entry_src_i[mem_idx_o];
+      mem_job_o.txn   = entry_txn_i[mem_idx_o];
       mem_job_o.state = memsel_valid ? grant_state_i[memsel_idx] : bypass_state_i;
     end
   end
@@ -241,6 +231,7 @@ module dhn_poc_out #(
 
   logic use_slot;
 
+  assign slot_want_o = rspsel_valid && ack_pending_i[rspsel_idx] && rsp_op_i[rspsel_idx] == RspComp;
   assign use_slot = slot_valid_i && ack_pending_i[rspsel_idx] && rsp_op_i[rspsel_idx] == RspComp;
   assign slot_waiting_o = rspsel_valid && !rsp_ready_i;
   assign slot_bind_o = rspsel_valid && rsp_ready_i && use_slot;
@@ -268,6 +259,8 @@ module dhn_poc_out #(
   a_handoff_read: assert property (mem_job_valid_o && mem_job_o.handoff |-> !mem_job_o.write);
   a_handoff_eligible: assert property (mem_slot_bind_o |-> (memsel_valid ? handoff_ok_i[memsel_idx]
     : bypass_handoff_i));
+  a_handoff_stable: assert property (mem_job_valid_o && !mem_job_ready_i
+    |=> mem_handoff == $past(mem_handoff));
   a_snoop_stable: assert property (snoop_job_valid_o && !snoop_job_ready_i
     |=> snoop_job_valid_o && $stable(snoop_job_o));
   a_rsp_stable: assert property (rsp_valid_o && !rsp_ready_i

@@ -1,7 +1,7 @@
 // CompData jobs of the POC entries. A round-robin scheduler picks the next
 // entry with line data for its requester and holds the job on the DAT egress
-// port until it is taken. The job names the CompAck table's spare slot when
-// there is one, and the entry otherwise.
+// port until it is taken. The job names the CompAck slot it claims when there
+// is one, and the entry otherwise.
 module dhn_poc_respond #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type dat_job_t = dhn_pkg::dat_job_t,
@@ -22,6 +22,7 @@ module dhn_poc_respond #(
     input logic                 [N-1:0]                        ack_pending_i,
 
     // CompAck slot
+    output logic             want_o,
     input  logic             slot_valid_i,
     input  logic [SlotW-1:0] slot_i,
     output logic             waiting_o,
@@ -62,6 +63,7 @@ module dhn_poc_respond #(
   // Slot binding
   logic use_slot;
 
+  assign want_o = datsel_valid && ack_pending_i[datsel_idx];
   assign use_slot = slot_valid_i && ack_pending_i[datsel_idx];
   assign waiting_o = datsel_valid && !dat_job_ready_i;
   assign bind_o = datsel_valid && dat_job_ready_i && use_slot;
