@@ -730,8 +730,7 @@ about 4 to 5 minutes, and a memory, buffer or atomics row
 between half a minute and 2 minutes. The 21 simulated rows took 6,140 s of
 build and run time in all, and each eqy proof about 2 minutes. For
 comparison, ``make mutants`` took 328 s for the first 32 rows on an idle
-8-core machine. The four top-level rows are most of the new cost. We have
-not timed ``make mutants`` with the new rows on an idle machine.
+8-core machine. The four top-level rows are most of the new cost.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
 source comes from ``dv/mutants/seed``, so a draw can be repeated. A line is
@@ -764,34 +763,30 @@ testbenches of the common
 library, the region filter and victim selection have no cycle watchdog, so a
 mutant that hangs them ends as a time-out.
 
-Most of the time of a mutant goes into compiling its simulator, so the
-mutant builds differ from the test builds in three ways. The model's
-fast-path C++ is compiled at ``-O1`` (``MUTANT_OPT``) instead of Verilator's
-``-Os``. Each simulation gets ``+stop_on_fail``, which makes the testbench's
-``check`` function end the run with ``$fatal`` at the first failed check, so
-a killed mutant does not run its test to the end. Mutants run ``nproc / 2``
-at a time (``MUTANT_JOBS``), each build compiling on two cores. Every build,
-test or mutant, goes through ccache when it is installed, which saves
-compiling Verilator's run-time library again in every build (a
-``common_fifo`` build takes 5 CPU seconds with it and 15 without).
+Most of the time of a mutant goes into compiling its simulator, so a mutant
+copy builds its test exactly as ``make test`` builds it, with the same
+options and the same ``COVERAGE`` setting (CI gives ``COVERAGE=1`` to both).
+Verilator then writes the same C++ for every part of the model that the
+mutated line does not reach, and ccache serves those files from the test
+step's build, so only the few files that changed are compiled again. A
+top-level row gains little from this (see Build time). The unchanged copies
+all run before the first mutant, so that their builds are in the cache even
+when no test step has run before. Each simulation gets ``+stop_on_fail``,
+which makes a unit testbench's ``check`` function end the run with
+``$fatal`` at the first failed check, so a killed mutant does not run its
+test to the end. The top-level testbench has no such switch, and a top-level
+row runs until its test ends or its watchdog fires. Rows run ``nproc`` at a
+time (``MUTANT_JOBS``), each build on two jobs, and ``run.sh`` leaves the
+user, system and wall seconds of each row in ``<row>.time`` beside the row's
+folder.
 
-The level was chosen on the region filter test, the longest unit test. Its
-fast path compiles in 131 CPU seconds at ``-Os``, 113 at ``-O1`` and 31 at
-``-O0``, and its simulation takes 37 CPU seconds at ``-Os`` and 88 at
-``-O0``. ``-O0`` would be cheaper still for this test, but the POC test ran
-about 18 times slower at ``-O0`` (111 s against 6 s, side by side on the
-same machine), which puts the longer baselines near the 600 s limit of a
-test, so we use ``-O1``. The test builds stay at ``-Os``. We have not
-measured whether ``-O1`` would shorten ``make test`` as a whole.
-
-We measured the change on the region filter's share of the table (its
-baseline and four mutants, one at a time, on a machine shared with other
-heavy jobs, so the wall-clock figures are loose). The four mutant builds
-took 361 s each on average against 497 s before, and a killed mutant now
-stops at its first failed check instead of running the 98 s test to the
-end. The whole share took 651 CPU seconds and 2,215 s against 812 CPU
-seconds and 4,211 s before, and m07, which ran past the 1,800 s limit
-before and counted as a time-out, is now killed at its first failed check.
+On the common library's three rows, after ``make test`` had built their
+tests, the three unchanged copies and the three mutants took 28 CPU seconds
+in all, against 83 for building and running the three tests, and 25 of the
+28 compiler calls were served by ccache. Before this, the mutant builds were
+compiled at ``-O1`` with Verilator's own file merging, so they reused little
+beyond the run-time library, and ``make mutants`` took 1,373 s of the last
+2,668 s CI run on an idle 8-core machine.
 
 Far-atomics unit test
 =====================
@@ -844,7 +839,8 @@ The same checker runs as concurrent SVA in Verilator under ``make test``:
      - Bound into every region filter of ``region_filter`` and every data
        buffer of ``buffer_data``
    * - ``dhn_poc_check``, ``dhn_ingress_check``
-     - Bound into the POC entry table and the ingress of ``poc_small``,
+     - Bound into the POC, where the line-chain checker sees both the entry
+       table and the CompAck table, and into the ingress, in ``poc_small``,
        ``poc_ptr_small`` and ``poc_full``
    * - ``dhn_atomic_check``
      - ``atomic_spec``, one tracked job at a time, picked at random
@@ -931,11 +927,15 @@ and sampled-value functions, are left out of the proofs.
      - ``dhn_poc_store`` with 4 entries and 2 BI entries, lines of one bit,
        and models of the BI tracker and of two CompAck slots
      - No two entries of one line are heads, that is valid with no entry, BI
-       entry or slot ahead of them. ``dhn_poc_entry`` keeps an entry with a
-       predecessor asleep (``has_prev_i``), which this proof does not cover.
-       Every chain
-       link of an entry or a BI entry points to a valid entry of the same
-       line that has a predecessor, and no entry is linked from two places.
+       entry or CompAck slot ahead of them, and no entry is a head while a
+       slot holds its line. Every entry that has a predecessor is linked from
+       exactly one entry, BI entry or slot, so every sleeper has something
+       that will wake it (``a_prev_linked``). Every chain link of an entry, a
+       BI entry or a slot points to a valid entry of the same line that has a
+       predecessor. A BI entry counts as linked through the cycle of its
+       completion, in which it wakes its next entry. ``dhn_poc_entry`` keeps
+       an entry with a predecessor asleep (``has_prev_i``), which this proof
+       does not cover.
    * - ``ingress``
      - ``dhn_ingress`` with 3 agents and a 2-slot request queue, agents that
        resend only on a grant they hold and keep at most 4 RetryAcks
@@ -973,7 +973,8 @@ from reset to a stated depth.
      - 10 cycles
      - Nine cycles after reset of any mix of allocations, BI entries,
        retirements, slot hand-offs and CompAcks, enough to build and undo a
-       chain of every entry.
+       chain of every entry. A run to depth 20 had reached only step 13
+       after about 10 minutes, so the depth stays at 10.
    * - ``ingress``
      - ``abc bmc3``
      - 16 cycles
@@ -981,9 +982,9 @@ from reset to a stated depth.
        first reachable in cycle 11 (cover ``c_passed_over``), so a third
        grant to others would show within the depth.
 
-The last ``make -j3 formal`` run passed all 14 tasks and used 124 CPU
-seconds in all, the longest task being ``region`` at 46. The process times
-that SymbiYosys reported are below.
+The last ``make -j3 formal`` run passed all 14 tasks and used 125 CPU
+seconds in all, the longest task being ``region`` at 63, on a machine shared
+with other builds. The process times that SymbiYosys reported are below.
 
 .. list-table::
    :header-rows: 1
@@ -1008,7 +1009,7 @@ that SymbiYosys reported are below.
    * - ``region``
      - ``abc pdr``
      - unbounded
-     - 46
+     - 63
    * - ``buffer``
      - ``abc pdr``
      - unbounded
@@ -1024,11 +1025,11 @@ that SymbiYosys reported are below.
    * - ``poc``
      - ``abc bmc3``
      - 10 cycles
-     - 3
+     - 5
    * - ``ingress``
      - ``abc bmc3``
      - 16 cycles
-     - 10
+     - 11
 
 The target fails on any status other than PASS, on a model with no assertion
 in it, and on a proof that runs past ``FORMAL_TIMEOUT`` (900 s). The proofs do
@@ -1040,7 +1041,10 @@ A third bit flipped into the decoder's input when both flip positions are
 equal, and a single flip expected to raise ``double_err_o``, each fail the
 SECDED proof. An ingress whose grant arbiter never advances fails
 ``a_bounded_wait`` at cycle 13, and a function that compares AtomicMin as
-signed whatever the request says fails ``a_line`` at cycle 6.
+signed whatever the request says fails ``a_line`` at cycle 6. A POC
+entry table whose hand-off forgets a newcomer of the same cycle (the
+``retire_tail_match`` term dropped from ``handoff_next_valid_o``) fails
+``a_prev_linked`` at step 7.
 
 The ALU proof keeps the operands and line data of untracked jobs at zero,
 which keeps the solver's work to one job's arithmetic. A leak of another
@@ -1052,12 +1056,49 @@ matching the ALU's word select against ours under a 64-bit add, which
 otherwise took minutes per cycle of depth. ``atomic_spec`` checks every job
 against the whole function without these limits.
 
-The POC proof covers the entry table against models of its neighbours. The
+The POC proof covers the entry table against models of its neighbours,
+and its two CompAck slots are the wrapper's model. The RTL CompAck table is
+checked against the same properties only by simulation, in the POC unit
+tests. The
 region proof checks the filter against the choice pipeline as we model it in
 the wrapper, not against ``dhn_sf_pipe`` itself. The snoop-filter pipeline,
 the snoop engine, the memory master and the I/O ports are not proved
 formally. They are checked by simulation only, by the unit tests and the
 top-level invariant checkers.
+
+Gate-level runs
+===============
+
+``make gate`` runs ``top_full_flows_read`` and ``top_full_mix`` on a generic
+Yosys netlist of the small Full-map build in Verilator, and runs the netlist
+from all-X in Icarus (``gate-reset``). ``doc/implementation.rst`` (Gate-level
+runs) describes the netlist and gives the results.
+
+Every top-level test checks the slice's control outputs during reset and in
+cycles 0 to 2 after it. The outputs checked are the valids of SNP, RSP and
+DAT out, the credits of REQ, RSP and DAT in, the valids and readies of the
+memory port and of both I/O ports, the whole APB response, ``irq_o`` and
+``way_power_off_o``, and each must be 0. In the gate runs the check starts at
+the first clock edge that samples ``rst_ni`` low, which is what flops with a
+level-sensitive reset give.
+
+A netlist flop is an ``always @(posedge clk or negedge rst)`` block, and from
+random initial state the slice's synchronized reset can start low, so the
+falling ``rst_ni`` makes no edge on it. The gate build therefore uses
+Verilator's ``--x-initial-edge``, which gives a signal that starts at 0 the
+negedge that an event-driven simulator gives on X to 0. Every flop whose reset
+starts low is reset at time zero, and every other flop at the fall of its
+reset, so no flop waits for a clock edge, gated or not. The option also
+fires the testbench's clocked blocks once at time zero, before the first
+reset, which makes the gate runs fail today (``doc/implementation.rst``,
+Gate-level runs).
+
+The check samples at clock edges in a zero-delay run, so it says nothing
+about the time between the assertion of ``rst_ni`` and the next edge, nor
+about glitches. Payload fields (flits, addresses, read data) are not checked
+under reset. The RTL builds do not use the option, and their check still
+starts at the third edge of a reset. ``gate-reset`` checks only that every
+control output is known, not that it is 0.
 
 Coverage
 ========
@@ -1267,11 +1308,33 @@ before the change come from the tree just before it.
 
 Under ``make -j``, the make that Verilator runs for each model takes its
 jobs from the same pool as the outer make instead of ``VERILATOR_JOBS`` of
-its own, and Verilator groups each model into ``SIM_GROUPS`` (8) files, so
-that a top-level build can use the cores that the unit builds leave idle.
-The top-level tests come first in the list of ``make test``, so their
-builds start first. A plain ``make test`` compiles each model on
-``VERILATOR_JOBS`` (2) cores as before.
+its own, so that a top-level build can use the cores that the unit builds
+leave idle. The top-level tests come first in the list of ``make test``, so
+their builds start first, and the tests given a longer time-out come first
+among them. These are the two ``io_write_bi`` tests, whose runs of up to 4
+million cycles are the longest of the suite and bound the step on many
+cores. A plain ``make test`` compiles each model on ``VERILATOR_JOBS`` (2)
+cores.
+
+Every make builds a model the same way, with each generated file on its own
+(``--output-groups 0``). Verilator would otherwise merge the files into as
+many as it has build jobs, and a one-line RTL change would recompile a whole
+merged file. The region filter row m04 changes 7 of the 38 generated files
+of its model. A top-level row gains little, because Verilator moves a
+variable between the model's header and a function's locals when a change
+alters its uses, and every file includes the header. The I/O queue row m34
+changes 7 of the 96 files of the small Full-map model (without coverage),
+the header among them, so it compiles nearly the whole model again. Keeping
+every variable in the header (``-fno-localize``) left m34 with 2 changed
+files, but in that build the I/O ports of the small Full-map model answered
+no request, and ``top_full_mix``, ``top_full_reset_traffic``,
+``top_full_io_bursts`` and ``top_full_clock_gates_units`` failed on their
+progress checks and watchdogs, so we do not use it. The mutants depend on
+the separate files (see Mutation testing). Keeping the files apart changes
+no simulation. The logs of ``top_full_mix``, ``top_full_reset_traffic``,
+``top_full_io_bursts``, ``top_full_clock_gates_units`` and
+``top_full_flows_read`` were the same line for line as from the build with 8
+merged files.
 
 ``make test COVERAGE=1`` compiles the builds of the coverage tests with
 coverage on, and ``make coverage COVERAGE=1`` then merges and reports the
@@ -1285,11 +1348,51 @@ it. On 3 of the 8 cores of the shared machine, ``make -j3 test COVERAGE=1``
 took 1,466 s (2,880 CPU seconds), and ``make coverage COVERAGE=1`` after it
 took 4 s and gave the figures quoted in the README.
 
-Mutants run unit by unit in the order of ``MUTANT_UNITS``, the units with
-the most generated C++ first (region filter 16.9 MB, snoop-filter pipeline
+Mutants run unit by unit in the order of ``MUTANT_UNITS``. The I/O rows
+come first, because they build the small Full-map model, and then the units
+with the most generated C++ (region filter 16.9 MB, snoop-filter pipeline
 8.6 MB, memory master 8.3 MB, POC 7.5 MB, power and maintenance 5.1 MB), so
-that their long builds do not come last. The unchanged copies share the
-pool with the mutants instead of all finishing before the first mutant
-starts. The mutant builds are split like the test builds. A run of the
-common library's and the ALU's rows in this order killed all five mutants,
-but the time of ``make mutants`` as a whole has not been measured since.
+that their long builds do not come last. In CI the unchanged copies find
+every generated file of their tests in the cache that the test step filled,
+and each mutant compiles only what its line changes.
+
+The figures below were taken on the shared 8-core machine while seven other
+engineers' builds and a layout kept its load average between 20 and 40, so
+they are CPU seconds (user and system), which the load inflates less than
+wall time. The small Full-map build took 709 CPU seconds there against 247
+in the table above, so we take the load to inflate CPU time about
+threefold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Measurement
+     - CPU seconds
+   * - Small Full-map build from a clean folder, files merged into 8 groups
+     - 709
+   * - Verilator's front end alone on the same model
+     - 131
+   * - The model's two precompiled headers
+     - 21
+   * - The smallest generated file with the precompiled header
+     - 0.8
+   * - The 57 runs of the small Full-map tests (``top_full_io_write_bi``
+       238, ``top_full_region_widen`` 39, every other run under 10)
+     - 404
+   * - ``victim_bi`` build and run with coverage
+     - 56
+   * - Its unchanged copy after that, and its seven mutants
+     - 5 and 9 to 44, 111 in all
+   * - The region filter's unchanged copy and m04, built the old way
+       (``-O1``, merged files)
+     - 364
+
+So compiling the top-level models is most of ``make test``, and the runs are
+short beside it except the two ``io_write_bi`` tests. A top-level mutant
+still compiles nearly a whole model. Keeping every generated file on its own
+costs the precompiled header once per file, which adds about 150 CPU seconds
+to the small Full-map coverage build (197 files) under this load. In the
+``victim_bi`` share, 107 of 128 compiler calls were served from the cache,
+and ``victim_bi`` killed all seven mutants as before (m69 by the assertion
+``a_cost_exact``, the others by failed checks).
