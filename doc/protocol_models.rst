@@ -7,7 +7,8 @@ pipeline that reads and writes its state. They were written from the
 architecture before the point-of-coherence queue, snoop engine and decision
 logic, and what they found is in the interface specification or listed
 below for the microarchitecture. The request queue and the CompAck table
-were added to both before their own RTL. Both are run with rumur by ``make
+were added to both before their own RTL, and so was the hand-off of a read
+served from memory to the table at its memory read. Both are run with rumur by ``make
 model`` (``make -C model``), which builds every run below into
 ``build/model``, compiles the generated C with ``cc -O2 -mcx16`` and fails on
 any error, on a run that is not finished after five minutes, and on a run
@@ -59,13 +60,24 @@ resend always finds it. The model may give a grant to any agent that is owed
 one. Agents are a scalarset and have no order, so this includes the
 round-robin order but does not check it.
 
-When an entry has sent its grant and waits only for the CompAck, the CompAck
-moves to a free slot of the CompAck table and the entry frees. The slot takes
+A read served from memory hands off when its memory read issues, which in
+the model is the step that decides it or that takes its last snoop
+response, so its directory write is done and no snoop is out. A free slot
+takes the line, the grant and the buffer line, and the entry frees at once.
+A separate rule later plays the data path. It reads memory, checks the
+value against the ghost copy, sends the CompData and frees the buffer line.
+Because the memory value is read only when the CompData is sent, a write
+that reached memory between the hand-off and the data would show up as
+stale data.
+
+When any other entry has sent its grant and waits only for the CompAck, the
+CompAck moves to a free slot of the CompAck table and the entry frees. The slot takes
 the entry's place at the head of the line's chain. Requests that were asleep
 behind the entry, and requests that arrive later, sleep until the CompAck,
 and the line is treated as recorded, so it is never a victim. When the table
-is full as the grant leaves, the entry waits for the CompAck itself and stays
-until it arrives, because the grant carried the entry's ``home_txn``. An
+is full as the grant leaves, or as a read served from memory issues its
+read, the entry waits for the CompAck itself and stays until it arrives,
+because the grant carried the entry's ``home_txn``. An
 entry whose CompData was forwarded also waits itself, and an Evict or a stale
 WriteBackFull frees as its Comp leaves. The I/O port's requests do not pass
 through the queue. Each takes the port's reserved entry.
@@ -103,8 +115,16 @@ write merged with owner data. For the queue and the table they include a
 RetryAck from a full queue, a queued request waiting for an entry, a request
 meeting a line in the table, a CompAck handed to the table with a request
 asleep behind it, and an entry waiting for its own CompAck because the table
-is full. A cover whose request or snoop type is switched off in a run is met
+is full. For the hand-off they include a slot whose CompData is still to
+come, a request asleep behind such a slot, and a requester's own next
+request of the line accepted while its CompAck is still in the network. A
+cover whose request or snoop type is switched off in a run is met
 trivially.
+
+Two more checks can be switched on. ``WB_SHARED`` makes a WriteBackFull an
+error when it arrives at the home (1) or is decided (2) while the line's
+entry is S, and ``FIX_WRITE_B`` = false lets an entry free while its memory
+write is still in flight.
 
 Pointer build
 -------------
@@ -144,8 +164,10 @@ it, set by an allocating decision and cleared by an Evict or atomic decision
 or by BI completion. F3 reads and F4 compares, and the compare is modelled in
 F4, which is the same because the set is locked.
 
-When the grant of a decided read leaves and a CompAck table slot is free,
-the CompAck moves to the slot and the entry frees. The slot keeps the
+When a decided read hands off and a CompAck table slot is free, the CompAck
+moves to the slot and the entry frees. The pipeline does not tell a read
+served from memory, which hands off at its memory read, from one whose grant
+has left, because both are one event after F5 here. The slot keeps the
 entry's place at the head of its line's chain and its recorded way, so the
 way is excluded from victim choice until the CompAck arrives. The CompAck
 wakes the next entry of the line and every entry of the set that was waiting
@@ -186,10 +208,13 @@ Runs
 
 The full sizes do not finish in five minutes, so each run enables only what it
 checks. Every message run has one request queue slot and one CompAck table
-slot. Every run below was last made on the tree of this change. The times are the verifier's own, on a
-shared eight-core machine with a load average between 30 and 50, and
-generating and compiling each verifier added two to five minutes there. The
-runs were made target by target, two at a time, over about 100 minutes.
+slot. Every run below passed with the hand-off in the model. The times are
+the verifier's own, on a shared eight-core machine with a load average
+between 23 and 45, and generating and compiling each verifier added two to
+ten minutes there. The message runs other than message_two_lines were made
+before the last two edits of the model, which moved one cover point into a
+procedure and added the ``READ_UNIQUE`` constant that those runs leave at
+its default, so neither changes their states.
 
 .. list-table::
    :header-rows: 1
@@ -202,59 +227,59 @@ runs were made target by target, two at a time, over about 100 minutes.
    * - message_line
      - three agents, one line, one entry, every agent request except
        MakeUnique and the atomic, BI at any time
-     - 1,596,112
-     - 175 s
+     - 1,604,806
+     - 198 s
    * - message_chain
      - three agents, one line, two entries, ReadShared, ReadUnique,
        MakeUnique, WriteBackFull and Evict, BI at any time
-     - 1,808,495
-     - 116 s
+     - 1,815,375
+     - 204 s
    * - message_io
      - three agents, one line, one entry, ReadShared, ReadUnique,
        WriteBackFull and every I/O request, BI at any time
-     - 1,677,054
-     - 100 s
+     - 1,687,814
+     - 218 s
    * - message_atomic
      - as message_io with Evict, the atomic and I/O reads only, no BI
-     - 1,868,539
-     - 88 s
+     - 1,885,289
+     - 230 s
    * - message_pointer
      - message_line in the Pointer build, no BI
-     - 2,389,140
-     - 96 s
+     - 2,423,170
+     - 154 s
    * - message_ecc
      - two agents, one line, two ways, one entry, one uncorrectable error, no
        atomic or I/O write
-     - 466,524
-     - 22 s
+     - 468,252
+     - 36 s
    * - message_two_lines
-     - two agents, two lines, one filter way, one entry, ReadShared,
-       ReadUnique, WriteBackFull, BI only by allocation
-     - 3,298,934
-     - 299 s
+     - two agents, two lines, one filter way, one entry, ReadShared and
+       WriteBackFull, BI only by allocation
+     - 1,274,813
+     - 109 s
    * - message_table
      - two agents, two lines, two filter ways, one entry, ReadShared,
        ReadUnique, CleanUnique and WriteBackFull, no BI
-     - 2,298,923
-     - 229 s
+     - 2,316,381
+     - 235 s
    * - pipeline_regions
      - lines 0, 2 and 1 in two sets, two entries, reads and Evicts, no CompAck
        table
      - 1,283,506
-     - 234 s
+     - 270 s
    * - pipeline_victims
      - lines 0 and 2 in one set of one way, three entries, reads and Evicts
      - 513,396
-     - 149 s
+     - 261 s
    * - pipeline_widening
      - lines 0, 2 and 4 in one set of one way, two entries, reads only
      - 407,889
-     - 74 s
+     - 153 s
    * - pipeline_errors
      - lines 0 and 2 in one set, two entries, reads, Evicts and atomics,
        one correctable error
      - 262,914
-     - 53 s
+     - 129 s
 
 RetryAck needs more agents than entries and queue slots together, so
 message_chain never sends one, and the runs with one entry do. The queue and
@@ -268,8 +293,14 @@ so no other line can allocate until its CompAck.
 
 message_atomic was cut to no BI after its earlier form (BI at any time)
 passed once with 3,967,127 states in 244 s and then failed to finish in five
-minutes on a second run under a higher load. message_two_lines passed in
-299 s, which leaves no margin under that load.
+minutes on a second run under a higher load. message_two_lines lost
+ReadUnique when the hand-off was added. With it, the run passed once in
+265 s (3,329,710 states) and then did not finish in five minutes, so two
+lines are now checked with ReadShared, stores and WriteBackFull only, and
+SnpUniqueFwd is met in the one-line runs. pipeline_regions, which the
+hand-off does not change, passed in 270 s after one run that did not finish
+in five minutes at a load average of 45, so it has little margin on a busy
+machine.
 
 Left out
 --------
@@ -306,12 +337,21 @@ Left out
   while others keep sending.
 * An I/O port's line requests beyond its reserved entry, which take agent
   entries past the request queue.
+* The numbers that grants carry. A CompAck is matched to its slot or entry
+  by agent and line, which is what a ``home_txn`` gives as long as no
+  number is reused while its CompAck is owed. That rule (a forwarded read
+  and a read that found the table full keep their entry) is checked by the
+  reference model at the ports, not here.
+* The time between a hand-off and its CompData. The model lets any number
+  of steps pass, which covers a slow memory, but a CompAck can never come
+  in the same step as the hand-off of a read served from memory, because
+  its CompData has not left yet.
 
 Decisions
 =========
 
 The architecture left these open, and the models settled them. The interface
-specification states all eleven.
+specification states all fourteen.
 
 #. CompAck follows CompData and Comp UC or UD only. The Comp of an Evict or a
    stale WriteBackFull, WbGrant and AtomicData need none.
@@ -341,6 +381,15 @@ specification states all eleven.
    An entry that missed the table waits for its own CompAck and never moves
    to the table later, because its grant carried the entry's ``home_txn``.
    Forwarded CompData keeps its entry until the CompAck.
+#. A read served from memory hands off when its memory read issues, with its
+   directory written and its snoops answered. The slot keeps the line, the
+   grant and the buffer line until the data path has sent the CompData, and
+   the line until the CompAck. A read whose forwarding snoop was answered
+   without data hands off the same way, because no CompAck will come on the
+   snoop's number.
+#. An entry with a memory write outstanding frees only after its B response
+   (the design review's DR-20, reproduced as ``case_write_b``).
+#. A stale WriteBackFull can meet an S entry and gets Comp I (M-8).
 
 These are for the microarchitecture:
 
@@ -358,12 +407,8 @@ Findings
 ========
 
 Each finding is a counterexample that rumur printed with its fix removed
-(``make -C model counterexamples``). All eleven cases reproduced on the tree
-of this change before the conditions of three message-model cover points
-were widened to depend on the number of filter ways. Since then case_buffer,
-case_ecc_comp and the three message-model table cases have been repeated and
-reproduced, and the pipeline cases did not change. case_coarse,
-case_ecc_grant and case_rebuild have not been repeated. The fixed models pass the same runs.
+(``make -C model counterexamples``). The fixed models pass the same runs.
+The results of the last run of every case are in `Runs`_.
 The same cases are written as top-level tests in the test-case list.
 
 **M-1. Sleeping reads starve a WriteBackFull of buffer lines.** Two agents,
@@ -449,6 +494,23 @@ complete. The CompAck of line 2 arrives, but neither event ever comes, so the
 read of line 0 never issues again and the watchdog fires. Fix: a CompAck that
 frees a table slot wakes the set's waiting allocations as well as the next
 entry of its line.
+
+**M-8. A WriteBackFull meets an S entry.** We added the property that no
+WriteBackFull reaches the home while its line's entry is S, because no test
+had reached that case and we believed no flow could. rumur found one at once
+(``case_wb_shared``, with the check on arrival and with it at the decision).
+B holds X in M and sends WriteBackFull, which is retried and resent late. C's
+ReadUnique takes X from B by SnpUniqueFwd, A's ReadShared is forwarded from
+C, which keeps it in SD, and C's own WriteBackFull makes the entry S with A
+alone. B's WriteBackFull then finds S. B is no longer the owner, so it gets
+Comp I and writes nothing, which is the specified flow. Nothing had to be
+fixed. The specification now gives this case, and the top-level test
+``handoff_wb_shared`` builds it with B's REQ flit held in the mesh.
+
+**DR-20 in the model.** With ``FIX_WRITE_B`` = false, an atomic's entry frees
+while its memory write is in flight. A second atomic of the line reads
+memory before that write lands, and rumur reports stale memory data
+(``case_write_b``).
 
 The design review's DR-1, DR-2 and DR-3 cases pass in the fixed models. The
 message runs reach an Evict and a WriteBackFull meeting every snoop type

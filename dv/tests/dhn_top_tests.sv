@@ -1030,6 +1030,7 @@ module dhn_top_tests #(
 `include "dhn_tests_bandwidth.svh"
 `include "dhn_tests_queue.svh"
 `include "dhn_tests_cover.svh"
+`include "dhn_tests_handoff.svh"
 `include "dhn_tests_closure.svh"
 
   task automatic run(input string name, output bit known);
@@ -1075,6 +1076,7 @@ module dhn_top_tests #(
         if (!known) run_atomic_io(name, known);
         if (!known) run_bandwidth(name, known);
         if (!known) run_cover(name, known);
+        if (!known) run_handoff(name, known);
         if (!known) run_closure(name, known);
       end
     endcase
