@@ -122,7 +122,7 @@
   // tag in its low bits.
   localparam int unsigned TagBits = tag_w(CFG);
 
-  function automatic int way_of(line_t line);
+  function automatic int line_way(line_t line);
     int set = line_set(line);
     for (int way = 0; way < int'(CFG.NumWays); way++) begin
       logic [127:0] word = u_invariants.wide_word(set, way);
@@ -422,7 +422,7 @@
     sent = cycle;
     push_load(a, held);
     cycles(40);
-    way = way_of(held);
+    way = line_way(held);
     tb_check(way >= 0, "drain: the handed-off line has no way");
     if (way < 0) way = 0;
     apb_write_reg(RegWayEnable, all_ways & ~(32'h1 << way));
@@ -511,7 +511,7 @@
     sent = cycle;
     push_load(a, again);
     cycles(40);
-    way = way_of(again);
+    way = line_way(again);
     tb_check(way == 0 || way == 1, $sformatf("two ways: the handed-off line is in way %0d", way));
     if (way != 1) way = 0;
     apb_write_reg(RegWayEnable, 32'h3 & ~(32'h1 << way));
