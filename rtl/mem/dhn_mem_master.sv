@@ -461,11 +461,13 @@ module dhn_mem_master #(
   assign bi_done_o = bi_done_q;
 
   // CompData of handed-off reads. A read whose last beat is in waits in its
-  // id's ready bit, and the lowest ready id goes to a job register.
+  // id's ready bit until a round-robin pick moves it to the job register. A
+  // lowest-first pick starved the high ids while the DAT link was busy,
+  // because the buffer hands out low lines first and those keep coming back.
   logic [Lines-1:0] ready_q;
   resp_err_e [Lines-1:0] ready_err_q;
-  logic [Lines-1:0] ready_pick;
-  logic [Lines-1:0] ready_below;
+  logic [Lines-1:0] ready_onehot;
+  logic ready_any;
   logic dat_valid_q;
   dat_job_t dat_job_q;
   logic dat_load;
@@ -473,19 +475,19 @@ module dhn_mem_master #(
   logic handed_set;
   logic handed_clear;
 
-  always_comb begin
-    ready_below = ready_q;
-    for (int unsigned distance = 1; distance < Lines; distance *= 2) begin
-      ready_below = ready_below | (ready_below << distance);
-    end
-    ready_pick = ready_q & ~(ready_below << 1);
-    dat_load_slot = '0;
-    for (int unsigned line = 0; line < Lines; line++) begin
-      if (ready_pick[line]) dat_load_slot = dat_load_slot | SlotW'(line);
-    end
-  end
+  dhn_rr_arb #(
+      .N(Lines)
+  ) u_ready_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ready_q),
+      .advance_i(dat_load),
+      .gnt_o    (ready_onehot),
+      .gnt_idx_o(dat_load_slot),
+      .valid_o  (ready_any)
+  );
 
-  assign dat_load = (ready_q != '0) && (!dat_valid_q || dat_job_ready_i);
+  assign dat_load = ready_any && (!dat_valid_q || dat_job_ready_i);
   assign handed_set = job_take[ChRead] && job.handoff;
   assign handed_clear = r_done && r_handed;
 
@@ -634,10 +636,12 @@ module dhn_mem_master #(
       .count_o     (w_count)
   );
 
-  // Unused queue fills, and hand-off fields that the read's id already has
+  // Unused queue fills, the one-hot pick, and hand-off fields that the read's
+  // id already has
   logic unused_fills;
 
-  assign unused_fills = ^{r_fill, b_fill, write_fill, late_i.write, late_i.line, late_i.strb};
+  assign unused_fills = ^{r_fill, b_fill, write_fill, late_i.write, late_i.line, late_i.strb,
+      ready_onehot};
 
   // Bus outputs
   always_comb begin
