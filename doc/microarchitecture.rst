@@ -612,10 +612,16 @@ excluded from victim choice and from the walks, as the entry's was.
 
 For a handed-off read the memory master keeps the CompData's fields per AXI
 ID. When the last R beat is written into the buffer it sets the ID's ready
-bit, the lowest ready ID is loaded into a job register, and the DAT egress
-takes that job beside the POC's, round-robin. The read's worst response goes
-in ``err``, and an error is also sent to the memory-error log with the line.
-R never waits for DAT-out, because the ready bits hold every finished read,
+bit, a round-robin pick over the ready IDs loads one into a job register,
+and the DAT egress takes that job beside the POC's, round-robin. The pick
+must be fair. The buffer hands out its lowest free line first, so the low
+IDs come back ready again and again while DAT-out is busy, and a
+lowest-first pick left a read on a high ID waiting for as long as the stream lasted
+(over 100,000 cycles in ``top_full_tags_apart`` of ``make test``). With the
+round-robin pick a ready read waits for at most one load of every other ID
+and the one job already in the register. The read's worst response goes in
+``err``, and an error is also sent to the memory-error log with the line. R
+never waits for DAT-out, because the ready bits hold every finished read,
 and the line was reserved before the read left. The egress frees the line
 after the second flit.
 
@@ -1049,8 +1055,9 @@ resource a request waits for is itself waiting on a request.
   waits only for its CompAck, which comes on RSP-in and never waits on REQ.
   When the table is full the entry waits for the CompAck itself, which is
   the same wait.
-* A handed-off read's CompData waits only on DAT-out. Its data lands in a
-  line reserved before the read left, and R is always taken.
+* A handed-off read's CompData waits only on DAT-out and on at most one
+  CompData of every other buffer line. Its data lands in a line reserved
+  before the read left, and R is always taken.
 
 A POC entry waits only on memory, snoop responses, egress credits, a BI
 entry, a buffer line or the entry or CompAck slot ahead of it in its chain.

@@ -10,6 +10,7 @@ module tb_dhn_mem_master;
   localparam int unsigned NumAddrs = 24;
   localparam int unsigned Cycles = 30000;
   localparam int unsigned ResetCycle = 17000;
+  localparam int unsigned SlowDatCycles = 4000;
   localparam logic [SliceIdW-1:0] SliceId = 3'd5;
 
   logic clk = 1'b0;
@@ -167,6 +168,8 @@ module tb_dhn_mem_master;
     logic [AgentIdW-1:0] tgt;
     logic [TxnW-1:0] tag;
     line_state_e state;
+    bit data_in;
+    int unsigned sent_before;
   } job_rec_t;
 
   job_rec_t jobs[BiTxnBase+8];
@@ -219,6 +222,7 @@ module tb_dhn_mem_master;
   int unsigned handed_sent = 0;
   int unsigned handed_errors = 0;
   int unsigned handed_lost = 0;
+  int unsigned most_overtaken = 0;
   int unsigned last_r_id = 0;
   bit last_r_first = 0;
   int unsigned last_ar_id = 0;
@@ -227,6 +231,7 @@ module tb_dhn_mem_master;
   int unsigned job_pct = 40;
   int unsigned handoff_pct = 30;
   int unsigned ready_pct = 75;
+  int unsigned dat_ready_pct = 75;
   int unsigned max_latency = 40;
 
   function automatic void reset_models();
@@ -282,6 +287,7 @@ module tb_dhn_mem_master;
     jobs[txn].accepted = 0;
     jobs[txn].bus_seen = 0;
     jobs[txn].expect_err = RespOkay;
+    jobs[txn].data_in = 0;
     jobs[txn].write = force_write || (!force_read && $urandom_range(99) < 35);
     jobs[txn].line = addr_pool[addr_index];
     jobs[txn].buf_line = buf_line;
@@ -423,7 +429,7 @@ module tb_dhn_mem_master;
         late_valid = 1;
       end
     end
-    dat_job_ready = $urandom_range(99) < ready_pct;
+    dat_job_ready = $urandom_range(99) < dat_ready_pct;
 
     // Buffer ports
     buf_wr_ready = $urandom_range(99) < ready_pct;
@@ -516,6 +522,15 @@ module tb_dhn_mem_master;
               $sformatf("CompData fields for txn %0d", txn));
         check(buffer_line[jobs[txn].buf_line] == jobs[txn].expect_line, $sformatf(
               "CompData for txn %0d before its line is in", txn));
+
+        // Every other line can go once ahead of a ready line, and one job
+        // may already wait in the register
+        if (jobs[txn].data_in) begin
+          int unsigned overtaken = handed_sent - jobs[txn].sent_before;
+          check(overtaken <= Lines, $sformatf(
+                "CompData for txn %0d overtaken %0d times after its data was in", txn, overtaken));
+          if (overtaken > most_overtaken) most_overtaken = overtaken;
+        end
         if (jobs[txn].active) finish_job(txn);
         handed_sent++;
         done_reads++;
@@ -531,6 +546,13 @@ module tb_dhn_mem_master;
     if (buf_wr_valid && buf_wr_ready) begin
       check(buf_wr_mask == '1, "read data written with a partial mask");
       buffer_line[buf_wr_idx][buf_wr_beat*FlitW+:FlitW] = buf_wr_data;
+      if (buf_wr_beat) begin
+        txn = find_job(buf_wr_idx, 0, 1);
+        if (txn >= 0 && jobs[txn].handed) begin
+          jobs[txn].data_in = 1;
+          jobs[txn].sent_before = handed_sent;
+        end
+      end
     end
 
     // AR
@@ -709,6 +731,15 @@ module tb_dhn_mem_master;
     run_cycles(Cycles - ResetCycle, 1);
     drain();
 
+    // Slow DAT link with every read handed off, so ready lines pile up
+    job_pct = 100;
+    handoff_pct = 100;
+    dat_ready_pct = 20;
+    run_cycles(SlowDatCycles, 1);
+    drain();
+    check(most_overtaken >= Lines / 2, $sformatf(
+          "ready CompData overtaken at most %0d times, too few to test the order", most_overtaken));
+
     // Coverage of the cases this test is for
     check(max_reads_at_bus == CFG.MaxReads, $sformatf("read limit reached %0d", max_reads_at_bus));
     check(max_writes_at_bus == CFG.MaxWrites, $sformatf("write limit reached %0d", max_writes_at_bus
@@ -725,6 +756,7 @@ module tb_dhn_mem_master;
              done_writes, interleaved, max_reads_at_bus, max_writes_at_bus);
     $display("hand-offs %0d at issue and %0d in flight, %0d CompData sent", handed_at_issue,
              handed_late, handed_sent);
+    $display("a ready CompData was overtaken at most %0d times", most_overtaken);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
