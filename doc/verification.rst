@@ -583,22 +583,22 @@ rows alone. The results are below.
      - ``top_full_io_bursts``
      - killed by the watchdog
    * - m41
-     - ``dhn_mem_master.sv:121``
+     - ``dhn_mem_master.sv:134``
      - ``one_to_zero``
      - ``mem_master``
      - killed by a failed check
    * - m42
-     - ``dhn_mem_master.sv:136``
+     - ``dhn_mem_master.sv:149``
      - ``and_to_or``
      - ``mem_master``
      - killed by assertion ``a_no_lost_job``
    * - m43
-     - ``dhn_mem_master.sv:167``
+     - ``dhn_mem_master.sv:180``
      - ``and_to_or``
      - ``mem_master``
      - killed by a failed check
    * - m44
-     - ``dhn_mem_master.sv:392``
+     - ``dhn_mem_master.sv:429``
      - ``fill_zero_to_ones``
      - ``eqy``
      - equivalent (eqy)
@@ -872,6 +872,22 @@ full rate, 3,000 with light backpressure and a reset in mid-traffic followed
 by a job in the first cycle after it, and 6,000 under heavy backpressure,
 then drains. It fails if a case of its fixed list is never reached. The last
 run took 5,406 jobs.
+
+Memory master unit test
+=======================
+
+``mem_master`` drives ``dhn_mem_master`` at the small Full-map size against
+an AXI slave model that reorders, interleaves and stalls, with reads handed
+off at issue or in flight and a reset in mid-traffic. Every handed-off read
+must leave as exactly one CompData job with the fields it was handed and the
+data of its line. A last phase of 4,000 cycles hands off every read while
+the DAT egress takes a job on only a fifth of the cycles, so that finished
+reads pile up in the ready bits. From the cycle a read's last beat is in,
+at most ``BufLines`` (16) other CompData jobs may leave before its own. The
+test fails if no read was passed over at least 8 times, because the phase
+would then prove nothing. In ``make test-mem_master`` the most was 15. The
+same testbench built against the earlier lowest-first pick saw a read
+passed over 557 times and failed 71 checks.
 
 Formal proofs
 =============

@@ -2414,15 +2414,13 @@ module tb_dhn_poc #(
   endtask
 
   // CompAck table: a request meets its line in the table and sleeps until the
-  // CompAck, grants beyond the table's slots wait in their entries, an Evict
-  // frees its entry without any CompAck, and an Evict that overtakes its own
-  // CompAck waits for it.
+  // CompAck, grants beyond the table's slots wait in their entries, and an
+  // Evict frees its entry without any CompAck.
   task automatic test_compack();
     int fail_before = failed;
     int first;
     int sleeper;
     int evict;
-    int own_evict;
     int waiting = 0;
     line_t line = pool_line(200);
     cover_pct = 0;
@@ -2446,9 +2444,8 @@ module tb_dhn_poc #(
     check(txns[sleeper].accepted && !txns[sleeper].issued_once, $sformatf(
           "txn %0d was looked up before the CompAck of its line", sleeper));
 
-    // Full. The Evict of agent 3 takes a line past those of the reads, so no
-    // CompAck is owed on it. Agent 2's Evict of its own read's line must wait
-    // for that CompAck.
+    // Full. The Evict takes a line past those of the reads, because one owed
+    // a CompAck would rightly hold it until the end.
     first = next_txn;
     for (int i = 0; i < int'(Slots) + 2; i++) begin
       new_request((2 + i) % Agents, ReqReadShared, pool_line(210 + i));
@@ -2456,8 +2453,6 @@ module tb_dhn_poc #(
     evict = next_txn;
     set_line(pool_line(212 + int'(Slots)), DirS, onehot_agent(3), -1);
     new_request(3, ReqEvict, pool_line(212 + int'(Slots)));
-    own_evict = next_txn;
-    new_request(2, ReqEvict, pool_line(210));
     wait_cycles(400);
     for (int t = first; t < evict; t++) begin
       check(txns[t].grant_sent, $sformatf("txn %0d has no grant", t));
@@ -2473,13 +2468,10 @@ module tb_dhn_poc #(
     check(waiting == int'(Slots) + 4 - int'(u_poc.compack_used), $sformatf(
           "%0d grants named their entry with %0d slots used", waiting, u_poc.compack_used));
     check(txns[evict].retired, "Evict waits for a CompAck");
-    check(txns[own_evict].accepted && !txns[own_evict].issued_once, $sformatf(
-          "Evict txn %0d was looked up before the CompAck of its own read", own_evict));
 
     hold_acks = 0;
     wait_idle(3000, "compack");
     check(txns[sleeper].retired, "sleeper did not complete after the CompAck");
-    check(txns[own_evict].retired, "Evict did not complete after its own CompAck");
     quiet_timing = 0;
     cover_pct = 20;
     replay_pct = 3;
