@@ -532,7 +532,7 @@ Mutation testing
 
 We plant one-line bugs in the RTL to check that the unit tests notice them.
 These are deliberate test bugs. The table ``dv/mutants/mutants.tsv`` holds
-72 mutants across the units, each with its file and line, old and new text,
+73 mutants across the units, each with its file and line, old and new text,
 kind and the test that must catch it. The first draw had 30 rows. Four of
 them left the table when their lines were rewritten (the ingress's refusal
 of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
@@ -763,6 +763,11 @@ rows alone. The results are below.
      - ``atomic_alu``
      - killed by a failed check
 
+
+m77 was added with the round-robin pick of the memory master's CompData
+jobs. It stops the pick's rotation, which makes the pick lowest-first again,
+and ``mem_master`` kills it in its slow-DAT phase (a CompData passed over 22
+times after its data was in).
 
 m44, m50 and m60 set a struct to a default whose every field is then
 assigned, like m33, so their test is ``eqy`` and eqy proves them
