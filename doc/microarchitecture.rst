@@ -616,14 +616,17 @@ bit, a round-robin pick over the ready IDs loads one into a job register,
 and the DAT egress takes that job beside the POC's, round-robin. The pick
 must be fair. The buffer hands out its lowest free line first, so the low
 IDs come back ready again and again while DAT-out is busy, and a
-lowest-first pick left a read on a high ID waiting for as long as the stream lasted
-(over 100,000 cycles in ``top_full_tags_apart`` of ``make test``). With the
-round-robin pick a ready read waits for at most one load of every other ID
-and the one job already in the register. The read's worst response goes in
-``err``, and an error is also sent to the memory-error log with the line. R
-never waits for DAT-out, because the ready bits hold every finished read,
-and the line was reserved before the read left. The egress frees the line
-after the second flit.
+lowest-first pick left a read on a high ID waiting for as long as the stream
+lasted (over 100,000 cycles in ``top_full_tags_apart`` of ``make test``).
+With the round-robin pick a ready read waits for at most one load of every
+other ID and the one job already in the register. With it, the three
+``top_full_tags_*`` runs of ``make test`` finish every read, and the longest
+request was open 588 cycles with contiguous buffers and with buffers apart,
+and 654 cycles as pages, against the testbench bound of 100,000. The read's
+worst response goes in ``err``, and an error is also sent to the
+memory-error log with the line. R never waits for DAT-out, because the ready
+bits hold every finished read, and the line was reserved before the read
+left. The egress frees the line after the second flit.
 
 The CompAck frees the slot and wakes the next entry of the chain, which then
 looks the region registers up again as any woken entry does. A freed slot
