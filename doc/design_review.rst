@@ -260,14 +260,19 @@ Review of the hashed set index and the bandwidth budget
        their CompAck need more than the 62 agent entries.
      - Target missed
      - A read-type entry frees when its CompData or Comp leaves, and a
-       CompAck table of 32 slots keeps the line's hazard. An Evict's entry
-       frees at its Comp.
+       CompAck table of 64 slots keeps the line's hazard. A read served from
+       memory hands its line to a slot as soon as its memory read has
+       issued, and the memory master sends its CompData from the buffer. An
+       Evict's entry frees at its Comp.
      - ``compack_order``, ``compack_full``, ``cx_table_hazard``,
-       ``cx_table_chain``, ``cx_table_victim`` and ``cx_table_ways`` (pass),
-       findings M-5 to M-7 and P-3 below, and the occupancy table of the
-       bandwidth runs (``doc/microarchitecture.rst``, Read bandwidth as
-       measured). At 8 per agent the entries are still the limit (61.1 of 62
-       in use), so the target is missed at 0.444.
+       ``cx_table_chain``, ``cx_table_victim`` and ``cx_table_ways``,
+       findings M-5 to M-7 and P-3 below, and the POC unit test
+       ``poc_full``, which fills all 64 slots (passes). At the shipped
+       Full-map size the three ``top_full_tags_*`` runs of ``make test``
+       hand off every read served from memory and pass, with no request
+       open longer than 654 cycles. The occupancy table of the bandwidth
+       runs (``doc/microarchitecture.rst``, Read bandwidth as measured)
+       predates the hand-off.
    * - DR-15
      - With buffers 4 MiB apart the tag bits that separate agents flipped
        only low set bits, so streams filled half the sets on all 16 ways,
@@ -286,11 +291,15 @@ Review of the hashed set index and the bandwidth budget
      - A buffer line reserved at allocation is held about 116 cycles, so
        0.45 needs 52 of the 54 agent lines.
      - Target at risk
-     - The floor and the point where a lookup-path read reserves its line
-       are to be set from measured occupancy.
-     - Measured: agent requests hold 53.6 of the 54 lines at 8 per agent,
-       about 121 cycles a line, so the buffer is full beside the entries.
-       Reserving after the directory pass is not yet built.
+     - A lookup-path read takes its buffer line at F5, from a line that
+       the buffer has picked ahead, and waits in its entry when none is
+       free. Agent requests keep a floor of four free lines
+       (``AgentBufFloor``).
+     - ``buffer_data`` for the line picked ahead and the floor, and
+       ``measure_latency_full`` (``make measure``), where a lookup with no
+       snoop still takes 9 cycles from accept to ARVALID at the shipped
+       Full-map size. The buffer occupancy of the bandwidth runs predates
+       this change.
    * - DR-17
      - The link returns at most one credit a cycle, so withholding the
        slice's own credit returns on 10% of cycles makes 0.45 a ceiling.
