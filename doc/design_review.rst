@@ -265,8 +265,9 @@ Review of the hashed set index and the bandwidth budget
        issued, and the memory master sends its CompData from the buffer. An
        Evict's entry frees at its Comp.
      - ``compack_order``, ``compack_full``, ``cx_table_hazard``,
-       ``cx_table_chain``, ``cx_table_victim`` and ``cx_table_ways``,
-       findings M-5 to M-7 and P-3 below, and the POC unit test
+       ``cx_table_chain``, ``cx_table_victim`` and ``cx_table_ways`` (pass
+       on the small Full-map build with the hand-off), findings M-5 to M-7
+       and P-3 below, and the POC unit test
        ``poc_full``, which fills all 64 slots (passes). At the shipped
        Full-map size the three ``top_full_tags_*`` runs of ``make test``
        hand off every read served from memory and pass, with no request
@@ -349,8 +350,9 @@ requirements and the revised plan and worked the cases below.
      - Hang
      - A freed slot counts as a completion in its set. It wakes the set's
        sleepers that wait for a victim, and the walk comes back to its way.
-     - ``top_full_handoff_two_ways``, ``top_full_handoff_victim_walk`` and
-       the ``top_ptr_handoff_*`` runs.
+     - ``top_full_handoff_two_ways`` and ``top_full_handoff_victim_walk``
+       (pass with the hand-off in the RTL), and the ``top_ptr_handoff_*``
+       runs.
    * - DR-19
      - The owner forwards CompData carrying entry E's number. E is freed
        at its CompData and reused by a request that waits for its own
@@ -363,8 +365,9 @@ requirements and the revised plan and worked the cases below.
        the slot. A forwarded read keeps its entry until its CompAck, and an
        entry that finds the table full keeps its place until its own
        CompAck.
-     - ``top_full_handoff_reuse``, ``top_full_handoff_table_stream`` and
-       the ``top_ptr_handoff_*`` runs.
+     - ``top_full_handoff_reuse`` and ``top_full_handoff_table_stream``
+       (pass with the hand-off in the RTL), the POC unit test ``poc_full``
+       with all 64 slots held (passes), and the ``top_ptr_handoff_*`` runs.
    * - DR-20
      - An AtomicAdd on an unheld line writes memory and returns the old
        value. Its entry was freed at the AtomicData and its line released
@@ -373,7 +376,8 @@ requirements and the revised plan and worked the cases below.
      - Data corruption
      - An entry with a memory write outstanding (atomic, I/O write, merged
        line) frees only after the write's B response.
-     - ``top_full_handoff_write_b`` and the ``top_ptr_handoff_*`` runs.
+     - ``top_full_handoff_write_b`` (passes with the hand-off in the RTL)
+       and the ``top_ptr_handoff_*`` runs.
 
 Review of the walks over damaged entries
 ========================================
@@ -407,8 +411,8 @@ revised rule through way control.
        ``pm_ptr`` unit tests (pass: a drain of a damaged way by software,
        a second drain of it, and automatic mode passing over it), and
        top-level test ``top_full_dr21_drain_damaged``, which is written
-       from the interface specification on its own and has not yet been
-       run with this fix.
+       from the interface specification on its own and passes with this
+       fix. ``top_ptr_dr21_drain_damaged`` is the same test on Pointer.
 
 Protocol model findings
 =======================

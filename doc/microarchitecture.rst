@@ -498,6 +498,10 @@ being taken, and the agents' reservation port has not asked in that cycle,
 and counts it against the floor then. F5 only has to take the registered
 index, so the lookup keeps its 9-cycle budget. Note that one agent line is
 therefore always reserved while the buffer is above its floor.
+``buffer_data`` checks the picked line, its count against the floor and the
+floor itself against a model of the reservations, and
+``measure_latency_full`` still gives 9 cycles from accept to ARVALID for a
+lookup with no snoop at the shipped Full-map size.
 
 The rule that only awake entries hold lines matters. If sleeping entries
 reserved at allocation, a burst of same-line requests could hold every agent
@@ -646,6 +650,17 @@ never reaches memory ahead of the write.
 The testbench reads ``u_poc.compack_used`` (slots bound to a grant or a
 memory job, whether or not their entry has retired) for the occupancy
 figures.
+
+The table and the hand-off are exercised at three levels. The POC unit test
+``poc_full`` fills all 64 slots and checks that later grants name their
+entries, that a request of a line in the table sleeps until its CompAck, and
+that the requester's own Evict of that line waits for it as well. The
+``mem_master`` unit test hands off reads at issue and in flight under a
+reordering AXI slave and checks that a ready CompData is overtaken at most
+once for each buffer line. At the top level the ``handoff_*`` tests build
+the design review's DR-18 to DR-20 cases on the small Full-map build, and
+each ``top_full_tags_*`` run streams 49,152 reads served from memory through
+the shipped Full-map size. All of these pass on the present RTL.
 
 Snoop engine, memory and data
 =============================
