@@ -352,7 +352,7 @@ requirements and the revised plan and worked the cases below.
        sleepers that wait for a victim, and the walk comes back to its way.
      - ``top_full_handoff_two_ways`` and ``top_full_handoff_victim_walk``
        (pass with the hand-off in the RTL), and the ``top_ptr_handoff_*``
-       runs.
+       runs on Pointer (pass).
    * - DR-19
      - The owner forwards CompData carrying entry E's number. E is freed
        at its CompData and reused by a request that waits for its own
@@ -367,7 +367,8 @@ requirements and the revised plan and worked the cases below.
        CompAck.
      - ``top_full_handoff_reuse`` and ``top_full_handoff_table_stream``
        (pass with the hand-off in the RTL), the POC unit test ``poc_full``
-       with all 64 slots held (passes), and the ``top_ptr_handoff_*`` runs.
+       with all 64 slots held (passes), and the ``top_ptr_handoff_*`` runs
+       on Pointer (pass).
    * - DR-20
      - An AtomicAdd on an unheld line writes memory and returns the old
        value. Its entry was freed at the AtomicData and its line released
@@ -377,7 +378,7 @@ requirements and the revised plan and worked the cases below.
      - An entry with a memory write outstanding (atomic, I/O write, merged
        line) frees only after the write's B response.
      - ``top_full_handoff_write_b`` (passes with the hand-off in the RTL)
-       and the ``top_ptr_handoff_*`` runs.
+       and the ``top_ptr_handoff_*`` runs on Pointer (pass).
 
 Review of the walks over damaged entries
 ========================================
@@ -412,7 +413,7 @@ revised rule through way control.
        a second drain of it, and automatic mode passing over it), and
        top-level test ``top_full_dr21_drain_damaged``, which is written
        from the interface specification on its own and passes with this
-       fix. ``top_ptr_dr21_drain_damaged`` is the same test on Pointer.
+       fix, as does ``top_ptr_dr21_drain_damaged``, the same test on Pointer.
 
 Protocol model findings
 =======================
