@@ -329,7 +329,8 @@ and fail when their target is missed.
        on Pointer) with ``make test-top_full_handoff_<name>`` and
        ``make test-top_ptr_handoff_<name>``, as did ``flows_read``, ``mix``,
        ``compack_order`` and ``compack_full`` on Full-map and ``mix`` on
-       Pointer with the reference model's hand-off changes.
+       Pointer with the reference model's hand-off changes. All of them
+       pass again with the hand-off in the RTL.
    * - ``handoff_victim_walk``, ``handoff_two_ways``
      - A victim choice, a flush and a drain meeting a way that a handed-off
        read fills, and the design review's DR-18 case with two ways
