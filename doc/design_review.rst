@@ -7,10 +7,10 @@ who had only the requirements and the plan, and who worked concrete cases
 through it. A second review of the integration plan added five cases that
 the interface specification had to settle, and a third review, after the
 first bandwidth measurements, covered the hashed set index, the request
-queue and the bandwidth budget. A later review covered the walks over
-damaged entries. Every fault below was fixed in the
-plan or in the specification. The last column names the test or run that
-covers it and its result, or says what is not yet covered.
+queue and the bandwidth budget. A fourth review covered the read hand-off,
+and a later one covered the walks over damaged entries. Every fault below
+was fixed in the plan or in the specification. The last column names the
+test or run that covers it and its result, or says what is not yet covered.
 
 First review
 ============
@@ -260,14 +260,20 @@ Review of the hashed set index and the bandwidth budget
        their CompAck need more than the 62 agent entries.
      - Target missed
      - A read-type entry frees when its CompData or Comp leaves, and a
-       CompAck table of 32 slots keeps the line's hazard. An Evict's entry
-       frees at its Comp.
+       CompAck table of 64 slots keeps the line's hazard. A read served from
+       memory hands its line to a slot as soon as its memory read has
+       issued, and the memory master sends its CompData from the buffer. An
+       Evict's entry frees at its Comp.
      - ``compack_order``, ``compack_full``, ``cx_table_hazard``,
-       ``cx_table_chain``, ``cx_table_victim`` and ``cx_table_ways`` (pass),
-       findings M-5 to M-7 and P-3 below, and the occupancy table of the
-       bandwidth runs (``doc/microarchitecture.rst``, Read bandwidth as
-       measured). At 8 per agent the entries are still the limit (61.1 of 62
-       in use), so the target is missed at 0.444.
+       ``cx_table_chain``, ``cx_table_victim`` and ``cx_table_ways`` (pass
+       on the small Full-map build with the hand-off), findings M-5 to M-7
+       and P-3 below, and the POC unit test
+       ``poc_full``, which fills all 64 slots (passes). At the shipped
+       Full-map size the three ``top_full_tags_*`` runs of ``make test``
+       hand off every read served from memory and pass, with no request
+       open longer than 654 cycles. The occupancy table of the bandwidth
+       runs (``doc/microarchitecture.rst``, Read bandwidth as measured)
+       predates the hand-off.
    * - DR-15
      - With buffers 4 MiB apart the tag bits that separate agents flipped
        only low set bits, so streams filled half the sets on all 16 ways,
@@ -286,11 +292,15 @@ Review of the hashed set index and the bandwidth budget
      - A buffer line reserved at allocation is held about 116 cycles, so
        0.45 needs 52 of the 54 agent lines.
      - Target at risk
-     - The floor and the point where a lookup-path read reserves its line
-       are to be set from measured occupancy.
-     - Measured: agent requests hold 53.6 of the 54 lines at 8 per agent,
-       about 121 cycles a line, so the buffer is full beside the entries.
-       Reserving after the directory pass is not yet built.
+     - A lookup-path read takes its buffer line at F5, from a line that
+       the buffer has picked ahead, and waits in its entry when none is
+       free. Agent requests keep a floor of four free lines
+       (``AgentBufFloor``).
+     - ``buffer_data`` for the line picked ahead and the floor, and
+       ``measure_latency_full`` (``make measure``), where a lookup with no
+       snoop still takes 9 cycles from accept to ARVALID at the shipped
+       Full-map size. The buffer occupancy of the bandwidth runs predates
+       this change.
    * - DR-17
      - The link returns at most one credit a cycle, so withholding the
        slice's own credit returns on 10% of cycles makes 0.45 a ceiling.
@@ -310,6 +320,65 @@ Review of the hashed set index and the bandwidth budget
      - ``hash_pair`` issues two lines of different agents that hash to one
        set back to back, on both builds (passes), and the assertion
        ``a_issue_new_set`` of ``dhn_poc_issue`` runs in every test.
+
+Review of the read hand-off
+===========================
+
+The third measurement gave 0.444 lines a cycle at 8 per agent, with the
+agents' 62 POC entries and their buffer lines both full while memory's 48
+reads were not. The revised plan hands a read served from memory to the
+CompAck table once its memory read has issued, reserves a lookup-path read's
+buffer line at F5 from a line picked ahead, lowers the agents' buffer floor
+to four lines and grows the table to 64 slots. One reviewer read the
+requirements and the revised plan and worked the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-18
+     - A set has two enabled ways, and two reads fill them and hand off. A
+       third read of the set finds both ways excluded as slot ways and
+       sleeps for a BI or same-set completion. Both CompAcks free their
+       slots and nothing wakes it. A walk that passed over a slot's way
+       waits for the same event.
+     - Hang
+     - A freed slot counts as a completion in its set. It wakes the set's
+       sleepers that wait for a victim, and the walk comes back to its way.
+     - ``top_full_handoff_two_ways`` and ``top_full_handoff_victim_walk``
+       (pass with the hand-off in the RTL), and the ``top_ptr_handoff_*``
+       runs on Pointer (pass).
+   * - DR-19
+     - The owner forwards CompData carrying entry E's number. E is freed
+       at its CompData and reused by a request that waits for its own
+       CompAck, and the forwarded read's CompAck is taken as that
+       request's. A handed-off read that found the table full had the same
+       fault.
+     - Data corruption and hang
+     - A slot is taken when the number that the CompAck will carry is fixed
+       (with the memory read for a handed-off read), and that number names
+       the slot. A forwarded read keeps its entry until its CompAck, and an
+       entry that finds the table full keeps its place until its own
+       CompAck.
+     - ``top_full_handoff_reuse`` and ``top_full_handoff_table_stream``
+       (pass with the hand-off in the RTL), the POC unit test ``poc_full``
+       with all 64 slots held (passes), and the ``top_ptr_handoff_*`` runs
+       on Pointer (pass).
+   * - DR-20
+     - An AtomicAdd on an unheld line writes memory and returns the old
+       value. Its entry was freed at the AtomicData and its line released
+       before B, and a ReadShared of the line read memory before the write
+       had landed.
+     - Data corruption
+     - An entry with a memory write outstanding (atomic, I/O write, merged
+       line) frees only after the write's B response.
+     - ``top_full_handoff_write_b`` (passes with the hand-off in the RTL)
+       and the ``top_ptr_handoff_*`` runs on Pointer (pass).
 
 Review of the walks over damaged entries
 ========================================
@@ -343,8 +412,8 @@ revised rule through way control.
        ``pm_ptr`` unit tests (pass: a drain of a damaged way by software,
        a second drain of it, and automatic mode passing over it), and
        top-level test ``top_full_dr21_drain_damaged``, which is written
-       from the interface specification on its own and has not yet been
-       run with this fix.
+       from the interface specification on its own and passes with this
+       fix, as does ``top_ptr_dr21_drain_damaged``, the same test on Pointer.
 
 Protocol model findings
 =======================

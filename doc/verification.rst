@@ -329,7 +329,8 @@ and fail when their target is missed.
        on Pointer) with ``make test-top_full_handoff_<name>`` and
        ``make test-top_ptr_handoff_<name>``, as did ``flows_read``, ``mix``,
        ``compack_order`` and ``compack_full`` on Full-map and ``mix`` on
-       Pointer with the reference model's hand-off changes.
+       Pointer with the reference model's hand-off changes. All of them
+       pass again with the hand-off in the RTL.
    * - ``handoff_victim_walk``, ``handoff_two_ways``
      - A victim choice, a flush and a drain meeting a way that a handed-off
        read fills, and the design review's DR-18 case with two ways
@@ -553,7 +554,7 @@ Mutation testing
 
 We plant one-line bugs in the RTL to check that the unit tests notice them.
 These are deliberate test bugs. The table ``dv/mutants/mutants.tsv`` holds
-72 mutants across the units, each with its file and line, old and new text,
+73 mutants across the units, each with its file and line, old and new text,
 kind and the test that must catch it. The first draw had 30 rows. Four of
 them left the table when their lines were rewritten (the ingress's refusal
 of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
@@ -604,22 +605,22 @@ rows alone. The results are below.
      - ``top_full_io_bursts``
      - killed by the watchdog
    * - m41
-     - ``dhn_mem_master.sv:121``
+     - ``dhn_mem_master.sv:134``
      - ``one_to_zero``
      - ``mem_master``
      - killed by a failed check
    * - m42
-     - ``dhn_mem_master.sv:136``
+     - ``dhn_mem_master.sv:149``
      - ``and_to_or``
      - ``mem_master``
      - killed by assertion ``a_no_lost_job``
    * - m43
-     - ``dhn_mem_master.sv:167``
+     - ``dhn_mem_master.sv:180``
      - ``and_to_or``
      - ``mem_master``
      - killed by a failed check
    * - m44
-     - ``dhn_mem_master.sv:392``
+     - ``dhn_mem_master.sv:429``
      - ``fill_zero_to_ones``
      - ``eqy``
      - equivalent (eqy)
@@ -785,6 +786,11 @@ rows alone. The results are below.
      - killed by a failed check
 
 
+m77 was added with the round-robin pick of the memory master's CompData
+jobs. It stops the pick's rotation, which makes the pick lowest-first again,
+and ``mem_master`` kills it in its slow-DAT phase (a CompData passed over 22
+times after its data was in).
+
 m44, m50 and m60 set a struct to a default whose every field is then
 assigned, like m33, so their test is ``eqy`` and eqy proves them
 equivalent. Three rows survived their first test (m37, m45 and m58). m58 changes the exact pointer set
@@ -901,6 +907,22 @@ full rate, 3,000 with light backpressure and a reset in mid-traffic followed
 by a job in the first cycle after it, and 6,000 under heavy backpressure,
 then drains. It fails if a case of its fixed list is never reached. The last
 run took 5,406 jobs.
+
+Memory master unit test
+=======================
+
+``mem_master`` drives ``dhn_mem_master`` at the small Full-map size against
+an AXI slave model that reorders, interleaves and stalls, with reads handed
+off at issue or in flight and a reset in mid-traffic. Every handed-off read
+must leave as exactly one CompData job with the fields it was handed and the
+data of its line. A last phase of 4,000 cycles hands off every read while
+the DAT egress takes a job on only a fifth of the cycles, so that finished
+reads pile up in the ready bits. From the cycle a read's last beat is in,
+at most ``BufLines`` (16) other CompData jobs may leave before its own. The
+test fails if no read was passed over at least 8 times, because the phase
+would then prove nothing. In ``make test-mem_master`` the most was 15. The
+same testbench built against the earlier lowest-first pick saw a read
+passed over 557 times and failed 71 checks.
 
 Formal proofs
 =============
