@@ -365,6 +365,14 @@ and fail when their target is missed.
        unchanged. Both builds. The S entry has one sharer, so at most the
        covergroup bin ``write_back_x_shared_one`` can be reached, and no
        coverage build has been run to see it.
+   * - ``handoff_entries_free``
+     - Every agent entry taken by a read of a fresh line with a 1,500-cycle
+       memory, then eight Evicts of lines that another agent holds. The
+       Evicts must get their Comp before the first read's data can return,
+       which needs the entries of the reads whose memory read has issued.
+       A design that keeps a read's entry until its CompData leaves has
+       none to give, so this is the test that fails without the hand-off.
+       Both builds.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the

@@ -868,6 +868,76 @@
     clean('{line});
   endtask
 
+  // Every agent entry is taken by a read of a fresh line while memory takes
+  // 1,500 cycles. Reads whose memory read has issued free their entries, so
+  // Evicts of lines that another agent holds must get their Comp long
+  // before the first R beat. A design that keeps a read's entry until its
+  // CompData leaves has no entry to give them until then.
+  task automatic test_handoff_entries_free();
+    int unsigned latency = arg_int("slow_memory", 1500);
+    int keeper = 0;
+    line_t kept[$];
+    line_t reads[$];
+    longint sent;
+    longint first_read;
+    longint evicted;
+    longint last_comp = -1;
+    int unsigned comps = 0;
+    int unsigned reads_out = 0;
+    int unsigned held = 0;
+
+    fixed_mesh(1);
+    for (int index = 0; index < 8; index++) begin
+      kept.push_back(fresh());
+      push_load(keeper, kept[$]);
+    end
+    settle();
+
+    watch_handoff();
+    dhn_tb_top.u_mem.fixed_latency = latency;
+    sent = cycle;
+    for (int unsigned index = 0; index < AgentEntries; index++) begin
+      reads.push_back(fresh());
+      push_load(1 + index % (NumAgents - 1), reads[$]);
+    end
+    cycles(200);
+    first_read = -1;
+    foreach (mem_events[index]) begin
+      if (mem_events[index].read) begin
+        reads_out++;
+        if (first_read < 0) first_read = mem_events[index].at;
+      end
+    end
+    tb_check(reads_out != 0 && events_of(EvGrant, -1, sent) == 0,
+             $sformatf("entries free: %0d memory reads issued and %0d grants before the Evicts", reads_out,
+                       events_of(EvGrant, -1, sent)));
+
+    evicted = cycle;
+    foreach (kept[index]) push_evict(keeper, kept[index]);
+    cycles(400);
+    foreach (answer_events[index]) begin
+      if (answer_events[index].agent == keeper && answer_events[index].at >= evicted
+          && answer_events[index].op == RspComp && answer_events[index].state == StI) begin
+        comps++;
+        last_comp = answer_events[index].at;
+      end
+    end
+    $display("entries free: %0d of %0d memory reads issued, %0d Evicts answered by cycle %0d, first AR in cycle %0d",
+             reads_out, AgentEntries, comps, last_comp, first_read);
+    tb_check(comps == kept.size() && first_read >= 0 && last_comp < first_read + longint'(latency),
+             $sformatf("entries free: %0d of %0d Evicts answered, the last in cycle %0d, first R due in cycle %0d",
+                       comps, kept.size(), last_comp, first_read + longint'(latency)));
+
+    dhn_tb_top.u_mem.fixed_latency = 1;
+    settle();
+    foreach (reads[index]) held += agent_holds(1 + index % (NumAgents - 1), reads[index]);
+    tb_check(held == reads.size(), $sformatf("entries free: %0d of %0d reads held at the end", held, reads.size()));
+    stop_watch();
+    dhn_tb_top.u_mem.fixed_latency = 0;
+    u_invariants.check("after Evicts beside reads waiting for memory");
+    clean(reads);
+  endtask
+
   task automatic run_handoff(input string name, output bit known);
     known = 1'b1;
     // One fork per test, as in run()
@@ -883,6 +953,7 @@
       "handoff_table_stream": fork test_handoff_table_stream(); join
       "handoff_reset": fork test_handoff_reset(); join
       "handoff_wb_shared": fork test_handoff_wb_shared(); join
+      "handoff_entries_free": fork test_handoff_entries_free(); join
       default: known = 1'b0;
     endcase
   endtask
