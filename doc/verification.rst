@@ -376,7 +376,9 @@ and fail when their target is missed.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the
-       occupancy monitor and the per-set occupancy. ``top_full_bandwidth_short``
+       occupancy monitor and the per-set occupancy. The monitor follows each
+       read and Evict through the ports and reads only ``u_poc.compack_used``
+       and ``u_ingress.queue_used`` inside the slice. ``top_full_bandwidth_short``
        is its short form in ``make test``.
    * - ``io_odd_bursts``, ``coarse_ops``, ``ecc_walks``
      - Directed tests for covergroup bins: reserved burst types, sizes above
