@@ -1320,7 +1320,8 @@ cycles are drawn at random and the link's credits at the start of the
 window are already banked, so the run touches it rather than passing it.
 
 The fill phase alone (``measure_bandwidth_fill``) gives 0.451 lines a
-cycle. The Pointer run (``measure_bandwidth_ptr``, 64 agents at 8 requests
+cycle, and the short form in ``make test`` (``top_full_bandwidth_short``,
+256-line caches and a 5,000-cycle window) gives 0.451 as well. The Pointer run (``measure_bandwidth_ptr``, 64 agents at 8 requests
 each) has not been run on this tree, because its build did not fit the
 time we had.
 

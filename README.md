@@ -37,7 +37,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) at the shipped sizes of both builds with the request queue bypassed, and 5 in the small Full-map and Pointer builds of `make test`. Every atomic took 5 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped sizes of both builds, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 8 requests per agent (aligned and staggered buffers) and at 16 (aligned) | Met. 0.451 lines a cycle at 8 per agent with aligned buffers, 0.452 staggered and 0.451 at 16 aligned, with no other error reported. Reported beside them: 0.396 at 4 per agent aligned and 0.397 staggered, where each agent's read and Evict take about 122 and 12 cycles at the slice's ports, 0.451 in the fill phase without Evicts, and 0.451 with the slice's own credit returns withheld on 10% of cycles (that variant's ceiling is 0.45). The short form `top_full_bandwidth_short` has not finished on this tree yet. Pointer was not run on this tree (see `doc/microarchitecture.rst`, Read bandwidth as measured) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16`, `_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`; `make test`, test `top_full_bandwidth_short` |
+| Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 8 requests per agent (aligned and staggered buffers) and at 16 (aligned) | Met. 0.451 lines a cycle at 8 per agent with aligned buffers, 0.452 staggered and 0.451 at 16 aligned, with no other error reported. Reported beside them: 0.396 at 4 per agent aligned and 0.397 staggered, where each agent's read and Evict take about 122 and 12 cycles at the slice's ports, 0.451 in the fill phase without Evicts, and 0.451 with the slice's own credit returns withheld on 10% of cycles (that variant's ceiling is 0.45). The short form gave 0.451. Pointer was not run on this tree (see `doc/microarchitecture.rst`, Read bandwidth as measured) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16`, `_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`; `make test`, test `top_full_bandwidth_short` |
 | Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.97), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Before the set hash, at 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. With the set hash and the request queue, the 32-register run passed with 85.2% on private streaming contiguous and apart and 84.2% as pages, 82.0% on producer-consumer and the table, and region misses of 0.06%, 0.06%, 0.04%, 4.0% and 0.62%. The 16-register run passed before the set hash and has not been rerun since | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
@@ -58,7 +58,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
 | The hand-off tests have not been run on the Pointer build with the hand-off RTL | none | Every `top_full_handoff_*` test passed on the small Full-map build with the read hand-off in the RTL, the new `handoff_entries_free` included, which needs a read's entry to be free once its memory read has issued. The `top_ptr_handoff_*` tests were not run on the same tree, because the Pointer build was not compiled in time. |
 | The seed sweep has not been run on the present tree | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state and now starts at the third edge of a reset. Of the 16 Full-map runs that still failed with the corrected check, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model, now fixed and kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, which was a fault of the test, which now flushes first. After these fixes every test of the sweep passed seeds 1 to 20 (380 runs: 220 for the tests without I/O traffic, 140 for the seven Full-map I/O tests and 20 for the Pointer `mix`), but on trees before the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, so the sweep has not been run on the present tree (`doc/verification.rst`, Seed sweep). |
 | A covergroup bin is not reached | none | In the last `.ci/run`, 549 of 550 reachable bins were hit. The one missed, `cg_request.x_op_state.write_back_x_shared_many`, is a WriteBackFull meeting an S entry with more than one sharer. The message model showed that a stale WriteBackFull can meet an S entry (finding M-8), and `top_full_handoff_wb_shared` builds the case with one sharer, which hits `write_back_x_shared_one`. No test yet adds a second sharer before the WriteBackFull arrives. |
