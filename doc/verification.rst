@@ -372,7 +372,13 @@ and fail when their target is missed.
        which needs the entries of the reads whose memory read has issued.
        A design that keeps a read's entry until its CompData leaves has
        none to give, so this is the test that fails without the hand-off.
-       Both builds.
+       Both builds. Built with the RTL from before the hand-off, it failed
+       on exactly that check (no Evict answered within 400 cycles, then
+       every read completed), while the other eleven hand-off tests passed
+       there too, because they check ordering rules that both designs
+       keep. With the hand-off in the RTL, all twelve passed on the small
+       Full-map build at seed 61. The Pointer runs have not been repeated
+       on that RTL.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the
