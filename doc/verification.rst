@@ -377,8 +377,7 @@ and fail when their target is missed.
        every read completed), while the other eleven hand-off tests passed
        there too, because they check ordering rules that both designs
        keep. With the hand-off in the RTL, all twelve passed on the small
-       Full-map build at seed 61. The Pointer runs have not been repeated
-       on that RTL.
+       Full-map build at seed 61 and on the small Pointer build at seed 62.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the

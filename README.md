@@ -58,7 +58,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| The hand-off tests have not been run on the Pointer build with the hand-off RTL | none | Every `top_full_handoff_*` test passed on the small Full-map build with the read hand-off in the RTL, the new `handoff_entries_free` included, which needs a read's entry to be free once its memory read has issued. The `top_ptr_handoff_*` tests were not run on the same tree, because the Pointer build was not compiled in time. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
 | The seed sweep has not been run on the present tree | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state and now starts at the third edge of a reset. Of the 16 Full-map runs that still failed with the corrected check, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model, now fixed and kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, which was a fault of the test, which now flushes first. After these fixes every test of the sweep passed seeds 1 to 20 (380 runs: 220 for the tests without I/O traffic, 140 for the seven Full-map I/O tests and 20 for the Pointer `mix`), but on trees before the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, so the sweep has not been run on the present tree (`doc/verification.rst`, Seed sweep). |
 | A covergroup bin is not reached | none | In the last `.ci/run`, 549 of 550 reachable bins were hit. The one missed, `cg_request.x_op_state.write_back_x_shared_many`, is a WriteBackFull meeting an S entry with more than one sharer. The message model showed that a stale WriteBackFull can meet an S entry (finding M-8), and `top_full_handoff_wb_shared` builds the case with one sharer, which hits `write_back_x_shared_one`. No test yet adds a second sharer before the WriteBackFull arrives. |
