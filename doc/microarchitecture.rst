@@ -498,6 +498,10 @@ being taken, and the agents' reservation port has not asked in that cycle,
 and counts it against the floor then. F5 only has to take the registered
 index, so the lookup keeps its 9-cycle budget. Note that one agent line is
 therefore always reserved while the buffer is above its floor.
+``buffer_data`` checks the picked line, its count against the floor and the
+floor itself against a model of the reservations, and
+``measure_latency_full`` still gives 9 cycles from accept to ARVALID for a
+lookup with no snoop at the shipped Full-map size.
 
 The rule that only awake entries hold lines matters. If sleeping entries
 reserved at allocation, a burst of same-line requests could hold every agent
@@ -616,14 +620,17 @@ bit, a round-robin pick over the ready IDs loads one into a job register,
 and the DAT egress takes that job beside the POC's, round-robin. The pick
 must be fair. The buffer hands out its lowest free line first, so the low
 IDs come back ready again and again while DAT-out is busy, and a
-lowest-first pick left a read on a high ID waiting for as long as the stream lasted
-(over 100,000 cycles in ``top_full_tags_apart`` of ``make test``). With the
-round-robin pick a ready read waits for at most one load of every other ID
-and the one job already in the register. The read's worst response goes in
-``err``, and an error is also sent to the memory-error log with the line. R
-never waits for DAT-out, because the ready bits hold every finished read,
-and the line was reserved before the read left. The egress frees the line
-after the second flit.
+lowest-first pick left a read on a high ID waiting for as long as the stream
+lasted (over 100,000 cycles in ``top_full_tags_apart`` of ``make test``).
+With the round-robin pick a ready read waits for at most one load of every
+other ID and the one job already in the register. With it, the three
+``top_full_tags_*`` runs of ``make test`` finish every read, and the longest
+request was open 588 cycles with contiguous buffers and with buffers apart,
+and 654 cycles as pages, against the testbench bound of 100,000. The read's
+worst response goes in ``err``, and an error is also sent to the
+memory-error log with the line. R never waits for DAT-out, because the ready
+bits hold every finished read, and the line was reserved before the read
+left. The egress frees the line after the second flit.
 
 The CompAck frees the slot and wakes the next entry of the chain, which then
 looks the region registers up again as any woken entry does. A freed slot
@@ -643,6 +650,17 @@ never reaches memory ahead of the write.
 The testbench reads ``u_poc.compack_used`` (slots bound to a grant or a
 memory job, whether or not their entry has retired) for the occupancy
 figures.
+
+The table and the hand-off are exercised at three levels. The POC unit test
+``poc_full`` fills all 64 slots and checks that later grants name their
+entries, that a request of a line in the table sleeps until its CompAck, and
+that the requester's own Evict of that line waits for it as well. The
+``mem_master`` unit test hands off reads at issue and in flight under a
+reordering AXI slave and checks that a ready CompData is overtaken at most
+once for each buffer line. At the top level the ``handoff_*`` tests build
+the design review's DR-18 to DR-20 cases on the small Full-map build, and
+each ``top_full_tags_*`` run streams 49,152 reads served from memory through
+the shipped Full-map size. All of these pass on the present RTL.
 
 Snoop engine, memory and data
 =============================
