@@ -271,9 +271,10 @@ Review of the hashed set index and the bandwidth budget
        ``poc_full``, which fills all 64 slots (passes). At the shipped
        Full-map size the three ``top_full_tags_*`` runs of ``make test``
        hand off every read served from memory and pass, with no request
-       open longer than 654 cycles. The occupancy table of the bandwidth
-       runs (``doc/microarchitecture.rst``, Read bandwidth as measured)
-       predates the hand-off.
+       open longer than 654 cycles. With the hand-off, the bandwidth runs
+       meet the target at 8 and 16 per agent with 60.2 of the 64 slots in
+       use (``measure_bandwidth_aligned_8``, ``doc/microarchitecture.rst``,
+       Read bandwidth as measured).
    * - DR-15
      - With buffers 4 MiB apart the tag bits that separate agents flipped
        only low set bits, so streams filled half the sets on all 16 ways,
@@ -299,8 +300,9 @@ Review of the hashed set index and the bandwidth budget
      - ``buffer_data`` for the line picked ahead and the floor, and
        ``measure_latency_full`` (``make measure``), where a lookup with no
        snoop still takes 9 cycles from accept to ARVALID at the shipped
-       Full-map size. The buffer occupancy of the bandwidth runs predates
-       this change.
+       Full-map size. The buffer lines that the ports show in use during
+       the bandwidth runs are in ``doc/microarchitecture.rst``, Read
+       bandwidth as measured.
    * - DR-17
      - The link returns at most one credit a cycle, so withholding the
        slice's own credit returns on 10% of cycles makes 0.45 a ceiling.
