@@ -377,10 +377,25 @@ and fail when their target is missed.
        0, 3, 5 and 8 as readers. With C they are five holders, so the entry
        turns coarse and stays coarse in S after C's write-back, and B's own
        group bit is set although B is not the owner.
+   * - ``handoff_entries_free``
+     - Every agent entry taken by a read of a fresh line with a 1,500-cycle
+       memory, then eight Evicts of lines that another agent holds. The
+       Evicts must get their Comp before the first read's data can return,
+       which needs the entries of the reads whose memory read has issued.
+       A design that keeps a read's entry until its CompData leaves has
+       none to give, so this is the test that fails without the hand-off.
+       Both builds. Built with the RTL from before the hand-off, it failed
+       on exactly that check (no Evict answered within 400 cycles, then
+       every read completed), while the other eleven hand-off tests passed
+       there too, because they check ordering rules that both designs
+       keep. With the hand-off in the RTL, all twelve passed on the small
+       Full-map build at seed 61 and on the small Pointer build at seed 62.
    * - ``bandwidth``, ``measure_bandwidth_*``
      - Steady streaming with every read followed by an Evict, the memory's
        ready signals and every agent's inputs held low on 10% of cycles, the
-       occupancy monitor and the per-set occupancy. ``top_full_bandwidth_short``
+       occupancy monitor and the per-set occupancy. The monitor follows each
+       read and Evict through the ports and reads only ``u_poc.compack_used``
+       and ``u_ingress.queue_used`` inside the slice. ``top_full_bandwidth_short``
        is its short form in ``make test``.
    * - ``io_odd_bursts``, ``coarse_ops``, ``ecc_walks``
      - Directed tests for covergroup bins: reserved burst types, sizes above
