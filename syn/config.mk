@@ -40,6 +40,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# The flow maps with abc even under -noabc, and abc had not finished the
+# flattened slice after 105 minutes. The slice keeps its hierarchy, so abc
+# maps one module at a time. Modules under the keep size (in NAND2
+# equivalents) are flattened into their parent, and every unit is above it.
+ifeq ($(DESIGN_NAME),dhn_slice)
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 2000
+endif
+
 # Macros behind dhn_sram_1p and dhn_sram_1r1w
 DHN_MACROS = fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram_256x64 \
   fakeram_256x128 fakeram7_2048x39 fakeram7_64x256 fakeram_512x8 \

@@ -103,36 +103,71 @@ proc path_unit {pin} {
   return top
 }
 
-# Failing endpoints
+proc path_line {path_end} {
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  return [format "%8.0f %6d  %-20s %-20s %s -> %s" [get_property $path_end slack] \
+    [path_levels $path_end] [path_unit $start] [path_unit $end] [path_point $start] \
+    [path_point $end]]
+}
+
+# A path that starts in one instance below the top and ends in another
+# crosses units in the slice
+proc crosses_units {path_end} {
+  set from [path_unit [get_property $path_end startpoint]]
+  set to [path_unit [get_property $path_end endpoint]]
+  return [expr {$from ne $to && "port" ni [list $from $to] && "top" ni [list $from $to]}]
+}
+
+set path_header [format "%8s %6s  %-20s %-20s %s" slack levels from_unit to_unit "start -> end"]
+
+# Worst endpoints
 #
-# Every endpoint with negative setup slack, worst path each. A path that
-# starts in one instance below the top and ends in another crosses units in
-# the slice, so those are listed again on their own.
+# The 20 worst endpoints of the whole design, and the worst 50 of those whose
+# worst path crosses units. The second list looks at the 20,000 worst
+# endpoints only, so it can miss a crossing path hidden behind a worse path
+# to the same endpoint.
+set worst_ends [find_timing_paths -path_delay max -group_path_count 20000 \
+  -endpoint_path_count 1 -sort_by_slack]
+set file [open $report_dir/worst_paths.rpt w]
+puts $file $path_header
+foreach path_end [lrange $worst_ends 0 19] {
+  puts $file [path_line $path_end]
+}
+close $file
+
+set file [open $report_dir/cross_unit_paths.rpt w]
+puts $file $path_header
+set listed 0
+foreach path_end $worst_ends {
+  if {$listed < 50 && [crosses_units $path_end]} {
+    puts $file [path_line $path_end]
+    incr listed
+  }
+}
+close $file
+
+# Failing endpoints, worst path each, and again those that cross units
 set failing [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 \
   -endpoint_path_count 1 -sort_by_slack]
 set failing_count 0
 set cross_unit {}
 set file [open $report_dir/failing_paths.rpt w]
-puts $file [format "%8s %6s  %-20s %-20s %s" slack levels from_unit to_unit "start -> end"]
+puts $file $path_header
 foreach path_end $failing {
   if {[get_property $path_end slack] >= 0} {
     continue
   }
   incr failing_count
-  set start [get_property $path_end startpoint]
-  set end [get_property $path_end endpoint]
-  set line [format "%8.0f %6d  %-20s %-20s %s -> %s" [get_property $path_end slack] \
-    [path_levels $path_end] [path_unit $start] [path_unit $end] [path_point $start] \
-    [path_point $end]]
+  set line [path_line $path_end]
   puts $file $line
-  set units [list [path_unit $start] [path_unit $end]]
-  if {[lindex $units 0] ne [lindex $units 1] && "port" ni $units && "top" ni $units} {
+  if {[crosses_units $path_end]} {
     lappend cross_unit $line
   }
 }
 close $file
 set file [open $report_dir/failing_cross_unit.rpt w]
-puts $file [format "%8s %6s  %-20s %-20s %s" slack levels from_unit to_unit "start -> end"]
+puts $file $path_header
 foreach line $cross_unit {
   puts $file $line
 }
