@@ -94,6 +94,11 @@ to a folder named after the configuration beside them.
    * - ``failing_cross_unit.rpt``
      - The same for paths that start in one instance and end in another,
        which in the slice are the paths between units
+   * - ``worst_paths.rpt``
+     - The 20 worst endpoints, in the same form
+   * - ``cross_unit_paths.rpt``
+     - The 50 worst endpoints whose worst path crosses units, failing or
+       not, taken from the 20,000 worst endpoints
    * - ``WC_setup.rpt``, ``WC_power.rpt`` and the like
      - After layout, the worst paths and the power at each corner
 

@@ -75,6 +75,12 @@ to the POC), the ALU's clock gate and the reset synchronizer. RAMs sit behind
 ``dhn_sram_1p`` and ``dhn_sram_1r1w``, clock gates behind ``dhn_clock_gate``
 and synchronizers behind ``dhn_reset_sync``.
 
+Nothing ever stalls the RSP input, so its receiver is built in the register
+form of ``dhn_link_rx`` (``AlwaysPopped``). A flit is held for one cycle in a
+plain register instead of the FIFO, and ``RspLinkDepth`` still sets the
+credits that the receiver grants. The FIFO's read mux cost about 300 ps on
+the CompAck path into the POC.
+
 Life of a request
 =================
 

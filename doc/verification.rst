@@ -932,10 +932,11 @@ and sampled-value functions, are left out of the proofs.
        underflows. An entry chosen by a free input leaves after exactly the
        entries that were ahead of it, with its own data, so nothing is
        lost, duplicated or reordered.
-   * - ``link``, ``link_one``
+   * - ``link``, ``link_one``, ``link_popped``
      - ``dhn_link_tx`` into ``dhn_link_rx``, depth 3 with 4 sender credits
        and depth 1 with 1, credits returned through a channel that may hold
-       them back
+       them back. ``link_popped`` is the depth 3 pair with the receiver in
+       its register form (``AlwaysPopped``), popped in every cycle.
      - The sender is ready exactly while it holds a credit. A flit arrives
        only when the receiver has a free slot. The credits at the sender and
        in the channel, the flit on the link and the flits in the receiver
@@ -1065,10 +1066,10 @@ with other builds. The process times that SymbiYosys reported are below.
      - ``abc pdr``
      - unbounded
      - 1, 0
-   * - ``link``, ``link_one``
+   * - ``link``, ``link_one``, ``link_popped``
      - ``abc pdr``
      - unbounded
-     - 4, 0
+     - 4, 0, 1
    * - ``rr_arb``, ``rr_arb_four``
      - ``abc pdr``
      - unbounded

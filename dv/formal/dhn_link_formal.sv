@@ -3,6 +3,7 @@
 module dhn_link_formal #(
     parameter int unsigned Depth = 3,
     parameter int unsigned MaxCredits = 4,
+    parameter bit AlwaysPopped = 1'b0,
     parameter int unsigned QuietBound = Depth + 2
 ) (
     input logic       clk_i,
@@ -29,6 +30,10 @@ module dhn_link_formal #(
   logic pop_valid;
   data_t pop_data;
   logic [CountW-1:0] channel_q;
+  logic pop_ready;
+
+  // A never-stalled receiver is popped in every cycle
+  assign pop_ready = AlwaysPopped || pop_ready_i;
 
   dhn_link_tx #(
       .T         (data_t),
@@ -45,8 +50,9 @@ module dhn_link_formal #(
   );
 
   dhn_link_rx #(
-      .T    (data_t),
-      .Depth(Depth)
+      .T           (data_t),
+      .Depth       (Depth),
+      .AlwaysPopped(AlwaysPopped)
   ) u_rx (
       .clk_i       (clk_i),
       .rst_ni      (rst_nq),
@@ -55,7 +61,7 @@ module dhn_link_formal #(
       .link_flit_i (link_flit),
       .link_crd_o  (receiver_credit),
       .pop_valid_o (pop_valid),
-      .pop_ready_i (pop_ready_i),
+      .pop_ready_i (pop_ready),
       .pop_data_o  (pop_data)
   );
 
@@ -86,7 +92,7 @@ module dhn_link_formal #(
       .enable_i    (enable_i),
       .link_crd_o  (receiver_credit),
       .pop_valid_o (pop_valid),
-      .pop_ready_i (pop_ready_i),
+      .pop_ready_i (pop_ready),
       .pop_data_o  (pop_data),
       .track_i     (track_i)
   );

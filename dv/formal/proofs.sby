@@ -3,6 +3,7 @@ fifo pdr
 fifo_one pdr
 link pdr
 link_one pdr
+link_popped pdr
 rr_arb pdr
 rr_arb_four pdr
 region pdr
@@ -37,6 +38,7 @@ fifo: read_slang -f rtl/common.f dhn_fifo_check.sv dhn_fifo_formal.sv --top dhn_
 fifo_one: read_slang -f rtl/common.f dhn_fifo_check.sv dhn_fifo_formal.sv --top dhn_fifo_formal -G Depth=1
 link: read_slang -f rtl/common.f dhn_link_check.sv dhn_link_formal.sv --top dhn_link_formal -G Depth=3 -G MaxCredits=4
 link_one: read_slang -f rtl/common.f dhn_link_check.sv dhn_link_formal.sv --top dhn_link_formal -G Depth=1 -G MaxCredits=1
+link_popped: read_slang -f rtl/common.f dhn_link_check.sv dhn_link_formal.sv --top dhn_link_formal -G Depth=3 -G MaxCredits=4 -G AlwaysPopped=1
 rr_arb: read_slang -f rtl/common.f dhn_rr_arb_check.sv dhn_rr_arb_formal.sv --top dhn_rr_arb_formal -G N=5
 rr_arb_four: read_slang -f rtl/common.f dhn_rr_arb_check.sv dhn_rr_arb_formal.sv --top dhn_rr_arb_formal -G N=4
 region: read_slang -f rtl/common.f -f rtl/region/region.f dhn_region_check.sv dhn_region_formal.sv --top dhn_region_formal -G Regions=2

@@ -114,8 +114,9 @@ module dhn_slice #(
 
   // Snoop responses and CompAck are always sunk
   dhn_link_rx #(
-      .T    (rsp_flit_t),
-      .Depth(CFG.RspLinkDepth)
+      .T           (rsp_flit_t),
+      .Depth       (CFG.RspLinkDepth),
+      .AlwaysPopped(1'b1)
   ) u_rsp_rx (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),

@@ -2,6 +2,7 @@
 // withheld credits and full-rate streaming
 module link_checker #(
     parameter int unsigned Depth = 4,
+    parameter bit AlwaysPopped = 1'b0,
     parameter int unsigned MaxCredits = 16,
     parameter int unsigned Cycles = 30000
 ) (
@@ -43,8 +44,9 @@ module link_checker #(
   );
 
   dhn_link_rx #(
-      .T    (flit_t),
-      .Depth(Depth)
+      .T           (flit_t),
+      .Depth       (Depth),
+      .AlwaysPopped(AlwaysPopped)
   ) u_rx (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -117,7 +119,7 @@ module link_checker #(
     popped_since_reset = 0;
     next_sequence = '0;
     send_valid = 1'b0;
-    pop_ready = 1'b0;
+    pop_ready = AlwaysPopped;
     banked_credit = 1'b0;
     enable = 1'b0;
   endtask
@@ -135,7 +137,7 @@ module link_checker #(
       send_valid = $urandom_range(99) < send_pct;
       send_data  = '{sequence_number: next_sequence, payload: {$urandom(), 16'($urandom())}};
     end
-    pop_ready = $urandom_range(99) < pop_pct;
+    pop_ready = AlwaysPopped || $urandom_range(99) < pop_pct;
     banked_credit = !direct_credit && banked > 0 && $urandom_range(99) >= credit_drop_pct;
 
     #4;
@@ -224,7 +226,8 @@ module link_checker #(
     banked_credit = 1'b0;
     pop_ready = 1'b1;
 
-    $display("Depth=%0d: %0d flits, %0d passed, %0d failed", Depth, popped, passed, failed);
+    $display("Depth=%0d always_popped=%0d: %0d flits, %0d passed, %0d failed", Depth, AlwaysPopped,
+             popped, passed, failed);
     done = 1;
   end
 
@@ -256,11 +259,18 @@ module tb_dhn_link;
   ) u_d8 (
       .clk(clk)
   );
+  link_checker #(
+      .Depth(4),
+      .AlwaysPopped(1'b1),
+      .MaxCredits(4)
+  ) u_d4_popped (
+      .clk(clk)
+  );
 
   initial begin
-    wait (u_d1.done && u_d4.done && u_d8.done);
-    $display("%0d passed, %0d failed", u_d1.passed + u_d4.passed + u_d8.passed,
-             u_d1.failed + u_d4.failed + u_d8.failed);
+    wait (u_d1.done && u_d4.done && u_d8.done && u_d4_popped.done);
+    $display("%0d passed, %0d failed", u_d1.passed + u_d4.passed + u_d8.passed + u_d4_popped.passed,
+             u_d1.failed + u_d4.failed + u_d8.failed + u_d4_popped.failed);
     $finish;
   end
 
