@@ -475,12 +475,76 @@ path between two units is timed whole. The slack of each path group goes to
 ``failing_cross_unit.rpt`` list every failing endpoint, the second only those
 whose path starts in one unit and ends in another.
 
-The Full-map synthesis was started with ``NUM_CORES=2`` on a machine shared
-with several simulation builds, and the flow's abc mapping of the flattened
-slice had not finished after 105 minutes of wall time (21 minutes of CPU
-time). The slice therefore has no figures yet, and the Pointer build, which
-runs after it, has not started. Until both have run, the bounds from the unit
-ports in the previous section are the only timing of the paths between units.
+The flow's abc mapping of the flattened slice had not finished after 105
+minutes, so the slice keeps its hierarchy (``SYNTH_HIERARCHICAL`` with a keep
+size of 2,000 NAND2 equivalents in ``syn/config.mk``) and abc maps one module
+at a time. The Full-map run below took about 94 minutes with
+``NUM_CORES=2`` on a machine at a load average of 15 to 24 on 8 cores.
+
+Measured by ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` at commit
+``53c0d83`` (slow corner, before placement, data pins only).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells
+     - 590,946
+   * - Flops
+     - 64,788
+   * - Macros
+     - 287
+   * - Area (um2, macros included)
+     - 277,964
+   * - Worst slack, ``reg2reg`` (ps)
+     - -1,090
+   * - Worst slack, ``in2reg`` (ps)
+     - +119
+   * - Worst slack, ``reg2out`` (ps)
+     - +493
+   * - Worst slack, ``in2out`` (ps)
+     - +633
+   * - Worst slack, ``to_mem`` (ps)
+     - +416
+   * - Worst slack, ``from_mem`` (ps)
+     - +411
+   * - Failing endpoints, all and crossing units
+     - 8,072 and 5,878
+
+Every one of the 8,072 failing endpoints starts at ``chosen_q`` of the POC's
+I/O pick (``u_poc/u_io``). The worst path (-1,090 ps, 65 levels) runs from
+``chosen_q`` through the CompAck slots, the entry store, a gate in the data
+buffer and the POC output pick, and back into ``spare_q`` of the CompAck
+slots. The CompAck slots and the output pick both changed with the read
+hand-off, and the units' own runs in the tables above predate it. The paths that
+cross units are listed by sink unit below, each with its worst endpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 10 56
+
+   * - From, to
+     - Endpoints
+     - Slack
+     - Worst end
+   * - ``u_poc`` to ``u_mem_master``
+     - 5,710
+     - -943
+     - ``read_home_txn_q`` of the read tracker (64 levels)
+   * - ``u_poc`` to ``u_data_buffer``
+     - 102
+     - -413
+     - ``agent_room_q`` (48 levels)
+   * - ``u_poc`` to ``u_victim_bi``
+     - 66
+     - -732
+     - ``mem_job_o`` register (57 levels)
+
+The other 2,194 failing endpoints are inside the POC. No RTL fix has been
+made for these paths yet, so the figures above are the only attempt. The
+Pointer build has not been run on the present RTL.
 
 Layout
 ======
@@ -616,9 +680,8 @@ The other units have not been laid out with the present RTL and SDC:
 ``dhn_snoop``, ``dhn_victim_bi`` (whose layout above predates the set hash),
 the POC, the pipeline and power and maintenance. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
 their full configuration and are to be laid out in ``DhnFullPnrReducedCfg``,
-which has not been run. The whole-slice synthesis of ``make synth`` has not
-finished a run: one was stopped in technology mapping after more than two
-hours on a machine shared with other builds.
+which has not been run. The whole slice is synthesized and timed but not laid
+out (Whole slice).
 
 Gate-level runs
 ===============
@@ -727,7 +790,7 @@ new victim count, and power and maintenance with the walks). The
 ``dhn_region_filter`` rows of both builds come from a new
 ``make synth-dhn_region_filter``, which gave the same figures as before.
 The other Full-map rows predate those changes. The other Pointer rows were run with
-``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. ``make synth-dhn_slice`` has been started but has not finished
+``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. ``make synth SYN_UNITS=dhn_slice`` has been run on ``DhnFullCfg`` only
 (Whole slice). ``make pnr`` has been run to the end on ``dhn_victim_bi``
 only, before the present victim count, set hash and SDC. The memory master
 has passed global routing with the present SDC, and the other unchanged

@@ -50,7 +50,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress` (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` also synthesizes and times the whole slice. The Full-map slice with the read hand-off misses the 1,739 ps clock by 1,090 ps at the slow corner, on 8,072 endpoints whose paths all start at the POC's I/O pick, and the Pointer slice has not been run (`doc/implementation.rst`, Whole slice). Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress` (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
 
 ## Known issues
 
@@ -59,6 +59,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
+| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). No RTL fix has been tried yet, and the Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | The read hand-off of the specification is not in the RTL | none | `doc/interface.rst` (Flits, Retry and credit grants, CompAck table) and the message model describe the hand-off of a read served from memory to a CompAck table of 64 slots once its memory read has issued, with an 8-bit `home_txn` (SNP, RSP and DAT flits of 79, 31 and 287 bits). The RTL still frees such an entry only when its CompData has gone out, with 32 slots and a 7-bit `home_txn`, so its flits are one bit narrower than the specification gives and no `home_txn` above 103 is ever sent. The reference model and the hand-off tests (`top_full_handoff_*`, `top_ptr_handoff_*`) check only the rules that both designs keep, which is why they pass. An RTL of the hand-off has been written and is not merged, because at the shipped Full-map size its reads stopped completing (`top_full_tags_*` reported reads open for over 100,000 cycles) and the POC unit test `poc_full` saw an Evict wait for a CompAck with the table full. |
 | The seed sweep has not been run on the present tree | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state and now starts at the third edge of a reset. Of the 16 Full-map runs that still failed with the corrected check, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model, now fixed and kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, which was a fault of the test, which now flushes first. After these fixes every test of the sweep passed seeds 1 to 20 (380 runs: 220 for the tests without I/O traffic, 140 for the seven Full-map I/O tests and 20 for the Pointer `mix`), but on trees before the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, so the sweep has not been run on the present tree (`doc/verification.rst`, Seed sweep). |
 | A covergroup bin is not reached | none | In the last `.ci/run`, 549 of 550 reachable bins were hit. The one missed, `cg_request.x_op_state.write_back_x_shared_many`, is a WriteBackFull meeting an S entry with more than one sharer. The message model showed that a stale WriteBackFull can meet an S entry (finding M-8), and `top_full_handoff_wb_shared` builds the case with one sharer, which hits `write_back_x_shared_one`. No test yet adds a second sharer before the WriteBackFull arrives. |
