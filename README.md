@@ -50,7 +50,7 @@ With the read hand-off in the RTL, `measure_latency_full` gave 5 cycles on a reg
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` now also synthesizes and times the whole slice, which has not finished a run yet. Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress` (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. The other units have not been laid out. `make gate` runs `top_full_flows_read` and `top_full_mix` on a generic Yosys netlist of the small Full-map build in Verilator, with a level reset and from random initial state, and both pass on seeds 1 to 4. The same synthesis, kept hierarchical, leaves reset from all-X in Icarus with every control output known (`gate_reset`). The netlist uses Yosys's generic cells, not ASAP7, and the runs have no timing (Synthesis and layout, Gate-level runs).
+Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` also synthesizes and times the whole slice. The Full-map slice with the read hand-off misses the 1,739 ps clock by 1,090 ps at the slow corner, on 8,072 endpoints whose paths all start at the POC's I/O pick, and the Pointer slice has not been run (`doc/implementation.rst`, Whole slice). Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress` (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
 
 ## Known issues
 
@@ -59,6 +59,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
+| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). No RTL fix has been tried yet, and the Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | The read hand-off has not been through every check | none | The hand-off of a read served from memory to the 64-slot CompAck table once its memory read has issued, with an 8-bit `home_txn`, is in the RTL. Its two earlier failures are fixed. At the shipped Full-map size the memory master picked the lowest ready CompData first, so reads on high buffer lines waited for over 100,000 cycles in `top_full_tags_*`, and the pick is now round-robin. The three runs pass with no request open longer than 654 cycles, and `mem_master` checks that a ready CompData is overtaken at most once for each buffer line. The Evict that `poc_full` saw waiting for a CompAck was on the line of one of the reads that filled the table, so the wait was correct and the test was wrong. The test now puts that Evict on another line and checks that the requester's own Evict of a line in the table waits for its CompAck. On this RTL the unit tests of the POC, memory master, buffer and BI tracker, all 74 top-level tests of the small Full-map build and 31 of the 32 of the small Pointer build (the last, `top_ptr_io_write_bi`, had not finished), `measure_latency_full` and the POC, ingress and buffer proofs of `make formal` pass. `top_ptr64_mix`, `make mutants` and `make model` have not been repeated with the hand-off. The bandwidth runs have, and are given under Measured results. |
 | The seed sweep has not been run on the present tree | none | `make regress` ran 19 random top-level tests on 20 seeds each (380 runs), and 221 passed. Most failures were the check of outputs under reset, which started one edge too early for flops behind a clock gate from random initial state and now starts at the third edge of a reset. Of the 16 Full-map runs that still failed with the corrected check, seed 1 of `mix` and seed 17 of `reset_traffic` and of `io_order` were faults of the reference model, now fixed and kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17`. In the first two an I/O partial write was merged over dirty owner data that already held the written byte, so the memory write carried the line's latest value and the model did not count it as the I/O write. In the third the model gave the next request's snoops to an I/O read that had completed but not yet sent its R beats. The other 13 were seeds of `drain`, whose last step loaded its lines into a set that earlier traffic had left partly full, which was a fault of the test, which now flushes first. After these fixes every test of the sweep passed seeds 1 to 20 (380 runs: 220 for the tests without I/O traffic, 140 for the seven Full-map I/O tests and 20 for the Pointer `mix`), but on trees before the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, so the sweep has not been run on the present tree (`doc/verification.rst`, Seed sweep). |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
