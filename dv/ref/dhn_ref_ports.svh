@@ -186,7 +186,10 @@
     // (Comp I, I/O responses) takes the oldest service it fits, every other
     // response the latest. AtomicData is sent before its request completes,
     // so it must not take the older service of an I/O read still sending R.
-    static function ref_service identify(int id, int home_txn, bit may_lag);
+    // A Comp or WbGrant never follows a memory read of its own request, so
+    // it skips a service that has one, such as an I/O read whose R beats
+    // are still on their way.
+    static function ref_service identify(int id, int home_txn, bit may_lag, bit dataless = 1'b0);
       request_t request = requests[id];
       ref_line record = line_of(request.line);
       ref_service service;
@@ -198,7 +201,8 @@
           if (service == null && compatible(record.services[index], request, home_txn)) service = record.services[index];
         end
       end else if (record.services.size() != 0 && !record.services[$].closed
-                   && compatible(record.services[$], request, home_txn)) begin
+                   && compatible(record.services[$], request, home_txn)
+                   && !(dataless && record.services[$].reads != 0)) begin
         service = record.services[$];
       end
       if (service == null) begin
@@ -809,7 +813,7 @@
           id = responder(flit.node, flit.txn, flit.op.name());
           if (id < 0) return;
           service = identify(id, (flit.op == RspComp) ? grant_entry(int'(flit.home_txn)) : -1,
-                             flit.op == RspComp && flit.state == StI);
+                             flit.op == RspComp && flit.state == StI, 1'b1);
           if (service.grant != GrantNoneSeen) begin
             tb_error($sformatf("%s for %s, which was already answered", flit.op.name(), request_text(id)));
           end
