@@ -417,14 +417,15 @@ accuracy and the clock-gate run) on 20 seeds, reusing each test's build. It
 is not part of CI. A failing seed becomes a test of its own with that seed
 or a listed known issue.
 
-The sweep's tests other than its I/O tests were last run on seeds 1 to 20,
-each seed started as ``make regress`` starts it, with the check of outputs
-under reset beginning at the third edge. Every run passed. The I/O tests
-were run in the same way after the reference model's two I/O fixes (the
-merged write equal to the latest line, and the snoops of a request after an
-I/O read of the line), and every run passed there too. Neither run was made
-on the present tree, which has since gained the drain rule for damaged wide
-entries and the reference model's 8-bit ``home_txn`` keys.
+The latest sweep ran on the tree with the read hand-off to the CompAck
+table, the drain rule for damaged wide entries and the reference model's
+8-bit ``home_txn`` keys. Each run used the binary, plusargs and 1,800 s
+limit that ``make regress`` gives it, but the runs were started outside
+make, Full-map first and seed by seed across the tests, so that they could
+run while the Pointer builds compiled. Of the 80 runs of the small Pointer
+build, the first 52 in that order had finished when the results below were
+taken. The 64-agent Pointer build had not finished compiling when the other
+runs ended, so ``mix_wide`` has not been swept on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -435,45 +436,47 @@ entries and the reference model's 8-bit ``home_txn`` keys.
      - Runs
      - Passed
      - Failed
-   * - ``mix_coherent``, ``reset_coherent``, ``accuracy``, ``flush``,
-       ``drain``, ``flush_traffic``, ``drain_traffic``
+   * - ``mix``, ``mix_coherent``, ``reset_coherent``, ``reset_io``,
+       ``io_order``, ``io_bursts``, ``io_bursts_queue``, ``accuracy``,
+       ``flush``, ``drain``, ``flush_traffic``, ``drain_traffic``,
+       ``clock_gates_units``
      - Full-map, small
-     - 140
-     - 140
+     - 260
+     - 260
      - 0
-   * - ``mix_coherent``, ``flush_traffic``, ``drain_traffic``
-     - Pointer, small
-     - 60
-     - 60
-     - 0
-   * - ``mix_wide`` (``top_ptr64_mix``)
-     - Pointer, 64 agents
-     - 20
-     - 20
-     - 0
-   * - ``mix``, ``reset_traffic``, ``reset_io``, ``io_order``,
-       ``io_bursts``, ``io_bursts_queue``, ``clock_gates_units``
+   * - ``reset_traffic``
      - Full-map, small
-     - 140
-     - 140
-     - 0
-   * - ``mix``
+     - 20
+     - 19
+     - 1 (seed 18, reference model)
+   * - ``mix``, ``mix_coherent``, ``flush_traffic``, ``drain_traffic``
      - Pointer, small
-     - 20
-     - 20
+     - 52
+     - 52
      - 0
 
-Before that run, ``drain`` failed on 13 of the 20 seeds (1 to 4, 7 to 10,
-13, 14, 16, 17 and 19) in its last step, which fills one hashed set with
-lines of its own and drains a way. The traffic earlier in the test had
-left two to four entries in that set, so the loads took victims, and a
-victim could be one of the test's lines. This is allowed, because the specification lets
-the victim be any valid entry of the set with the fewest holders, so the
-fault was in the test. The step now flushes first, checks that filling the
-empty set allocates no BI entry (counter BI_ENTRIES) and that the set holds
-every line, and then expects the drain to take one of them in a single BI
-entry, with the way's narrow valid bit clear and OCCUPANCY matching the
-reference model.
+Seed 18 of ``reset_traffic`` failed in the reference model, and the design
+was right. An I/O read of a line held in S by agent 3 alone issued its memory
+read, and agent 3's CleanUnique of the same line was served after it and got
+Comp UC. When the Comp UC left, the I/O read had not yet been answered at
+its port, so its service had a memory read and no request attached. The model
+attaches a grant to the latest open service of the line, and it took that
+one. It then counted one memory read against the CleanUnique, which needs
+none, and none against the I/O read. A Comp or WbGrant never follows a
+memory read of its own request, so the model now passes over a service that
+has one and opens a new service for the grant. The seed is kept as
+``top_full_reset_traffic_seed18``. Without the fix it reports the same two
+errors, and with it the test and all 20 seeds of ``reset_traffic`` pass.
+
+Earlier sweeps found three faults of the reference model, kept as
+``top_full_mix_seed1``, ``top_full_reset_traffic_seed17`` and
+``top_full_io_order_seed17``, and a fault of the ``drain`` test. Its last
+step fills one hashed set with lines of its own and drains a way, and the
+traffic before it had left entries in that set, so the loads took victims
+among the test's lines. The specification allows any valid entry with the
+fewest holders as the victim, so the step now flushes first, checks that
+filling the empty set allocates no BI entry (counter BI_ENTRIES), and
+expects the drain to take one of its lines in a single BI entry.
 
 Cover points
 ============
