@@ -422,10 +422,9 @@ table, the drain rule for damaged wide entries and the reference model's
 8-bit ``home_txn`` keys. Each run used the binary, plusargs and 1,800 s
 limit that ``make regress`` gives it, but the runs were started outside
 make, Full-map first and seed by seed across the tests, so that they could
-run while the Pointer builds compiled. Of the 80 runs of the small Pointer
-build, the first 52 in that order had finished when the results below were
-taken. The 64-agent Pointer build had not finished compiling when the other
-runs ended, so ``mix_wide`` has not been swept on this tree.
+run while the Pointer builds compiled. The 64-agent Pointer build had not
+finished compiling when the other runs ended, so ``mix_wide`` has not been
+swept on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -451,8 +450,8 @@ runs ended, so ``mix_wide`` has not been swept on this tree.
      - 1 (seed 18, reference model)
    * - ``mix``, ``mix_coherent``, ``flush_traffic``, ``drain_traffic``
      - Pointer, small
-     - 52
-     - 52
+     - 80
+     - 80
      - 0
 
 Seed 18 of ``reset_traffic`` failed in the reference model, and the design
@@ -467,6 +466,9 @@ memory read of its own request, so the model now passes over a service that
 has one and opens a new service for the grant. The seed is kept as
 ``top_full_reset_traffic_seed18``. Without the fix it reports the same two
 errors, and with it the test and all 20 seeds of ``reset_traffic`` pass.
+The other top-level tests of ``make test`` on the small Full-map build were
+run again with the fixed model and passed, except ``top_full_io_write_bi``,
+which was not run.
 
 Earlier sweeps found three faults of the reference model, kept as
 ``top_full_mix_seed1``, ``top_full_reset_traffic_seed17`` and

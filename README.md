@@ -60,7 +60,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 |---|---|---|
 | Read bandwidth is missed | `top_full_bandwidth_short` | 0.444 lines a cycle at 8 requests per agent with aligned buffers, 0.443 staggered and 0.394 at 4 per agent, against 0.45 (`make measure`). At 8 the POC's 62 agent entries (61.1 in use) and the 54 agent buffer lines (53.6) are full together, each held about 138 and 121 cycles a line, about 21 of them before the directory pass ends. Reserving a lookup-path read's line after its pass, and about five more agent entries or 10 cycles less per entry, would give margin. At 4 the agents' own places are the limit. This is the third attempt: the RetryAck queue and the early hand-back took 0.333 to 0.359 under the old measurement, and the request queue, the CompAck table and the set hash reach 0.444 under the steady-streaming measurement. The full runs were made before the reference model knew the CompAck slots and reported its false `home_txn` errors beside the figures, and Pointer was not run. `doc/microarchitecture.rst`, Read bandwidth as measured, has the occupancy table. |
 | The read hand-off of the specification is not in the RTL | none | `doc/interface.rst` (Flits, Retry and credit grants, CompAck table) and the message model describe the hand-off of a read served from memory to a CompAck table of 64 slots once its memory read has issued, with an 8-bit `home_txn` (SNP, RSP and DAT flits of 79, 31 and 287 bits). The RTL still frees such an entry only when its CompData has gone out, with 32 slots and a 7-bit `home_txn`, so its flits are one bit narrower than the specification gives and no `home_txn` above 103 is ever sent. The reference model and the hand-off tests (`top_full_handoff_*`, `top_ptr_handoff_*`) check only the rules that both designs keep, which is why they pass. An RTL of the hand-off has been written and is not merged, because at the shipped Full-map size its reads stopped completing (`top_full_tags_*` reported reads open for over 100,000 cycles) and the POC unit test `poc_full` saw an Evict wait for a CompAck with the table full. |
-| The seed sweep of the present tree left out the 64-agent Pointer build | none | `make regress` was run on the tree with the read hand-off, the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, each run with its own command but started outside make. 331 of 332 runs passed. Every Full-map test passed seeds 1 to 20 except seed 18 of `reset_traffic`, and the first 52 of the 80 runs of the four small Pointer tests ran and 52 passed, while the other 28 were not run. Seed 18 of `reset_traffic` was a fault of the reference model, now fixed and kept as `top_full_reset_traffic_seed18`. The model gave a CleanUnique's Comp UC the service of an earlier I/O read of the line whose R beats had not yet left, and so counted that read's memory read against the CleanUnique. `top_ptr64_mix` (`mix_wide` on 64 agents) was not run, because its build had not finished when the other runs ended. Earlier sweeps found the faults kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17` (Verification, Seed sweep). |
+| The seed sweep of the present tree left out the 64-agent Pointer build | none | `make regress` was run on the tree with the read hand-off, the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, each run with its own command but started outside make. 359 of 360 runs passed. Every Full-map test passed seeds 1 to 20 except seed 18 of `reset_traffic`, and all 80 runs of the four small Pointer tests passed. Seed 18 of `reset_traffic` was a fault of the reference model, now fixed and kept as `top_full_reset_traffic_seed18`. The model gave a CleanUnique's Comp UC the service of an earlier I/O read of the line that had not yet been answered at its port, and so counted that read's memory read against the CleanUnique. `top_ptr64_mix` (`mix_wide` on 64 agents) was not run, because its build had not finished when the other runs ended. Earlier sweeps found the faults kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17` (Verification, Seed sweep). |
 | A covergroup bin is not reached | none | In the last `.ci/run`, 549 of 550 reachable bins were hit. The one missed, `cg_request.x_op_state.write_back_x_shared_many`, is a WriteBackFull meeting an S entry with more than one sharer. The message model showed that a stale WriteBackFull can meet an S entry (finding M-8), and `top_full_handoff_wb_shared` builds the case with one sharer, which hits `write_back_x_shared_one`. No test yet adds a second sharer before the WriteBackFull arrives. |
 | `measure_auto_ways_streaming` has not been run since its last change | none | It measures automatic way control under aligned streaming at the shipped size. At the top level of the small builds, `auto_victims` keeps victims coming over three windows with occupancy below the low watermark and checks that no way drains until the window has passed after the last one. |
 | Gate-level runs have no result with a level reset | `gate_full_flows_read`, `gate_full_mix` (`make gate`) | Seeds 1 and 2 of both runs failed the reset-value check. From random initial state the synchronized reset can start low, so a zero-delay flop resets only at a clock edge, and the I/O ports' flops behind their clock gates reset one edge after the check began. Real flops reset on the level. The gate build now takes Verilator's `--x-initial-edge`, which resets every such flop at time zero, and checks from the first edge of a reset. With it, seeds 1 to 4 of both runs fail only on errors printed at time zero (9 to 28 each), because the option also fires the testbench's clocked monitors once then, before the first reset, and they see the netlist's random outputs. No reset-value failure was printed after time zero. The Icarus run from X (`gate-reset`) has no result, because Icarus has not finished compiling the netlist. |
