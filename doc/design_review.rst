@@ -163,10 +163,11 @@ First review
      - Bandwidth measurement at full size (``make measure``, tests
        ``measure_bandwidth_aligned_8`` and ``measure_bandwidth_credit_stall``).
        With the backpressure at the memory's readies and behind the mesh's
-       per-agent queues, DAT-out carries 0.887 flits a cycle at 0.444 lines
-       and is not the limit. With the slice's own credit returns withheld
-       on 10% of cycles as well, 0.442 lines a cycle, 98.1% of that
-       variant's 0.45 ceiling.
+       per-agent queues, DAT-out carries 0.451 lines a cycle (0.902 CompData
+       flits) with the read hand-off and is not the limit. With the slice's
+       own credit returns withheld on 10% of cycles as well, 0.451 lines a
+       cycle, 100.1% of that variant's 0.45 ceiling, which is an average
+       over randomly withheld cycles.
 
 Second review
 =============
@@ -310,9 +311,10 @@ Review of the hashed set index and the bandwidth budget
      - Backpressure is applied at the memory model's ready signals and at
        each agent's own inputs behind the mesh's per-agent queues. The
        credit-withholding variant is reported with its ceiling.
-     - Both variants in ``make measure``: 0.444 at 8 per agent, and 0.442
-       with the slice's credits withheld (98.1% of its 0.45 ceiling,
-       ``measure_bandwidth_credit_stall``).
+     - Both variants in ``make measure``: 0.451 at 8 per agent aligned
+       (``measure_bandwidth_aligned_8``), and 0.451 with the slice's
+       credits withheld, which touches its 0.45 ceiling
+       (``measure_bandwidth_credit_stall``).
    * - Not adopted
      - F0 could issue two operations of one set on consecutive cycles
        because the lock vector is registered.

@@ -2164,8 +2164,8 @@ Targets and their measurement
        NO_WIDE\_\ *c* / REQ\_\ *c* for every class.
    * - Read bandwidth
      - 0.45 lines a cycle
-     - Steady streaming at 4 and 8 requests outstanding per agent. Every
-       agent's cache is already full and it reads lines that nobody holds in
+     - Steady streaming at 8 requests outstanding per agent (aligned and
+       staggered) and at 16 (aligned). Every agent's cache is already full and it reads lines that nobody holds in
        order, so every read is followed by the Evict of an older line. The
        agents' buffers are 4 MiB apart (aligned), or that plus 67 lines per
        agent (staggered). The memory answers each read 100 cycles after its
