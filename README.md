@@ -46,7 +46,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The one bin missed there, `cg_request.x_op_state.write_back_x_shared_many`, was hit since by `top_full_wb_shared_many` and `top_ptr_wb_shared_many` in a coverage run of 22 tests, and the whole coverage run has not been repeated (`doc/verification.rst`, Closure) | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
 
-With the read hand-off in the RTL, `measure_latency_full` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped Full-map size, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size, and `measure_filter_r32` at the shipped Full-map size, on the design with the request queue, the set hash and the drain test's flush, before the drain rule for damaged wide entries changed the power and maintenance unit and before the hand-off of reads served from memory. They have not been repeated on the present tree.
+With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size, and `measure_filter_r32` at the shipped Full-map size, on the design with the request queue, the set hash and the drain test's flush, before the drain rule for damaged wide entries changed the power and maintenance unit and before the hand-off of reads served from memory. They have not been repeated on the present tree.
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
 
@@ -60,7 +60,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
 | The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). No RTL fix has been tried yet, and the Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
-| The read hand-off has not been through every check | none | The hand-off of a read served from memory to the 64-slot CompAck table once its memory read has issued, with an 8-bit `home_txn`, is in the RTL. Its two earlier failures are fixed. At the shipped Full-map size the memory master picked the lowest ready CompData first, so reads on high buffer lines waited for over 100,000 cycles in `top_full_tags_*`, and the pick is now round-robin. The three runs pass with no request open longer than 654 cycles, and `mem_master` checks that a ready CompData is overtaken at most once for each buffer line. The Evict that `poc_full` saw waiting for a CompAck was on the line of one of the reads that filled the table, so the wait was correct and the test was wrong. The test now puts that Evict on another line and checks that the requester's own Evict of a line in the table waits for its CompAck. On this RTL the unit tests of the POC, memory master, buffer and BI tracker, all 74 top-level tests of the small Full-map build and 31 of the 32 of the small Pointer build (the last, `top_ptr_io_write_bi`, had not finished), `measure_latency_full` and the POC, ingress and buffer proofs of `make formal` pass. `top_ptr64_mix`, `make mutants` and `make model` have not been repeated with the hand-off. The bandwidth runs have, and are given under Measured results. |
+| The read hand-off has not been through every check | none | The hand-off of a read served from memory to the 64-slot CompAck table once its memory read has issued, with an 8-bit `home_txn`, is in the RTL. Its two earlier failures are fixed. At the shipped Full-map size the memory master picked the lowest ready CompData first, so reads on high buffer lines waited for over 100,000 cycles in `top_full_tags_*`, and the pick is now round-robin. The three runs pass with no request open longer than 654 cycles, and `mem_master` checks that a ready CompData is overtaken at most once for each buffer line. The Evict that `poc_full` saw waiting for a CompAck was on the line of one of the reads that filled the table, so the wait was correct and the test was wrong. The test now puts that Evict on another line and checks that the requester's own Evict of a line in the table waits for its CompAck. On this RTL the unit tests of the POC, memory master, buffer and BI tracker, all 74 top-level tests of the small Full-map build and all 32 of the small Pointer build, `top_ptr64_mix`, `measure_latency_full`, `measure_latency_ptr` and the POC, ingress and buffer proofs of `make formal` pass. `make mutants`, `make model` and the bandwidth runs have not been repeated with the hand-off. |
 | The seed sweep of the present tree left out the 64-agent Pointer build | none | `make regress` was run on the tree with the read hand-off, the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, each run with its own command but started outside make. 359 of 360 runs passed. Every Full-map test passed seeds 1 to 20 except seed 18 of `reset_traffic`, and all 80 runs of the four small Pointer tests passed. Seed 18 of `reset_traffic` was a fault of the reference model, now fixed and kept as `top_full_reset_traffic_seed18`. The model gave a CleanUnique's Comp UC the service of an earlier I/O read of the line that had not yet been answered at its port, and so counted that read's memory read against the CleanUnique. `top_ptr64_mix` (`mix_wide` on 64 agents) was not run, because its build had not finished when the other runs ended. Earlier sweeps found the faults kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17` (Verification, Seed sweep). |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
 | Lint, test and elab may take over ten minutes, and CI over its aims | none | The last idle run took 1,221 s for the three steps and 2,668 s in all on 8 cores, before the build changes. The latest run of the present tree took 3,164 s for the three steps and 4,068 s in all on 8 cores shared with a second CI run and a layout, so it does not show the idle figure. We estimate 5 to 11.5 minutes for the three steps and 8 to 16.5 minutes in all on an idle 8-core machine and 25 to 42 minutes on 2 cores, none of which has been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
