@@ -675,8 +675,37 @@ count, so this is its full configuration.
    * - Power, WC and BC
      - 14.08 mW and 14.78 mW
 
+Measured by ``make pnr-dhn_io_port`` (``DhnFullPnrCfg``, the present SDC and
+the 20 ps hold margin). The I/O port does not depend on the set count, so
+this is its full configuration. It ran on commit ``f490c90``, whose I/O
+port RTL and package fields that the port uses are those of the present
+tree. The run took 108 minutes on three threads
+of a machine at a load average of 15 to 24.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 15,582, no macros, 2,148 um2
+   * - Routing
+     - Every net routed, no DRC violation
+   * - Setup slack, WC
+     - +307 ps, ``clock_on_i`` to the burst queue's ``burst_q``
+   * - Hold slack, WC
+     - +20 ps, ``rst_ni`` to the reset pin of ``line_req_valid_o`` in the
+       burst queue
+   * - Setup slack, BC
+     - +800 ps, ``clock_on_i`` to ``axi_rsp_o``
+   * - Hold slack, BC
+     - +27 ps, the same reset pin
+   * - Power, WC and BC
+     - 4.43 mW and 7.08 mW
+
 The other units have not been laid out with the present RTL and SDC:
-``dhn_data_buffer``, ``dhn_atomic_alu``, ``dhn_io_port``,
+``dhn_data_buffer``, ``dhn_atomic_alu``,
 ``dhn_snoop``, ``dhn_victim_bi`` (whose layout above predates the set hash),
 the POC, the pipeline and power and maintenance. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
 their full configuration and are to be laid out in ``DhnFullPnrReducedCfg``,
