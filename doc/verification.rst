@@ -458,8 +458,12 @@ table, the drain rule for damaged wide entries and the reference model's
 limit that ``make regress`` gives it, but the runs were started outside
 make, Full-map first and seed by seed across the tests, so that they could
 run while the Pointer builds compiled. The 64-agent Pointer build had not
-finished compiling when the other runs ended, so ``mix_wide`` has not been
-swept on this tree.
+finished compiling when the other runs ended, so ``top_ptr64_mix``
+(``mix_wide``) was swept afterwards with ``make regress
+REGRESS_TESTS=top_ptr64_mix`` on commit ``9af0886``. That commit adds to
+the swept tree the model fix below, the register form of the RSP receiver,
+the build settings of Build time, the testbench's start in reset for
+gate-level runs and the closure tests.
 
 .. list-table::
    :header-rows: 1
@@ -487,6 +491,11 @@ swept on this tree.
      - Pointer, small
      - 80
      - 80
+     - 0
+   * - ``mix_wide``
+     - Pointer, 64 agents
+     - 20
+     - 20
      - 0
 
 Seed 18 of ``reset_traffic`` failed in the reference model, and the design

@@ -50,6 +50,8 @@ With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_p
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
 
+The seed sweep (`make regress`: 19 random top-level tests on 20 seeds in the two small builds and the 64-agent Pointer build, 380 runs) was run on the tree with the read hand-off, and 379 runs passed. The one failure, seed 18 of `reset_traffic`, was a fault of the reference model, now fixed and kept as `top_full_reset_traffic_seed18`. The 64-agent runs were made on a later commit than the others (`doc/verification.rst`, Seed sweep).
+
 Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` also synthesizes and times the whole slice. The Full-map slice with the read hand-off misses the 1,739 ps clock by 1,090 ps at the slow corner, on 8,072 endpoints whose paths all start at the POC's I/O pick, and the Pointer slice has not been run (`doc/implementation.rst`, Whole slice). Layout (`make pnr`) has been completed for `dhn_mem_master` with the present RTL and SDC (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress` (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. `dhn_io_port` (15,582 cells) routed every net with no DRC violation, setup +307 ps and hold +20 ps at the slow corner, +800 ps and +27 ps at the fast one. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
 
 ## Known issues
@@ -61,7 +63,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
 | The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). No RTL fix has been tried yet, and the Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | The read hand-off has not been through every check | none | The hand-off of a read served from memory to the 64-slot CompAck table once its memory read has issued, with an 8-bit `home_txn`, is in the RTL. Its two earlier failures are fixed. At the shipped Full-map size the memory master picked the lowest ready CompData first, so reads on high buffer lines waited for over 100,000 cycles in `top_full_tags_*`, and the pick is now round-robin. The three runs pass with no request open longer than 654 cycles, and `mem_master` checks that a ready CompData is overtaken at most once for each buffer line. The Evict that `poc_full` saw waiting for a CompAck was on the line of one of the reads that filled the table, so the wait was correct and the test was wrong. The test now puts that Evict on another line and checks that the requester's own Evict of a line in the table waits for its CompAck. On this RTL the unit tests of the POC, memory master, buffer and BI tracker, all 74 top-level tests of the small Full-map build and all 32 of the small Pointer build, `top_ptr64_mix`, `measure_latency_full`, `measure_latency_ptr` and the POC, ingress and buffer proofs of `make formal` pass. `make mutants`, `make model` and the bandwidth runs have not been repeated with the hand-off. |
-| The seed sweep of the present tree left out the 64-agent Pointer build | none | `make regress` was run on the tree with the read hand-off, the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, each run with its own command but started outside make. 359 of 360 runs passed. Every Full-map test passed seeds 1 to 20 except seed 18 of `reset_traffic`, and all 80 runs of the four small Pointer tests passed. Seed 18 of `reset_traffic` was a fault of the reference model, now fixed and kept as `top_full_reset_traffic_seed18`. The model gave a CleanUnique's Comp UC the service of an earlier I/O read of the line that had not yet been answered at its port, and so counted that read's memory read against the CleanUnique. `top_ptr64_mix` (`mix_wide` on 64 agents) was not run, because its build had not finished when the other runs ended. Earlier sweeps found the faults kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17` (Verification, Seed sweep). |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
 | Lint, test and elab may take over ten minutes, and CI over its aims | none | The last idle run took 1,221 s for the three steps and 2,668 s in all on 8 cores, before the build changes. The latest run of the present tree took 3,164 s for the three steps and 4,068 s in all on 8 cores shared with a second CI run and a layout, so it does not show the idle figure. We estimate 5 to 11.5 minutes for the three steps and 8 to 16.5 minutes in all on an idle 8-core machine and 25 to 42 minutes on 2 cores, none of which has been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
 | The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
