@@ -115,9 +115,13 @@ SIM_SPLIT ?= 3000
 SIM_FLAGS += --output-split-cfuncs $(SIM_SPLIT)
 
 # Verilator's gate optimization spent 210 of the 257 s of the small Full-map
-# front end and inlined only a few hundred signals, so we turn it off. The
-# C++ came out 0.3% larger.
-SIM_FLAGS += -fno-gate
+# front end and inlined only a few hundred signals, so we turn it off for the
+# small top-level builds, whose front ends sit on CI's longest chain. The C++
+# came out 0.3% larger. Other builds keep the pass, because without it
+# Verilator 5.052 emits an unnamed VlEvent member for the POC entry of the
+# shipped Full-map configuration and of the small POC unit builds, and that
+# C++ does not compile.
+SIM_NO_GATE_BUILDS ?= top_full_small top_ptr_small top_ptr64_small
 
 # Options and sources added to every build, such as the coverage build's
 EXTRA_SIM_FLAGS ?=
@@ -219,6 +223,7 @@ sim-$(1):
 	@mkdir -p $(BUILD_DIR)/$(1)
 	@rm -f $(BUILD_DIR)/$(1)/build_ok
 	@TIMEFORMAT='%U %S %R'; { time if $(VERILATOR) $(SIM_FLAGS) $(LINT_CONFIG) --Mdir $(BUILD_DIR)/$(1)/obj \
+	    $(if $(filter $(1),$(SIM_NO_GATE_BUILDS)),-fno-gate) \
 	    --top-module $$($(2)_TOP) $$($(2)_VFLAGS) $$($(2)_SOURCES) -o sim \
 	    > $(BUILD_DIR)/$(1)/build.log 2>&1; then \
 	  touch $(BUILD_DIR)/$(1)/build_ok; \

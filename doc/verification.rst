@@ -1621,8 +1621,12 @@ Two later settings cut the small Full-map coverage build from 1,119 to 712
 CPU seconds, each measured with a cold cache on the shared machine at a load
 average of 10 to 30. Verilator's gate optimization spent 210 of the 257 s of
 that front end, which runs on one core before any C++ compiles, and it
-inlined only 365 signals. We turn it off (``-fno-gate``), and the C++ grows
-by 0.3%. The other setting is in ``dv/verilated_opt.mk``, which the make
+inlined only 365 signals. We turn it off (``-fno-gate``) in the three small
+top-level builds (``SIM_NO_GATE_BUILDS``), and the C++ grows by 0.3%. The
+other builds keep the pass, because without it Verilator 5.052 writes an
+unnamed ``VlEvent`` member into the class of the POC entry in the shipped
+Full-map configurations (``top_full``, ``top_full_r16``, ``top_full_r32``)
+and in the small POC unit builds, and that C++ does not compile. The other setting is in ``dv/verilated_opt.mk``, which the make
 that Verilator runs reads after the model's own makefile. A generated file
 that defines coroutines and nothing else holds timed testbench code, mostly
 the test bodies, and it is compiled at ``-O0`` against the slow-path
