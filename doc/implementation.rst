@@ -262,13 +262,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +584
      - ``bi_valid_i`` to ``bi_alloc_o`` (17)
    * - ``dhn_poc``
-     - 153,406
-     - 10,751
+     - 201,715
+     - 16,564
      - 3
-     - 19,330
-     - +214
-     - +651
-     - ``result_i`` to ``mem_job_o`` (19)
+     - 25,490
+     - +70
+     - +511
+     - ``result_i`` to ``mem_job_o`` (21)
    * - ``dhn_ingress``
      - 1,969
      - 395
@@ -542,9 +542,51 @@ cross units are listed by sink unit below, each with its worst endpoint.
      - -732
      - ``mem_job_o`` register (57 levels)
 
-The other 2,194 failing endpoints are inside the POC. No RTL fix has been
-made for these paths yet, so the figures above are the only attempt. The
-Pointer build has not been run on the present RTL.
+The other 2,194 failing endpoints are inside the POC. The Pointer build has
+not been run on the present RTL.
+
+The chain came from F5's use of the line the buffer picks ahead. F5 took
+that line only when the reservation scheduler's request for the same entry
+was not granted in the cycle, and that grant waits for the allocation
+stage's own request, which waits for the CAM on the allocation line. The
+memory job, the claim of a CompAck spare and the reload of the spares all
+followed from it. F5 now leaves the picked line alone whenever the scheduler
+has the entry selected and the entry still wants a line, granted or not, so
+the grant no longer reaches the memory job. Such a read waits in its entry
+for the scheduler's line, which is already on its way. The two candidates
+for the spares are also found from ``free_q`` alone, so a late bind only
+steers the multiplexers in front of ``spare_q``. The allocation stage's own
+path into the data buffer (``agent_room_q``, -413 ps) does not pass through
+the hand-off and is unchanged.
+
+``make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg`` on this RTL gives the
+figures below, which are also the ``dhn_poc`` row of the Full-map table. No
+endpoint fails. The worst endpoint of the CompAck slots in ``setup_ends.rpt``
+has +520 ps (``next_valid_q``), and ``spare_q`` is not listed. The worst ``reg2reg`` path now runs from ``chosen_q`` to an
+entry's ``buf_idx`` through the reservation grant (25 levels). Before the
+hand-off the unit gave +214 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells and flops
+     - 201,715 and 16,564
+   * - Worst slack, ``in2out`` (ps), ``result_i`` to ``mem_job_o`` in 21 levels
+     - +70
+   * - Worst slack, ``reg2reg`` (ps)
+     - +511
+   * - Worst slack, ``in2reg`` (ps)
+     - +285
+   * - Worst slack, ``reg2out`` (ps)
+     - +231
+   * - Failing endpoints
+     - 0
+
+The whole slice has not been synthesized again since this change, so the
+figures of the table above still stand for it.
 
 Layout
 ======
@@ -852,7 +894,9 @@ source choice and the entry table in ``dhn_poc_store``, the tracker with the
 new victim count, and power and maintenance with the walks). The
 ``dhn_region_filter`` rows of both builds come from a new
 ``make synth-dhn_region_filter``, which gave the same figures as before.
-The other Full-map rows predate those changes. The other Pointer rows were run with
+The Full-map ``dhn_poc`` row was run again with the read hand-off and the
+change to F5 (Whole slice), and the Pointer ``dhn_poc`` row predates the
+hand-off. The other Full-map rows predate those changes. The other Pointer rows were run with
 ``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. ``make synth SYN_UNITS=dhn_slice`` has been run on ``DhnFullCfg`` only
 (Whole slice). ``make pnr`` has been run to the end on ``dhn_victim_bi``
 only, before the present victim count, set hash and SDC. The memory master

@@ -59,7 +59,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
-| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). No RTL fix has been tried yet, and the Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
+| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). The POC's F5 no longer waits for the buffer's reservation grant of the same cycle before it takes the picked line, which removes the allocation CAM and the grant from the path into the memory job and the CompAck spares. `make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg` now gives +70 ps for the POC alone, with no failing endpoint. The whole slice has not been synthesized again since, and the Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | The read hand-off has not been through every check | none | The hand-off of a read served from memory to the 64-slot CompAck table once its memory read has issued, with an 8-bit `home_txn`, is in the RTL. Its two earlier failures are fixed. At the shipped Full-map size the memory master picked the lowest ready CompData first, so reads on high buffer lines waited for over 100,000 cycles in `top_full_tags_*`, and the pick is now round-robin. The three runs pass with no request open longer than 654 cycles, and `mem_master` checks that a ready CompData is overtaken at most once for each buffer line. The Evict that `poc_full` saw waiting for a CompAck was on the line of one of the reads that filled the table, so the wait was correct and the test was wrong. The test now puts that Evict on another line and checks that the requester's own Evict of a line in the table waits for its CompAck. On this RTL the unit tests of the POC, memory master, buffer and BI tracker, all 74 top-level tests of the small Full-map build and 31 of the 32 of the small Pointer build (the last, `top_ptr_io_write_bi`, had not finished), `measure_latency_full` and the POC, ingress and buffer proofs of `make formal` pass. `top_ptr64_mix`, `make mutants` and `make model` have not been repeated with the hand-off. The bandwidth runs have, and are given under Measured results. |
 | The seed sweep of the present tree left out the 64-agent Pointer build | none | `make regress` was run on the tree with the read hand-off, the drain rule for damaged wide entries and the reference model's 8-bit `home_txn` keys, each run with its own command but started outside make. 359 of 360 runs passed. Every Full-map test passed seeds 1 to 20 except seed 18 of `reset_traffic`, and all 80 runs of the four small Pointer tests passed. Seed 18 of `reset_traffic` was a fault of the reference model, now fixed and kept as `top_full_reset_traffic_seed18`. The model gave a CleanUnique's Comp UC the service of an earlier I/O read of the line that had not yet been answered at its port, and so counted that read's memory read against the CleanUnique. `top_ptr64_mix` (`mix_wide` on 64 agents) was not run, because its build had not finished when the other runs ended. Earlier sweeps found the faults kept as `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `top_full_io_order_seed17` (Verification, Seed sweep). |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
