@@ -560,33 +560,19 @@ path into the data buffer (``agent_room_q``, -413 ps) does not pass through
 the hand-off and is unchanged.
 
 ``make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg`` on this RTL gives the
-figures below, which are also the ``dhn_poc`` row of the Full-map table. No
-endpoint fails. The worst endpoint of the CompAck slots in ``setup_ends.rpt``
-has +520 ps (``next_valid_q``), and ``spare_q`` is not listed. The worst ``reg2reg`` path now runs from ``chosen_q`` to an
-entry's ``buf_idx`` through the reservation grant (25 levels). Before the
-hand-off the unit gave +214 ps.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - Cells and flops
-     - 201,715 and 16,564
-   * - Worst slack, ``in2out`` (ps), ``result_i`` to ``mem_job_o`` in 21 levels
-     - +70
-   * - Worst slack, ``reg2reg`` (ps)
-     - +511
-   * - Worst slack, ``in2reg`` (ps)
-     - +285
-   * - Worst slack, ``reg2out`` (ps)
-     - +231
-   * - Failing endpoints
-     - 0
+``dhn_poc`` row of the Full-map table, with ``in2reg`` at +285 ps,
+``reg2out`` at +231 ps and no failing endpoint. The worst endpoint of the
+CompAck slots in ``setup_ends.rpt`` has +520 ps (``next_valid_q``), and
+``spare_q`` is not listed. The worst ``reg2reg`` path now runs from
+``chosen_q`` to an entry's ``buf_idx`` through the reservation grant (25
+levels). Before the hand-off the unit gave +214 ps. On this RTL the three
+POC unit tests, ``make formal-poc``, the 48 top-level tests of the two small
+builds that touch the POC (hand-off, CompAck, flows, mixes, resets, I/O
+order and latency), ``top_full_bandwidth_short`` (0.452 lines a cycle) and
+the three ``top_full_tags_*`` runs pass.
 
 The whole slice has not been synthesized again since this change, so the
-figures of the table above still stand for it.
+table above is from the RTL before it.
 
 Layout
 ======
