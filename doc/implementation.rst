@@ -568,8 +568,13 @@ CompAck slots in ``setup_ends.rpt`` has +520 ps (``next_valid_q``), and
 levels). Before the hand-off the unit gave +214 ps. On this RTL the three
 POC unit tests, ``make formal-poc``, the 48 top-level tests of the two small
 builds that touch the POC (hand-off, CompAck, flows, mixes, resets, I/O
-order and latency), ``top_full_bandwidth_short`` (0.452 lines a cycle) and
-the three ``top_full_tags_*`` runs pass.
+order and latency), ``top_full_bandwidth_short`` (0.452 lines a cycle),
+the three ``top_full_tags_*`` runs and ``measure_latency_full`` (5 cycles on
+a region miss, 9 on a lookup with no snoop) pass. The POC rows of
+``make mutants`` give 7 killed and 1 equivalent (by eqy). The shipped-size
+build does not compile with Verilator's gate pass off, because of the same
+unnamed ``VlEvent`` as the small POC unit builds, so its runs were made with
+``EXTRA_SIM_FLAGS=-fgate``.
 
 The whole slice has not been synthesized again since this change, so the
 table above is from the RTL before it.
