@@ -37,7 +37,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) at the shipped sizes of both builds with the request queue bypassed, and 5 in the small Full-map and Pointer builds of `make test`. Every atomic took 5 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped sizes of both builds, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 8 requests per agent (aligned and staggered buffers) and at 16 (aligned) | Met. 0.451 lines a cycle at 8 per agent with aligned buffers, 0.452 staggered and 0.451 at 16 aligned, with no other error reported. Reported beside them: 0.396 at 4 per agent aligned and 0.397 staggered, where each agent's read and Evict take about 122 and 12 cycles at the slice's ports, 0.451 in the fill phase without Evicts, and 0.451 with the slice's own credit returns withheld on 10% of cycles (that variant's ceiling is 0.45). The short form gave 0.451. Pointer was not run on this tree (see `doc/microarchitecture.rst`, Read bandwidth as measured) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16`, `_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`; `make test`, test `top_full_bandwidth_short` |
+| Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 8 requests per agent (aligned and staggered buffers) and at 16 (aligned) | Met. 0.451 lines a cycle at 8 per agent with aligned buffers, 0.452 staggered and 0.451 at 16 aligned, with no other error reported. Reported beside them: 0.396 at 4 per agent aligned and 0.397 staggered, where each agent's read and Evict take about 122 and 12 cycles at the slice's ports, 0.451 in the fill phase without Evicts, and 0.451 with the slice's own credit returns withheld on 10% of cycles (that variant's ceiling is 0.45). The short form gave 0.451. Pointer (64 agents at 8 per agent, 512-line caches) gave 0.200 lines a cycle at commit 227884d with no other error reported, and 0.451 in its fill phase. Half of its REQ flits were retried and RSP-out carried a flit on every cycle (`doc/microarchitecture.rst`, Read bandwidth as measured) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16`, `_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, `_ptr`; `make test`, test `top_full_bandwidth_short` |
 | Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.97), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Before the set hash, at 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. With the set hash and the request queue, the 32-register run passed with 85.2% on private streaming contiguous and apart and 84.2% as pages, 82.0% on producer-consumer and the table, and region misses of 0.06%, 0.06%, 0.04%, 4.0% and 0.62%. The 16-register run passed before the set hash and has not been rerun since | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
