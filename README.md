@@ -46,7 +46,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The one bin missed there, `cg_request.x_op_state.write_back_x_shared_many`, was hit since by `top_full_wb_shared_many` and `top_ptr_wb_shared_many` in a coverage run of 22 tests, and the whole coverage run has not been repeated (`doc/verification.rst`, Closure) | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
 
-With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_latency_ptr` and `measure_accuracy_ptr` were rerun at the shipped Pointer size, and `measure_filter_r32` at the shipped Full-map size, on the design with the request queue, the set hash and the drain test's flush, before the drain rule for damaged wide entries changed the power and maintenance unit and before the hand-off of reads served from memory. They have not been repeated on the present tree.
+With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_accuracy_ptr` and `measure_bandwidth_ptr` were run at the shipped Pointer size at commit 227884d, which holds the hand-off, and both passed with the figures above. On that commit the 16- and 32-register Full-map models of `measure_filter_r16` and `measure_filter_r32` do not compile with the Makefile's flags, because Verilator 5.052 writes C++ for one POC entry that the compiler rejects when the gate pass is off (`-fno-gate`). Both compile with `make MEASURE=1 EXTRA_SIM_FLAGS=-fgate`, which turns the pass back on and changes nothing that the tests check. The two runs were started that way but had not finished when these figures were written, so the 32-register figures still come from the tree before the drain rule for damaged wide entries and the hand-off, and the 16-register figures from the tree before the set hash.
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
 
