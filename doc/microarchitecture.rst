@@ -393,7 +393,7 @@ lookup at allocation found no covering register, counted by the testbench.
    * - Private streaming, 4 KiB pages
      - 84.4%
      - 0.06%
-     - 84.2%
+     - 84.4%
      - 0.04%
      - 84.2%
      - 0.03%
@@ -401,14 +401,14 @@ lookup at allocation found no covering register, counted by the testbench.
      - 82.0%
      - 5.37%
      - 82.0%
-     - 4.00%
+     - 4.44%
      - 82.0%
      - 3.27%
    * - Read-mostly table
      - 82.0%
      - 1.05%
      - 82.0%
-     - 0.62%
+     - 0.41%
      - 82.0%
      - 0.27%
 
@@ -420,10 +420,9 @@ line. The narrow word is read for every request and costs 120 of the 992
 baseline bits in Full-map, so no workload can pass 87.9% this way.
 
 The 64-register columns were measured before the set hash. The
-16-register columns come from ``measure_filter_r16`` at commit 227884d, with
-the set hash, the request queue and the read hand-off, and the 32-register
-columns from ``measure_filter_r32`` with the set hash and the request queue
-but before the hand-off. Both runs passed. With the hash,
+32- and 16-register columns come from ``measure_filter_r32`` and
+``measure_filter_r16`` at commit 227884d, with the set hash, the request
+queue and the read hand-off, and both runs passed. With the hash,
 ``measure_filter_r64`` passes with 85.2%, 85.2% and 84.3% on private
 streaming and 82.0% on the other two workloads, and its region misses are
 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table.

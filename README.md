@@ -40,13 +40,13 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 8 requests per agent (aligned and staggered buffers) and at 16 (aligned) | Met. 0.451 lines a cycle at 8 per agent with aligned buffers, 0.452 staggered and 0.451 at 16 aligned, with no other error reported. Reported beside them: 0.396 at 4 per agent aligned and 0.397 staggered, where each agent's read and Evict take about 122 and 12 cycles at the slice's ports, 0.451 in the fill phase without Evicts, and 0.451 with the slice's own credit returns withheld on 10% of cycles (that variant's ceiling is 0.45). The short form gave 0.451. Pointer (64 agents at 8 per agent, 512-line caches) gave 0.200 lines a cycle at commit 227884d with no other error reported, and 0.451 in its fill phase. Half of its REQ flits were retried and RSP-out carried a flit on every cycle (`doc/microarchitecture.rst`, Read bandwidth as measured) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16`, `_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, `_ptr`; `make test`, test `top_full_bandwidth_short` |
 | Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.97), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Before the set hash, at 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. With the set hash and the request queue, the 32-register run passed with 85.2% on private streaming contiguous and apart and 84.2% as pages, 82.0% on producer-consumer and the table, and region misses of 0.06%, 0.06%, 0.04%, 4.0% and 0.62%. At commit 227884d, with the set hash, the queue and the read hand-off, the 16-register run passed with 85.2% on private streaming contiguous and apart and 84.2% as pages, 82.0% on producer-consumer and the table, and region misses of 0.05%, 0.04%, 0.03%, 3.27% and 0.27%. It was built with `EXTRA_SIM_FLAGS=-fgate` (see below) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Before the set hash, at 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. At commit 227884d, with the set hash, the queue and the read hand-off, the 32-register run passed with 85.2% on private streaming contiguous and apart and 84.4% as pages, 82.0% on producer-consumer and the table, and region misses of 0.06%, 0.06%, 0.04%, 4.44% and 0.41%. The 16-register run passed with 85.2%, 85.2% and 84.2% on private streaming, 82.0% on the other two, and region misses of 0.05%, 0.04%, 0.03%, 3.27% and 0.27%. Both were built with `EXTRA_SIM_FLAGS=-fgate` (see below) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) at commit 227884d, with the read hand-off, and the run passed with no other error. It took 501 CPU seconds and 730 s on a shared machine, within the test's own limit of 3,600 s. Before the hand-off it gave 19,995 of 140,288 (14.3%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
 | Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The one bin missed there, `cg_request.x_op_state.write_back_x_shared_many`, was hit since by `top_full_wb_shared_many` and `top_ptr_wb_shared_many` in a coverage run of 22 tests, and the whole coverage run has not been repeated (`doc/verification.rst`, Closure) | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
 
-With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_accuracy_ptr` and `measure_bandwidth_ptr` were run at the shipped Pointer size at commit 227884d, which holds the hand-off, and both passed with the figures above. On that commit the 16- and 32-register Full-map models of `measure_filter_r16` and `measure_filter_r32` do not compile with the Makefile's flags, because Verilator 5.052 writes C++ for one POC entry that the compiler rejects when the gate pass is off (`-fno-gate`). Both compile with `make MEASURE=1 EXTRA_SIM_FLAGS=-fgate`, which turns the pass back on and changes nothing that the tests check. Built that way at the same commit, `measure_filter_r16` passed (1,083 s). `measure_filter_r32` had not finished when these figures were written, so the 32-register figures still come from the tree before the drain rule for damaged wide entries and the hand-off.
+With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_accuracy_ptr` and `measure_bandwidth_ptr` were run at the shipped Pointer size at commit 227884d, which holds the hand-off, and both passed with the figures above. On that commit the 16- and 32-register Full-map models of `measure_filter_r16` and `measure_filter_r32` do not compile with the Makefile's flags, because Verilator 5.052 writes C++ for one POC entry that the compiler rejects when the gate pass is off (`-fno-gate`). Both compile with `make MEASURE=1 EXTRA_SIM_FLAGS=-fgate`, which turns the pass back on and changes nothing that the tests check. Built that way at the same commit, `measure_filter_r16` and `measure_filter_r32` passed in 1,083 s and 1,061 s. `measure_filter_r64` and the Full-map bandwidth runs were not part of these reruns.
 
 The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
 
