@@ -573,8 +573,53 @@ the three ``top_full_tags_*`` runs and ``measure_latency_full`` (5 cycles on
 a region miss, 9 on a lookup with no snoop) pass. The POC rows of
 ``make mutants`` give 7 killed and 1 equivalent (by eqy).
 
-The whole slice has not been synthesized again since this change, so the
-table above is from the RTL before it.
+A second run of ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` with
+this change, at commit ``8d96b42``, gives the figures below. It took about 45
+minutes with ``NUM_CORES=2`` on a machine that ran a layout and a CI run
+beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells
+     - 590,438
+   * - Flops
+     - 64,788
+   * - Macros
+     - 287
+   * - Area (um2, macros included)
+     - 277,978
+   * - Worst slack, ``reg2reg`` (ps)
+     - -891
+   * - Worst slack, ``in2reg`` (ps)
+     - +119
+   * - Worst slack, ``reg2out`` (ps)
+     - +464
+   * - Worst slack, ``in2out`` (ps)
+     - +633
+   * - Worst slack, ``to_mem`` (ps)
+     - +422
+   * - Worst slack, ``from_mem`` (ps)
+     - +414
+   * - Failing endpoints, all and crossing units
+     - 7,737 and 7,701
+
+The I/O pick is gone from the failing paths. Every failing path now starts
+at the pipeline's F5 result register (``u_sf_pipe.u_lookup/f5_o``) and runs
+60 levels through the POC's result handling into the CompAck slots
+(``spare_q``, ``free_q``) and the entries' ``ack_slot_o`` (1,830 endpoints),
+into the memory master's read tracker (5,710), the data buffer (95) and the
+BI tracker (66). The POC alone meets timing because its SDC gives the F5
+result an input delay of 348 ps, while in the slice the same logic also
+carries the pipeline's own output logic behind ``f5_o``. The path has not
+been cut yet. The natural cut is a register on the POC's F5 decision ahead
+of the memory job and the spare claim, which costs a cycle on a lookup with
+no snoop (9 cycles today, the budget), so it must come with a cycle taken
+out elsewhere on that path. This is the second attempt at the slice clock,
+and -891 ps is its best figure.
 
 Layout
 ======

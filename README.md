@@ -61,7 +61,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
-| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). The POC's F5 no longer waits for the buffer's reservation grant of the same cycle before it takes the picked line, which removes the allocation CAM and the grant from the path into the memory job and the CompAck spares. `make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg` now gives +70 ps for the POC alone, with no failing endpoint. The whole slice has not been synthesized again since, and the Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
+| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick (5,710 of them in the memory master's read tracker). The POC's F5 no longer waits for the buffer's reservation grant of the same cycle before it takes the picked line, which removes the allocation CAM and the grant from the path into the memory job and the CompAck spares. `make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg` now gives +70 ps for the POC alone, with no failing endpoint. A second whole-slice run with that change gives -891 ps on 7,737 endpoints, all starting at the pipeline's F5 result register and running 60 levels through the POC's result handling into the CompAck slots, the memory master's read tracker, the data buffer and the BI tracker. This is the best figure after two attempts. The Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | The read hand-off has not been through every check | none | The hand-off of a read served from memory to the 64-slot CompAck table once its memory read has issued, with an 8-bit `home_txn`, is in the RTL. Its two earlier failures are fixed. At the shipped Full-map size the memory master picked the lowest ready CompData first, so reads on high buffer lines waited for over 100,000 cycles in `top_full_tags_*`, and the pick is now round-robin. The three runs pass with no request open longer than 654 cycles, and `mem_master` checks that a ready CompData is overtaken at most once for each buffer line. The Evict that `poc_full` saw waiting for a CompAck was on the line of one of the reads that filled the table, so the wait was correct and the test was wrong. The test now puts that Evict on another line and checks that the requester's own Evict of a line in the table waits for its CompAck. On this RTL the unit tests of the POC, memory master, buffer and BI tracker, all 74 top-level tests of the small Full-map build and all 32 of the small Pointer build, `top_ptr64_mix`, `measure_latency_full`, `measure_latency_ptr` and the POC, ingress and buffer proofs of `make formal` pass. Since then `make model` has passed its twelve runs with the hand-off in the RTL (at commit d9fe584), and the bandwidth runs meet the target (above). `make mutants` has not been repeated with the hand-off outside CI. |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | The shipped Pointer build has 64 agents, so 8 requests per agent put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free queue slots, so every new request is retried although the queue holds 0.4 requests on average. Half of the REQ flits are retried, and RSP-out is busy on every cycle with 0.400 RetryAcks, 0.400 credit grants and 0.200 Evict completions, which caps the rate at 0.200 lines a cycle (`make measure`, at commit 227884d). The fill phase without Evicts reaches 0.451. The target runs are Full-map runs, so this is no target miss, but retries feed on themselves under this load. Every check of the run passed, and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
