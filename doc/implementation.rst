@@ -612,10 +612,12 @@ at the pipeline's F5 result register (``u_sf_pipe.u_lookup/f5_o``) and runs
 60 levels through the POC's result handling into the CompAck slots
 (``spare_q``, ``free_q``) and the entries' ``ack_slot_o`` (1,830 endpoints),
 into the memory master's read tracker (5,710), the data buffer (95) and the
-BI tracker (66). The POC alone meets timing because its SDC gives the F5
-result an input delay of 348 ps, while in the slice the same logic also
-carries the pipeline's own output logic behind ``f5_o``. The path has not
-been cut yet. The natural cut is a register on the POC's F5 decision ahead
+BI tracker (66). On the worst path the pipeline's decision logic
+(``u_resolve/u_decide``) takes about 1,020 ps from ``f5_o`` to the result
+port, and the POC's result handling, output pick and spare claim take about
+1,600 ps more. Each unit was timed alone with 348 ps for its neighbour, so
+the two shares were never checked together until the slice was. The path
+has not been cut yet. The natural cut is a register on the POC's F5 decision ahead
 of the memory job and the spare claim, which costs a cycle on a lookup with
 no snoop (9 cycles today, the budget), so it must come with a cycle taken
 out elsewhere on that path. This is the second attempt at the slice clock,
