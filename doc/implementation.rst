@@ -781,10 +781,40 @@ of a machine at a load average of 15 to 24.
    * - Power, WC and BC
      - 4.43 mW and 7.08 mW
 
+Measured by ``make pnr-dhn_pm`` (``DhnFullPnrCfg``, the present SDC and the
+20 ps hold margin) on commit ``f490c90``, whose power and maintenance RTL is
+that of the present tree. The unit's walk counters and registers take their
+widths from the set count, so this is the 512-set configuration. The run took
+110 minutes on three threads of a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 31,434, no macros, 4,225 um2
+   * - Routing
+     - Every net routed, no DRC violation
+   * - Setup slack, WC
+     - +16 ps, ``apb_req_i`` to the register read data ``u_regs.rdata_q``
+   * - Hold slack, WC
+     - +16 ps, ``test_en_i`` to the BI clock gate's scan enable
+   * - Setup slack, BC
+     - +405 ps, ``clk_i`` to ``bi_clk_o``
+   * - Hold slack, BC
+     - +9 ps, ``bi_clock_on_q`` to the BI clock gate's enable
+   * - Power, WC and BC
+     - 5.79 mW and 9.27 mW
+
+The APB read path meets setup with little margin, because the 348 ps input
+budget of ``apb_req_i`` leaves the register decode and the read mux 1.4 ns.
+
 The other units have not been laid out with the present RTL and SDC:
 ``dhn_data_buffer``, ``dhn_atomic_alu``,
 ``dhn_snoop``, ``dhn_victim_bi`` (whose layout above predates the set hash),
-the POC, the pipeline and power and maintenance. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
+the POC and the pipeline. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
 their full configuration and are to be laid out in ``DhnFullPnrReducedCfg``,
 which has not been run. The whole slice is synthesized and timed but not laid
 out (Whole slice).
