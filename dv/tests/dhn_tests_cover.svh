@@ -180,6 +180,7 @@
       tb_error("the coarse test needs the Pointer build");
       return;
     end
+    coarse_atomic(line, ReqAtomicAdd, 1'b0);
     coarse_atomic(line, ReqAtomicSwap, 1'b0);
     coarse_atomic(line, ReqAtomicCompare, 1'b0);
     coarse_atomic(line, ReqAtomicMax, 1'b1);
