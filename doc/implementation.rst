@@ -262,13 +262,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +584
      - ``bi_valid_i`` to ``bi_alloc_o`` (17)
    * - ``dhn_poc``
-     - 201,715
-     - 16,564
+     - 153,406
+     - 10,751
      - 3
-     - 25,490
-     - +70
-     - +511
-     - ``result_i`` to ``mem_job_o`` (21)
+     - 19,330
+     - +214
+     - +651
+     - ``result_i`` to ``mem_job_o`` (19)
    * - ``dhn_ingress``
      - 1,969
      - 395
@@ -545,36 +545,33 @@ cross units are listed by sink unit below, each with its worst endpoint.
 The other 2,194 failing endpoints are inside the POC. The Pointer build has
 not been run on the present RTL.
 
-The chain came from F5's use of the line the buffer picks ahead. F5 took
+The chain came from F5's use of the line the buffer picks ahead. F5 takes
 that line only when the reservation scheduler's request for the same entry
-was not granted in the cycle, and that grant waits for the allocation
-stage's own request, which waits for the CAM on the allocation line. The
-memory job, the claim of a CompAck spare and the reload of the spares all
-followed from it. F5 now leaves the picked line alone whenever the scheduler
-has the entry selected and the entry still wants a line, granted or not, so
-the grant no longer reaches the memory job. Such a read waits in its entry
-for the scheduler's line, which is already on its way. The two candidates
-for the spares are also found from ``free_q`` alone, so a late bind only
-steers the multiplexers in front of ``spare_q``. The allocation stage's own
-path into the data buffer (``agent_room_q``, -413 ps) does not pass through
-the hand-off and is unchanged.
+is not granted in the cycle, and that grant waits for the allocation stage's
+own request, which waits for the CAM on the allocation line. The memory job,
+the claim of a CompAck spare and the reload of the spares all follow from
+it.
 
-``make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg`` on this RTL gives the
-``dhn_poc`` row of the Full-map table, with ``in2reg`` at +285 ps,
-``reg2out`` at +231 ps and no failing endpoint. The worst endpoint of the
-CompAck slots in ``setup_ends.rpt`` has +520 ps (``next_valid_q``), and
-``spare_q`` is not listed. The worst ``reg2reg`` path now runs from
-``chosen_q`` to an entry's ``buf_idx`` through the reservation grant (25
-levels). Before the hand-off the unit gave +214 ps. On this RTL the three
-POC unit tests, ``make formal-poc``, the 48 top-level tests of the two small
-builds that touch the POC (hand-off, CompAck, flows, mixes, resets, I/O
-order and latency), ``top_full_bandwidth_short`` (0.452 lines a cycle),
-the three ``top_full_tags_*`` runs and ``measure_latency_full`` (5 cycles on
-a region miss, 9 on a lookup with no snoop) pass. The POC rows of
-``make mutants`` give 7 killed and 1 equivalent (by eqy).
+We tried a change that let F5 leave the picked line alone whenever the
+scheduler had the entry selected and the entry still wanted a line, granted
+or not, and found the spare candidates from ``free_q`` alone. With it,
+``make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg`` gave +70 ps for the POC
+(201,715 cells, no failing endpoint, ``reg2reg`` +511 ps), and the POC unit
+tests, ``make formal-poc``, the POC mutant rows, 48 top-level tests of the
+small builds, ``top_full_bandwidth_short`` (0.452), the three
+``top_full_tags_*`` runs and ``measure_latency_full`` passed. The whole
+slice with it is the second run below. The change is not on main, because
+``top_full_reset_queue`` failed with it in the test step of ``.ci/run``: a
+RetryAck for requests into an empty queue around the resets, and a
+ReadShared that took 5,887 cycles against its completion bound of 5,231.
+The same test passed on the RTL without the change. Its cause has not been
+found. The ``dhn_poc`` row in the table above is the one from before the
+read hand-off, because the unit has not been synthesized alone on main's
+present RTL.
 
 A second run of ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` with
-this change, at commit ``8d96b42``, gives the figures below. It took about 45
+that change, at commit ``8d96b42``, gave the figures below. They are not the
+figures of main's RTL, which are those of the first run. It took about 45
 minutes with ``NUM_CORES=2`` on a machine that ran a layout and a CI run
 beside it.
 
@@ -620,8 +617,9 @@ the two shares were never checked together until the slice was. The path
 has not been cut yet. The natural cut is a register on the POC's F5 decision ahead
 of the memory job and the spare claim, which costs a cycle on a lookup with
 no snoop (9 cycles today, the budget), so it must come with a cycle taken
-out elsewhere on that path. This is the second attempt at the slice clock,
-and -891 ps is its best figure.
+out elsewhere on that path. This is the second attempt at the slice clock.
+Its -891 ps is the best figure reached, on RTL that is not on main, and main
+stays at the first run's -1,090 ps.
 
 Layout
 ======
@@ -988,9 +986,9 @@ source choice and the entry table in ``dhn_poc_store``, the tracker with the
 new victim count, and power and maintenance with the walks). The
 ``dhn_region_filter`` rows of both builds come from a new
 ``make synth-dhn_region_filter``, which gave the same figures as before.
-The Full-map ``dhn_poc`` row was run again with the read hand-off and the
-change to F5 (Whole slice), and the Pointer ``dhn_poc`` row predates the
-hand-off. The other Full-map rows predate those changes. The other Pointer rows were run with
+The ``dhn_poc`` rows of both builds predate the read hand-off (Whole slice
+gives the POC's figures with it). The other Full-map rows predate the
+hand-off as well. The other Pointer rows were run with
 ``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. ``make synth SYN_UNITS=dhn_slice`` has been run on ``DhnFullCfg`` only
 (Whole slice). ``make pnr`` has been run to the end on ``dhn_victim_bi``
 only, before the present victim count, set hash and SDC. The memory master
