@@ -1844,84 +1844,45 @@ and was killed by a failed check.
 The longest chain of the test step is the front end of a small top-level
 model, then its C++, then its ``io_write_bi`` run. In the mutant step it is
 an I/O row or an eqy proof, and the I/O rows run first. The other steps are
-short. Their idle times on 8 cores were measured before (27 s, 53 s, 61 s
-and 6 s for lint, elab, formal and coverage), and they have not changed
-since.
+short.
 
-We estimate a step from two figures, the CPU seconds W of all its work and
-the length C of its longest chain. On N cores it takes at least the larger
-of W/N and C, and a schedule that leaves no core idle while work is ready
-takes at most W/N + C. With 2 cores W/N is most of the time, and with 8
-cores the chain counts for as much as the work. The figures below are
-estimates, not measurements.
-
-For the test and mutant steps, W comes from the CPU seconds of the last CI
-run on the shared machine (10,007 and 4,148), divided by 3 to 4.3 for the
-load. That is the range of the ratio between the small Full-map build there
-or in the table above and on a quiet machine (1,372 against 320 CPU seconds
-with coverage, and 709 against 247 without). The savings measured since are
-then taken off. The gate and test-body settings save 36% of the four
-top-level builds, which come to about 946 idle CPU seconds after them (the
-quiet builds of the first table, scaled by 320/247 where coverage is on).
-The baselines that the mutant step no longer builds save 35 to 55, from
-about 160 loaded CPU seconds. The chain of the test step is about 15 s of
-front end, 65 to 140 s for the 831 loaded CPU seconds of C++ on the two or
-three cores that the model gets while the other builds compete, and 93 to
-133 s for the 398 loaded CPU seconds of the ``io_write_bi`` run. The chain
-of the mutant step is its longest row. With every I/O row run at ``make
--j3`` at a load average of 15 to 20, the rows killed by a check or an
-assertion took 43 to 56 loaded CPU seconds, ``m40``, which runs until the
-watchdog fires, 132, and the eqy proof of ``m33`` 151, so the chain is 35 to
-60 s. For lint, elab and formal on 2 cores, half of the loaded CPU seconds
-of the last run (75, 139 and 143) serves as the upper bound, and the 8-core
-time as the lower.
+Both runs of ``.ci/run`` on clean clones gave the figures below. The 8-core
+run had the machine to itself, and the 2-core run was pinned to two cores
+while other work ran on the other six.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 14 26 26
+   :widths: 16 28 28
 
    * - Step
-     - W, idle CPU s
-     - C, s
-     - 8 cores
-     - 2 cores
+     - 8 cores, wall (CPU)
+     - 2 cores, wall (CPU)
    * - lint
-     - at most 75
-     - 27
-     - 27 s, measured
-     - 27 to 38 s
+     - 18 s (40 s)
+     - 33 s (66 s)
    * - test
-     - 1,850 to 2,550
-     - 175 to 290
-     - 4 to 10 min
-     - 15.5 to 26 min
+     - 953 s (5,467 s)
+     - 3,203 s (6,344 s)
    * - elab
-     - at most 139
-     - 53
-     - 53 s, measured
-     - 53 to 70 s
+     - 36 s (82 s)
+     - 51 s (96 s)
    * - mutants
-     - 910 to 1,350
-     - 35 to 60
-     - 2 to 4 min
-     - 7.5 to 12 min
+     - 253 s (1,965 s)
+     - 773 s (1,536 s)
    * - formal
-     - at most 143
-     - 61
-     - 61 s, measured
-     - 61 to 72 s
+     - 32 s (85 s)
+     - 40 s (78 s)
    * - coverage
-     - 5
-     - 5
-     - 6 s, measured
-     - 6 s
+     - not run, a test had failed
+     - 7 s
    * - total
-     -
-     -
-     - 8 to 16.5 min
-     - 25 to 42 min
+     - 1,297 s
+     - 4,114 s
 
-Both estimates are within the aims of half an hour on 8 cores and 90
-minutes on 2. Lint, test and elab come to 5 to 11.5 minutes on 8 cores, so
-the upper estimate is over the ten minutes aimed at. The README (Building
-and testing) has the figures of the next idle run.
+We had estimated the test step from the CPU seconds of a loaded run divided
+by 3 to 4.3, which gave 1,850 to 2,550 idle CPU seconds. The idle run took
+5,467, so CPU seconds under load on this machine are not inflated by a fixed
+ratio, and only a measured idle run counts. On 2 cores the test step is
+close to W/2, and on 8 cores it is about W/6, because the four top-level
+builds (600 to 844 s of wall time each) and the two ``io_write_bi`` runs
+after them leave cores idle at the end.

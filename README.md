@@ -44,7 +44,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) at commit 227884d, with the read hand-off, and the run passed with no other error. It took 501 CPU seconds and 730 s on a shared machine, within the test's own limit of 3,600 s. Before the hand-off it gave 19,995 of 140,288 (14.3%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
-| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.5% of line points and 99.0% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file). The one bin missed there, `cg_request.x_op_state.write_back_x_shared_many`, was hit since by `top_full_wb_shared_many` and `top_ptr_wb_shared_many` in a coverage run of 22 tests, and the whole coverage run has not been repeated (`doc/verification.rst`, Closure) | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
+| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file) in the coverage step of the 2-core `.ci/run` on the present RTL. The one bin missed, AtomicAdd on a coarse Pointer entry, is now reached by `top_ptr_coarse_ops`, as its own coverage report shows | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
 
 With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_accuracy_ptr` and `measure_bandwidth_ptr` were run at the shipped Pointer size at commit 227884d, which holds the hand-off, and both passed with the figures above. On that commit the Makefile turned Verilator's gate pass off in every build, and the shipped Full-map models do not compile that way, because Verilator 5.052 then writes C++ for one POC entry that the compiler rejects. The pass is now off only in the three small top-level builds. Built with the pass on (`EXTRA_SIM_FLAGS=-fgate`) at the same commit, `measure_filter_r16` and `measure_filter_r32` passed in 1,083 s and 1,061 s. `measure_filter_r64` and the Full-map bandwidth runs were not part of these reruns.
 
@@ -64,7 +64,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares (5,710 of them end in the memory master's read tracker). A change that let F5 leave the picked buffer line alone while the reservation scheduler held the entry brought the POC alone to +70 ps and the slice to -891 ps, with every path then starting at the pipeline's F5 result register, but `top_full_reset_queue` failed with it (a RetryAck into an empty queue and a read past its completion bound), so it is not on main and its cause has not been found. These are two attempts. The Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | The shipped Pointer build has 64 agents, so 8 requests per agent put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free queue slots, so every new request is retried although the queue holds 0.4 requests on average. Half of the REQ flits are retried, and RSP-out is busy on every cycle with 0.400 RetryAcks, 0.400 credit grants and 0.200 Evict completions, which caps the rate at 0.200 lines a cycle (`make measure`, at commit 227884d). The fill phase without Evicts reaches 0.451. The target runs are Full-map runs, so this is no target miss, but retries feed on themselves under this load. Every check of the run passed, and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
-| Lint, test and elab may take over ten minutes, and CI over its aims | none | The last idle run took 1,221 s for the three steps and 2,668 s in all on 8 cores, before the build changes. The latest run of the present tree took 3,164 s for the three steps and 4,068 s in all on 8 cores shared with a second CI run and a layout, so it does not show the idle figure. We estimate 5 to 11.5 minutes for the three steps and 8 to 16.5 minutes in all on an idle 8-core machine and 25 to 42 minutes on 2 cores, none of which has been measured (Building and testing). Most of the test step is the compile of the four top-level builds, and the two `io_write_bi` runs of up to 4 million cycles follow the compile of their builds. |
+| Lint, test and elab take about 17 minutes on 8 cores | none | On an idle 8-core machine the three steps took 1,007 s (lint 18 s, test 953 s, elab 36 s) against an aim of about ten minutes, and the whole of `.ci/run` took 1,297 s, within its half hour. With two cores the whole run took 4,114 s, within its 90 minutes (Building and testing). Most of the test step is the compile of the four top-level builds (844 s wall for the shipped Full-map model, 600 to 720 s for each small one) and the two `io_write_bi` runs of 380 to 450 s that follow their builds. These are the figures after two rounds of build changes (a fork per top-level test and split functions, then the gate pass and the testbench's optimization level). Cutting further would need fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
@@ -95,28 +95,21 @@ make coverage COVERAGE=1
 
 This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check. A test that passed in `make test` on the unchanged tree serves as its own baseline, and under `make -j` the mutant copies and their compilers share make's job slots (`doc/verification.rst`, Build time and Mutation testing).
 
-The last run of `.ci/run` on a clean clone on an idle 8-core machine, before the build changes described in `doc/verification.rst` (Build time), passed every step in 2,668 s. Since then every mutant is built like its test, so that a unit mutant recompiles only the generated files that its line changes, and the longest tests start first. The latest run, on a clean clone of the present tree on 8 cores, passed every step in 4,068 s (137 tests passed and the one listed failing, every mutant row killed or proved equivalent but the waived m58, 14 proofs, one listed coverage miss). It is not an idle figure: until the end of its test step it shared the machine with a second `.ci/run` and a layout, at a load average of 17 to 19, and a layout ran beside it to the end. Its CPU seconds are given beside the wall times, and they are inflated by the load too (the small Full-map build took 1,372 CPU seconds there against 247 on a quiet machine). A run on 2 cores (`taskset -c 0,1 .ci/run`) was tried on an even busier machine and stopped after 43 minutes, still in its test step. Since that run, the gate and test-body settings below have been added, the mutant step takes its baselines from the test step and shares its job slots, and CI installs Perl for Verilator.
+Both CI figures below were measured on clean clones of main on an 8-core Linux virtual machine with 24 GB.
 
-Neither aim has been measured on an idle machine. The estimates below come from the CPU seconds W of each step and the length C of its longest chain of dependent work, which is a model's front end, then its C++, then its longest run. On N cores a step takes at least the larger of W/N and C, and at most W/N + C. `doc/verification.rst` (Build time) gives the method and its figures.
+| Step | 8 cores, `.ci/run` | 2 cores, `taskset -c 0,1 .ci/run` |
+|---|---|---|
+| lint | 18 s (40 CPU s) | 33 s (66 CPU s) |
+| test | 953 s (5,467 CPU s) | 3,203 s (6,344 CPU s) |
+| elab | 36 s (82 CPU s) | 51 s (96 CPU s) |
+| mutants | 253 s (1,965 CPU s) | 773 s (1,536 CPU s) |
+| formal | 32 s (85 CPU s) | 40 s (78 CPU s) |
+| coverage | 0 s, not run because a test failed | 7 s |
+| total | 1,297 s | 4,114 s |
 
-| Step | Idle, 8 cores, before | Shared, 8 cores, present tree | Estimate, idle, 8 cores | Estimate, idle, 2 cores |
-|---|---|---|---|---|
-| lint | 27 s | 65 s (75 CPU s) | 27 s | 27 to 38 s |
-| test | 1,141 s | 3,033 s (10,007 CPU s) | 4 to 10 min | 15.5 to 26 min |
-| elab | 53 s | 66 s (139 CPU s) | 53 s | 53 to 70 s |
-| mutants | 1,373 s | 826 s (4,148 CPU s) | 2 to 4 min | 7.5 to 12 min |
-| formal | 61 s | 60 s (143 CPU s) | 61 s | 61 to 72 s |
-| coverage | 6 s | 10 s | 6 s | 6 s |
-| total | 2,668 s | 4,068 s | 8 to 16.5 min | 25 to 42 min |
+The 8-core run had the machine to itself, with a paused layout holding memory but no core. It ran on commit 0c099e4, where `top_full_reset_queue` failed on an RTL change that has since been taken out (Known issues), so its coverage step stopped at once. Every other test passed, and every mutant row was killed or proved equivalent except the waived m58. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six cores. It ran on commit ca4505a, which has the RTL of the present tree, and every test, mutant row and proof passed. Its coverage step failed on one bin, AtomicAdd on a coarse Pointer entry, which `top_ptr_coarse_ops` now reaches. Both totals are within their aims (30 and 90 minutes). Lint, test and elab together took 1,007 s on 8 cores, against an aim of about ten minutes.
 
-The rows below are to be filled in from `.ci/run` and `taskset -c 0,1 .ci/run` on a clean clone of the present tree on an idle machine. Until then they hold no figures.
-
-| Idle run of the present tree | lint | test | elab | mutants | formal | coverage | total |
-|---|---|---|---|---|---|---|---|
-| 8 cores, `.ci/run` (to be filled in) | | | | | | | |
-| 2 cores, `taskset -c 0,1 .ci/run` (to be filled in) | | | | | | | |
-
-The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). Two more build settings keep CI within its time, and neither changes what a test checks. Verilator's gate optimization is turned off (`-fno-gate`) in the three small top-level builds, because it took 210 of the 257 s of the small Full-map front end, which runs on one core before any C++ can compile. The generated files that define nothing but coroutines hold the timed testbench code, mostly the test bodies, and nearly half of a top-level model's C++. They compile at `-O0` instead of `-Os` (`dv/verilated_opt.mk`), and the slice's own files keep `-Os`. With a cold cache, on the shared machine at a load average of 10 to 30, the small Full-map coverage build took 1,119 CPU seconds before these changes and 712 after. The test bodies run slower, so `top_full_mix_coherent` took 8.5 CPU seconds against 6.9 side by side, with the same log. The longest run, `top_full_io_write_bi`, took 398 CPU seconds on the loaded machine against 261 at `-Os` in an earlier run that was not side by side, and it lengthens the chain of the test step by about as much. The estimates above for the present tree take these figures into account (`doc/verification.rst`, Build time). `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). Two more build settings keep CI within its time, and neither changes what a test checks. Verilator's gate optimization is turned off (`-fno-gate`) in the three small top-level builds, because it took 210 of the 257 s of the small Full-map front end, which runs on one core before any C++ can compile. The generated files that define nothing but coroutines hold the timed testbench code, mostly the test bodies, and nearly half of a top-level model's C++. They compile at `-O0` instead of `-Os` (`dv/verilated_opt.mk`), and the slice's own files keep `-Os`. With a cold cache, on the shared machine at a load average of 10 to 30, the small Full-map coverage build took 1,119 CPU seconds before these changes and 712 after. The test bodies run slower, so `top_full_mix_coherent` took 8.5 CPU seconds against 6.9 side by side, with the same log. The longest run, `top_full_io_write_bi`, took 398 CPU seconds on the loaded machine against 261 at `-Os` in an earlier run that was not side by side, and it lengthens the chain of the test step by about as much. `doc/verification.rst` (Build time) gives the measurements behind these settings. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
 `make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter, the region filter's counting invariant, the buffer's free list and accounting and the SECDED codec at the arrays' widths with SymbiYosys at small sizes, and checks the POC's line chains, the ingress's grant fairness and the atomics ALU against the specification's function to a stated depth, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
 
