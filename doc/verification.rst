@@ -1641,9 +1641,10 @@ The test bodies run slower at ``-O0``. Run side by side on the same machine,
 side by side at ``-O0``. Later, alone on the coverage build at a load
 average of 20 to 24, it took 398 CPU seconds and passed, so this longest run
 of the suite is probably about half as slow again, which lengthens the chain
-of the test step (see below). By the estimate below, the setting then gains
-little on 8 cores, where the longer chain takes back most of the 50 s that
-it saves, and about two minutes on 2 cores, where the work counts most. The
+of the test step (see below). In the idle 8-core run it took 383 CPU
+seconds, and the Pointer one 447. The setting therefore gains little on 8
+cores, where the longer chain takes back most of what it saves, and more on
+2 cores, where the work counts most. The
 unit test ``region_filter`` has two such files, and it took 42.6 CPU seconds
 against 42.9. The gate setting costs no run time that we could see, because
 the mix test took 8.4 CPU seconds with the ``-O0`` test bodies alone and 8.5
