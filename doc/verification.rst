@@ -1641,8 +1641,8 @@ The test bodies run slower at ``-O0``. Run side by side on the same machine,
 side by side at ``-O0``. Later, alone on the coverage build at a load
 average of 20 to 24, it took 398 CPU seconds and passed, so this longest run
 of the suite is probably about half as slow again, which lengthens the chain
-of the test step (see below). In the idle 8-core run it took 383 CPU
-seconds, and the Pointer one 447. The setting therefore gains little on 8
+of the test step (see below). In the idle 8-core run it took 301 CPU
+seconds, and the Pointer one 352. The setting therefore gains little on 8
 cores, where the longer chain takes back most of what it saves, and more on
 2 cores, where the work counts most. The
 unit test ``region_filter`` has two such files, and it took 42.6 CPU seconds
@@ -1885,5 +1885,5 @@ by 3 to 4.3, which gave 1,850 to 2,550 idle CPU seconds. The idle run took
 5,467, so CPU seconds under load on this machine are not inflated by a fixed
 ratio, and only a measured idle run counts. On 2 cores the test step is
 close to W/2, and on 8 cores it is about W/6, because the four top-level
-builds (600 to 844 s of wall time each) and the two ``io_write_bi`` runs
+builds (455 to 547 s of wall time each on 8 cores) and the two ``io_write_bi`` runs
 after them leave cores idle at the end.

@@ -64,7 +64,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares (5,710 of them end in the memory master's read tracker). A change that let F5 leave the picked buffer line alone while the reservation scheduler held the entry brought the POC alone to +70 ps and the slice to -891 ps, with every path then starting at the pipeline's F5 result register, but `top_full_reset_queue` failed with it (a RetryAck into an empty queue and a read past its completion bound), so it is not on main and its cause has not been found. These are two attempts. The Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | The shipped Pointer build has 64 agents, so 8 requests per agent put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free queue slots, so every new request is retried although the queue holds 0.4 requests on average. Half of the REQ flits are retried, and RSP-out is busy on every cycle with 0.400 RetryAcks, 0.400 credit grants and 0.200 Evict completions, which caps the rate at 0.200 lines a cycle (`make measure`, at commit 227884d). The fill phase without Evicts reaches 0.451. The target runs are Full-map runs, so this is no target miss, but retries feed on themselves under this load. Every check of the run passed, and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
-| Lint, test and elab take about 17 minutes on 8 cores | none | On an idle 8-core machine the three steps took 1,007 s (lint 18 s, test 953 s, elab 36 s) against an aim of about ten minutes, and the whole of `.ci/run` took 1,297 s, within its half hour. With two cores the whole run took 4,114 s, within its 90 minutes (Building and testing). Most of the test step is the compile of the four top-level builds (844 s wall for the shipped Full-map model, 600 to 720 s for each small one) and the two `io_write_bi` runs of 380 to 450 s that follow their builds. These are the figures after two rounds of build changes (a fork per top-level test and split functions, then the gate pass and the testbench's optimization level). Cutting further would need fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| Lint, test and elab take about 17 minutes on 8 cores | none | On an idle 8-core machine the three steps took 1,007 s (lint 18 s, test 953 s, elab 36 s) against an aim of about ten minutes, and the whole of `.ci/run` took 1,297 s, within its half hour. With two cores the whole run took 4,114 s, within its 90 minutes (Building and testing). Most of the test step is the compile of the four top-level builds (455 to 547 s of wall time each in the 8-core run) and the two `io_write_bi` runs of 301 and 352 s that follow their builds. These are the figures after two rounds of build changes (a fork per top-level test and split functions, then the gate pass and the testbench's optimization level). Cutting further would need fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
