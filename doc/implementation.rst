@@ -666,7 +666,8 @@ The layout predates the present victim count and the set hash.
 
 Measured by ``make pnr-dhn_mem_master`` (``DhnFullPnrCfg``, the present
 SDC with port delays from a flop's clock pin). The memory master does not
-depend on the set count, so this is its full configuration.
+depend on the set count, so this is its full configuration. The layout
+predates the read hand-off, which added the CompData jobs to this unit.
 
 .. list-table::
    :header-rows: 1
@@ -691,7 +692,8 @@ depend on the set count, so this is its full configuration.
 
 Measured by ``make pnr-dhn_dat_egress`` (``DhnFullPnrCfg``, the present SDC
 and the 20 ps hold margin). The DAT egress does not depend on the set count
-either, so this is its full configuration.
+either, so this is its full configuration. The layout predates the read
+hand-off, which added the memory master's CompData jobs to this unit.
 
 .. list-table::
    :header-rows: 1
