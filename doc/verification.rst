@@ -1641,8 +1641,8 @@ The test bodies run slower at ``-O0``. Run side by side on the same machine,
 side by side at ``-O0``. Later, alone on the coverage build at a load
 average of 20 to 24, it took 398 CPU seconds and passed, so this longest run
 of the suite is probably about half as slow again, which lengthens the chain
-of the test step (see below). In the idle 8-core run it took 301 CPU
-seconds, and the Pointer one 352. The setting therefore gains little on 8
+of the test step (see below). In the idle 8-core run it took 355 CPU
+seconds, and the Pointer one 401. The setting therefore gains little on 8
 cores, where the longer chain takes back most of what it saves, and more on
 2 cores, where the work counts most. The
 unit test ``region_filter`` has two such files, and it took 42.6 CPU seconds
@@ -1859,31 +1859,31 @@ while other work ran on the other six.
      - 8 cores, wall (CPU)
      - 2 cores, wall (CPU)
    * - lint
-     - 18 s (40 s)
+     - 22 s (49 s)
      - 33 s (66 s)
    * - test
-     - 953 s (5,467 s)
+     - 1,054 s (5,952 s)
      - 3,203 s (6,344 s)
    * - elab
-     - 36 s (82 s)
+     - 47 s (108 s)
      - 51 s (96 s)
    * - mutants
-     - 253 s (1,965 s)
+     - 280 s (2,170 s)
      - 773 s (1,536 s)
    * - formal
-     - 32 s (85 s)
+     - 35 s (102 s)
      - 40 s (78 s)
    * - coverage
-     - not run, a test had failed
+     - 10 s (10 s)
      - 7 s
    * - total
-     - 1,297 s
+     - 1,453 s
      - 4,114 s
 
 We had estimated the test step from the CPU seconds of a loaded run divided
 by 3 to 4.3, which gave 1,850 to 2,550 idle CPU seconds. The idle run took
-5,467, so CPU seconds under load on this machine are not inflated by a fixed
+5,952, so CPU seconds under load on this machine are not inflated by a fixed
 ratio, and only a measured idle run counts. On 2 cores the test step is
 close to W/2, and on 8 cores it is about W/6, because the four top-level
-builds (455 to 547 s of wall time each on 8 cores) and the two ``io_write_bi`` runs
+builds (485 to 596 s of wall time each on 8 cores) and the two ``io_write_bi`` runs
 after them leave cores idle at the end.

@@ -44,7 +44,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) at commit 227884d, with the read hand-off, and the run passed with no other error. It took 501 CPU seconds and 730 s on a shared machine, within the test's own limit of 3,600 s. Before the hand-off it gave 19,995 of 140,288 (14.3%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
-| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and 549 of 550 covergroup bins (27 more are unreachable, each with its reason in the same file) in the coverage step of the 2-core `.ci/run` on the present RTL. The one bin missed, AtomicAdd on a coarse Pointer entry, is now reached by `top_ptr_coarse_ops`, as its own coverage report shows | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
+| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and all 550 reachable covergroup bins (27 more are unreachable, each with its reason in the same file), in the coverage step of the idle 8-core `.ci/run` of the present tree | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
 
 With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_accuracy_ptr` and `measure_bandwidth_ptr` were run at the shipped Pointer size at commit 227884d, which holds the hand-off, and both passed with the figures above. On that commit the Makefile turned Verilator's gate pass off in every build, and the shipped Full-map models do not compile that way, because Verilator 5.052 then writes C++ for one POC entry that the compiler rejects. The pass is now off only in the three small top-level builds. Built with the pass on (`EXTRA_SIM_FLAGS=-fgate`) at the same commit, `measure_filter_r16` and `measure_filter_r32` passed in 1,083 s and 1,061 s. `measure_filter_r64` and the Full-map bandwidth runs were not part of these reruns.
 
@@ -64,7 +64,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares (5,710 of them end in the memory master's read tracker). A change that let F5 leave the picked buffer line alone while the reservation scheduler held the entry brought the POC alone to +70 ps and the slice to -891 ps, with every path then starting at the pipeline's F5 result register, but `top_full_reset_queue` failed with it (a RetryAck into an empty queue and a read past its completion bound), so it is not on main and its cause has not been found. These are two attempts. The Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | The shipped Pointer build has 64 agents, so 8 requests per agent put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free queue slots, so every new request is retried although the queue holds 0.4 requests on average. Half of the REQ flits are retried, and RSP-out is busy on every cycle with 0.400 RetryAcks, 0.400 credit grants and 0.200 Evict completions, which caps the rate at 0.200 lines a cycle (`make measure`, at commit 227884d). The fill phase without Evicts reaches 0.451. The target runs are Full-map runs, so this is no target miss, but retries feed on themselves under this load. Every check of the run passed, and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
-| Lint, test and elab take about 17 minutes on 8 cores | none | On an idle 8-core machine the three steps took 1,007 s (lint 18 s, test 953 s, elab 36 s) against an aim of about ten minutes, and the whole of `.ci/run` took 1,297 s, within its half hour. With two cores the whole run took 4,114 s, within its 90 minutes (Building and testing). Most of the test step is the compile of the four top-level builds (455 to 547 s of wall time each in the 8-core run) and the two `io_write_bi` runs of 301 and 352 s that follow their builds. These are the figures after two rounds of build changes (a fork per top-level test and split functions, then the gate pass and the testbench's optimization level). Cutting further would need fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| Lint, test and elab take about 19 minutes on 8 cores | none | On an idle 8-core machine the three steps took 1,123 s (lint 22 s, test 1,054 s, elab 47 s) against an aim of about ten minutes, and the whole of `.ci/run` took 1,453 s, within its half hour. With two cores the whole run took 4,114 s, within its 90 minutes (Building and testing). Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each in the 8-core run) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. These are the figures after two rounds of build changes (a fork per top-level test and split functions, then the gate pass and the testbench's optimization level). Cutting further would need fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
@@ -99,15 +99,15 @@ Both CI figures below were measured on clean clones of main on an 8-core Linux v
 
 | Step | 8 cores, `.ci/run` | 2 cores, `taskset -c 0,1 .ci/run` |
 |---|---|---|
-| lint | 18 s (40 CPU s) | 33 s (66 CPU s) |
-| test | 953 s (5,467 CPU s) | 3,203 s (6,344 CPU s) |
-| elab | 36 s (82 CPU s) | 51 s (96 CPU s) |
-| mutants | 253 s (1,965 CPU s) | 773 s (1,536 CPU s) |
-| formal | 32 s (85 CPU s) | 40 s (78 CPU s) |
-| coverage | 0 s, not run because a test failed | 7 s |
-| total | 1,297 s | 4,114 s |
+| lint | 22 s (49 CPU s) | 33 s (66 CPU s) |
+| test | 1,054 s (5,952 CPU s) | 3,203 s (6,344 CPU s) |
+| elab | 47 s (108 CPU s) | 51 s (96 CPU s) |
+| mutants | 280 s (2,170 CPU s) | 773 s (1,536 CPU s) |
+| formal | 35 s (102 CPU s) | 40 s (78 CPU s) |
+| coverage | 10 s | 7 s |
+| total | 1,453 s | 4,114 s |
 
-The 8-core run had the machine to itself, with a paused layout holding memory but no core. It ran on commit 0c099e4, where `top_full_reset_queue` failed on an RTL change that has since been taken out (Known issues), so its coverage step stopped at once. Every other test passed, and every mutant row was killed or proved equivalent except the waived m58. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six cores. It ran on commit ca4505a, which has the RTL of the present tree, and every test, mutant row and proof passed. Its coverage step failed on one bin, AtomicAdd on a coarse Pointer entry, which `top_ptr_coarse_ops` now reaches. Both totals are within their aims (30 and 90 minutes). Lint, test and elab together took 1,007 s on 8 cores, against an aim of about ten minutes.
+The 8-core run had the machine to itself, with a paused layout holding memory but no core, and ran on commit 1655dc7, which has the RTL and tests of the present tree. Every step passed: 146 tests, every mutant row killed or proved equivalent except the waived m58, every proof, and coverage of 96.6% of line points, 99.1% of branch points and all 550 reachable bins. An earlier 8-core run on commit 0c099e4 took 1,297 s, with `top_full_reset_queue` failing on an RTL change that has since been taken out. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six cores. It ran on commit ca4505a, which has the RTL of the present tree, and every test, mutant row and proof passed. Its coverage step failed on one bin, AtomicAdd on a coarse Pointer entry, which `top_ptr_coarse_ops` now reaches. Both totals are within their aims (30 and 90 minutes). Lint, test and elab together took 1,123 s on 8 cores, against an aim of about ten minutes.
 
 The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). Two more build settings keep CI within its time, and neither changes what a test checks. Verilator's gate optimization is turned off (`-fno-gate`) in the three small top-level builds, because it took 210 of the 257 s of the small Full-map front end, which runs on one core before any C++ can compile. The generated files that define nothing but coroutines hold the timed testbench code, mostly the test bodies, and nearly half of a top-level model's C++. They compile at `-O0` instead of `-Os` (`dv/verilated_opt.mk`), and the slice's own files keep `-Os`. With a cold cache, on the shared machine at a load average of 10 to 30, the small Full-map coverage build took 1,119 CPU seconds before these changes and 712 after. The test bodies run slower, so `top_full_mix_coherent` took 8.5 CPU seconds against 6.9 side by side, with the same log. The longest run, `top_full_io_write_bi`, took 398 CPU seconds on the loaded machine against 261 at `-Os` in an earlier run that was not side by side, and it lengthens the chain of the test step by about as much. `doc/verification.rst` (Build time) gives the measurements behind these settings. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
 
