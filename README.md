@@ -1,6 +1,6 @@
 # Duncannon-HN
 
-Duncannon-HN is a directory home-node slice for a 64-core server processor. It orders every coherent request for its eighth of the address space, looks the line up in an inclusive 65,536-entry, 16-way snoop filter with SECDED, and answers from memory, from the owning agent or from its own data buffer. A bank of 64 counting region registers in front of the filter lets requests to lines that no agent holds skip the filter read. The slice comes in two builds of the same RTL: Full-map (16 agents, presence vector) and Pointer (64 agents, four sharer pointers with a coarse overflow vector).
+Duncannon-HN is a directory home-node slice for a 64-core server processor, written in SystemVerilog. It orders every coherent request for its eighth of the address space, looks the line up in an inclusive 65,536-entry, 16-way snoop filter with SECDED, and answers from memory, from the owning agent or from its own data buffer. A bank of 64 counting region registers in front of the filter lets requests to lines that no agent holds skip the filter read.
 
 ## Block diagram
 
@@ -18,71 +18,104 @@ Duncannon-HN is a directory home-node slice for a 64-core server processor. It o
 
 ## Features
 
-Everything below is in both builds and is exercised by `make test`, except where Known issues says otherwise.
+Every feature is in both builds and runs in `make test`, except where Known issues says otherwise.
 
-- The coherent main path end to end: ReadShared, ReadUnique, CleanUnique, MakeUnique, WriteBackFull and Evict in every directory state, with direct forwarding from a lone owner, snoop multicast and response collection, and dirty writeback.
-- Far atomics (AtomicAdd, Swap, CompareSwap, signed and unsigned Min and Max, on 32 and 64 bits), run at home in the request's own POC entry after every holder is invalidated, in a four-stage ALU that takes one job a cycle behind its own clock gate. The old value returns in one AtomicData flit and the whole line is written back. A failed memory read returns the value read with its error and writes nothing.
-- Two I/O-coherent AXI4 slave ports with INCR and WRAP bursts within a line at every size, unaligned starts and byte strobes, SLVERR and DECERR refusals with no access, exclusive accesses answered OKAY, R in AR order and B in AW order with writes visible in AW order, partial writes merged over the owner's dirty data in the buffer, up to eight bursts in flight per port, one reserved POC entry and one kept buffer line per port, and a clock gate per port.
-- Request ingress with a 128-slot request queue ahead of the POC, bypassed when empty, RetryAck only when the queue is full, a RetryAck queue apart from the REQ head, and round-robin credit grants that each reserve a queue slot.
-- 64 counting region registers in front of the filter, with the covering, free and widening choice, one increment and two decrements a cycle, and region-miss reads that go to memory from the cycle after allocation (the region result is registered).
-- The F0 to F6 snoop-filter pipeline over four banks (`dhn_sf_pipe`, `dhn_sf_lookup`, `dhn_sf_resolve`), with a set index hashed from the tag once at POC allocation and carried with the operation, the narrow way-valid array and its 6-bit partial tag folded from all 27 tag bits, reads of only the partially matching wide ways, per-way copies of the write data, the set interlock, per-bank write queues, SECDED on both arrays with write-back of corrected words, the narrow rebuild after an uncorrectable error, and the all-present broadcast with an exact rewrite after a wide uncorrectable error.
-- Victim choice by fewest sharers and the 8-entry back-invalidation tracker on its own gated clock, with BI entries at the head of their line's chain and the BI line compare in F4.
-- The 64-entry POC with the hazard CAM, per-line sleep chains, buffer reservation by awake entries only, and completion on the memory B response. A 64-slot CompAck table keeps a line's hazard after its entry is freed, so an entry waits for its CompAck only when the table is full or the owner forwarded the data. A read served from memory hands its line to the table as soon as its memory read has issued, and the memory master sends its CompData from the data buffer.
-- The 64-line data buffer, the DAT egress, the DAT-in router and the 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
-- Power and maintenance over APB: the whole register map, the init, flush, drain and way-init walks run one at a time in the order asked for, with entries of active requests revisited every REVISIT_WAIT cycles, a drained way powered off only once empty, way re-enable after power-good, automatic way shutdown between LOW_WM and HIGH_WM with hysteresis, held off while allocations take victims, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker with gated-cycle counters, the ECC error log with interrupt, error injection, and 45 event counters. A flush or drain that meets an uncorrectable wide entry keeps it and its region count, records the way in WAY_DAMAGED and ends with STATUS.WALK_DAMAGED set, and a drain that cannot empty its way for that reason gives the way back to allocation with its contents. `sw/dhn_regs.h` is the register header.
+- Two builds of one RTL. Full-map tracks 16 agents with a presence vector and an owner, and Pointer tracks 64 agents with four 6-bit sharer pointers that overflow to a coarse vector of 16 groups of four.
+- ReadShared, ReadUnique, CleanUnique, MakeUnique, WriteBackFull and Evict in every directory state, with direct forwarding from a lone owner, snoop multicast, response collection and dirty writeback.
+- Far atomics (AtomicAdd, Swap, CompareSwap, signed and unsigned Min and Max, on 32 and 64 bits) executed at home after every holder is invalidated, in a four-stage ALU that takes one job a cycle.
+- Two I/O-coherent AXI4 slave ports with INCR and WRAP bursts, narrow and unaligned transfers, partial writes merged over the owner's dirty data, same-port write order and up to eight bursts in flight per port.
+- Request ingress with a 128-slot request queue, RetryAck only when it is full, and round-robin credit grants.
+- 64 counting region registers with one increment and two decrements a cycle, so that every count stays exact.
+- The F0 to F6 filter pipeline over four banks, with a hashed set index, a narrow way-valid word with 6-bit partial tags, reads of only the matching wide ways, SECDED with write-back of corrected words, and the all-present broadcast after an uncorrectable error.
+- Victim choice by fewest sharers and an 8-entry back-invalidation tracker.
+- A 64-entry point-of-coherence queue with the line hazard CAM and per-line sleep chains, and a 64-slot CompAck table that takes over a read's line once its memory read has issued.
+- A 64-line data buffer and a 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
+- Power and maintenance over APB with init, flush, drain and way-init walks, way power-off and re-enable, automatic way shutdown between two watermarks, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker, an ECC error log with injection, a memory-error log and 45 event counters.
 
-## Measured results
+## Release 1.0
 
-| Target | Requirement | Measured | How |
-|---|---|---|---|
-| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) at the shipped sizes of both builds with the request queue bypassed, and 5 in the small Full-map and Pointer builds of `make test`. Every atomic took 5 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped sizes of both builds, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 8 requests per agent (aligned and staggered buffers) and at 16 (aligned) | Met. 0.451 lines a cycle at 8 per agent with aligned buffers, 0.452 staggered and 0.451 at 16 aligned, with no other error reported. Reported beside them: 0.396 at 4 per agent aligned and 0.397 staggered, where each agent's read and Evict take about 122 and 12 cycles at the slice's ports, 0.451 in the fill phase without Evicts, and 0.451 with the slice's own credit returns withheld on 10% of cycles (that variant's ceiling is 0.45). The short form gave 0.451. Pointer (64 agents at 8 per agent, 512-line caches) gave 0.200 lines a cycle at commit 227884d with no other error reported, and 0.451 in its fill phase. Half of its REQ flits were retried and RSP-out carried a flit on every cycle (`doc/microarchitecture.rst`, Read bandwidth as measured) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16`, `_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, `_ptr`; `make test`, test `top_full_bandwidth_short` |
-| Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.97), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
-| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all three workloads at 16, 32 and 64 registers | reported | Before the set hash, at 64, 32 and 16 registers alike, 85.2% on private streaming contiguous and 512 MiB apart, 84.3% to 84.4% as pages, and 82.0% on producer-consumer and the read-mostly table. The region lookup missed for at most 0.14% of private-streaming requests, 3.4% to 5.4% of producer-consumer requests and 0.4% to 1.1% of table requests (table in `doc/microarchitecture.rst`, Region filter). With the set hash, the 64-register run gave 82.0% on both of the other workloads, with region misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table, and passes. At commit 227884d, with the set hash, the queue and the read hand-off, the 32-register run passed with 85.2% on private streaming contiguous and apart and 84.4% as pages, 82.0% on producer-consumer and the table, and region misses of 0.06%, 0.06%, 0.04%, 4.44% and 0.41%. The 16-register run passed with 85.2%, 85.2% and 84.2% on private streaming, 82.0% on the other two, and region misses of 0.05%, 0.04%, 0.03%, 3.27% and 0.27%. Both were built with Verilator's gate pass on (see below) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
-| Snoops to non-holders, Full-map | zero outside error broadcasts | 0 of 19,067 snoops with the set hash, the queue and the table in. The short form and every passing Full-map top-level test check the same | `make measure`, test `measure_accuracy_full`; `make test`, test `top_full_accuracy` |
-| Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) at commit 227884d, with the read hand-off, and the run passed with no other error. It took 501 CPU seconds and 730 s on a shared machine, within the test's own limit of 3,600 s. Before the hand-off it gave 19,995 of 140,288 (14.3%) | `make measure`, test `measure_accuracy_ptr` |
-| Line rate of one I/O port, back-to-back full lines, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes (400 lines each), bounded by the eight bursts a port may hold, each held about 118 cycles for a read and 127 for a write | `make measure`, test `measure_io_rate` |
-| Line and branch coverage of the RTL, test-plan cover points and covergroup bins | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points (Verilator's points, 18 and 4 excluded with reasons in `dv/coverage/exclusions.tsv`), all five cover points, and all 550 reachable covergroup bins (27 more are unreachable, each with its reason in the same file), in the coverage step of the idle 8-core `.ci/run` of the present tree | `make coverage` in the last `.ci/run` (the passing top-level tests of both small builds and six unit tests, from its test step); `make coverage COVERAGE=1` with `COVERAGE_TESTS` set to the 22 tests |
+This is release 1.0 of the slice, and the ID register reads 0x44484E01 (VERSION 0x01). It contains the RTL of both builds with its file lists, the ASAP7 wrappers, the unit and top-level testbenches with the reference model, the protocol models, the formal proofs, the mutant table, the synthesis and layout setup, the register header and the specification in `doc/`.
 
-With the read hand-off in the RTL, `measure_latency_full` and `measure_latency_ptr` gave 5 cycles on a region miss and 9 on a lookup with no snoop at the shipped sizes of both builds, and `top_full_latency`, `top_full_latency_atomic` and `top_ptr_latency` gave the same in the small builds. `measure_accuracy_ptr` and `measure_bandwidth_ptr` were run at the shipped Pointer size at commit 227884d, which holds the hand-off, and both passed with the figures above. On that commit the Makefile turned Verilator's gate pass off in every build, and the shipped Full-map models do not compile that way, because Verilator 5.052 then writes C++ for one POC entry that the compiler rejects. The pass is now off only in the three small top-level builds. Built with the pass on (`EXTRA_SIM_FLAGS=-fgate`) at the same commit, `measure_filter_r16` and `measure_filter_r32` passed in 1,083 s and 1,061 s. `measure_filter_r64` and the Full-map bandwidth runs were not part of these reruns.
+The release meets the four targets of the requirements at the shipped sizes (Measured results). The 64-register tag-read run and the Full-map snoop-accuracy run were made on an earlier tree, and their short forms pass in `make test` on the present one. It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis, the Pointer slice has not been synthesized, and `make pnr` has been completed for six units only, so layout of the slice is not signed off (Synthesis and layout, Known issues).
 
-The protocol models (`make model`) pass twelve runs of the message and pipeline models with the request queue, the CompAck table and the hand-off of reads served from memory, and `make -C model counterexamples` reproduces each of the thirteen faults they have found when its fix is removed. The message model also found that a stale WriteBackFull can meet an S entry (finding M-8), which the specification now answers. `doc/protocol_models.rst` gives the state counts and times, says which runs predate the model's last two edits, and says what each model leaves out.
+The later work of the requirements is not in this release:
 
-The seed sweep (`make regress`: 19 random top-level tests on 20 seeds in the two small builds and the 64-agent Pointer build, 380 runs) was run on the tree with the read hand-off, and 379 runs passed. The one failure, seed 18 of `reset_traffic`, was a fault of the reference model, now fixed and kept as `top_full_reset_traffic_seed18`. The 64-agent runs were made on a later commit than the others (`doc/verification.rst`, Seed sweep).
+- I/O stash into a chosen cluster's L2
+- a remote-socket presence bit with ownership forwarding to a socket bridge
+- background filter scrubbing with poison propagation
+- per-partition filter way quotas
+- proactive back-invalidation off the critical path
 
-Synthesis of each unit at full size with the stock flow and the slow ASAP7 corner (`make synth`) is described with its figures in `doc/implementation.rst`, for both builds where it says so. `make synth` also synthesizes and times the whole slice. The Full-map slice with the read hand-off misses the 1,739 ps clock by 1,090 ps at the slow corner, on 8,072 endpoints whose paths all start at the POC's I/O pick, and the Pointer slice has not been run (`doc/implementation.rst`, Whole slice). Layout (`make pnr`) has been completed for `dhn_mem_master` with the present SDC but before the read hand-off changed it (19,816 cells, every net routed, no DRC violation, setup +411 ps and hold +37 ps at the slow corner, +859 ps and +38 ps at the fast one), for `dhn_dat_egress`, also before the hand-off (5,002 cells, every net routed, no DRC violation, setup +612 ps and hold +60 ps at the slow corner, +1,024 ps and +42 ps at the fast one), and for `dhn_victim_bi` before the set hash and the present SDC. The first layout of `dhn_ingress` routed cleanly and met setup at both corners but missed hold at the fast corner by 1 ps, so the flow now repairs hold 20 ps past zero. With that margin the ingress (4,064 cells and the request queue's four macros) routed every net with no DRC violation, setup +619 ps and hold +45 ps at the slow corner, +895 ps and +18 ps at the fast one. `dhn_io_port` (15,582 cells) routed every net with no DRC violation, setup +307 ps and hold +20 ps at the slow corner, +800 ps and +27 ps at the fast one. `dhn_pm` (31,434 cells) routed every net with no DRC violation, setup +16 ps and hold +16 ps at the slow corner, +405 ps and +9 ps at the fast one. The other units have not been laid out. `make gate` runs two top-level tests on a generic gate-level netlist of the small Full-map build, and both are listed under Known issues until they pass with the level reset.
+## Ports and parameters
 
-## Known issues
+The top is `dhn_slice`. The full port list, with every field of the flits, is in the interface specification (Ports and Flits).
 
-Tests named here are in `dv/known_issues.txt`. They run in `make test` and are reported, but do not fail it.
-
-| Issue | Failing tests | Reason |
+| Port group | Ports | Use |
 |---|---|---|
-| Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
-| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares (5,710 of them end in the memory master's read tracker). A change that let F5 leave the picked buffer line alone while the reservation scheduler held the entry brought the POC alone to +70 ps and the slice to -891 ps, with every path then starting at the pipeline's F5 result register, but `top_full_reset_queue` failed with it (a RetryAck into an empty queue and a read past its completion bound), so it is not on main and its cause has not been found. These are two attempts. The Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
-| Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | The shipped Pointer build has 64 agents, so 8 requests per agent put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free queue slots, so every new request is retried although the queue holds 0.4 requests on average. Half of the REQ flits are retried, and RSP-out is busy on every cycle with 0.400 RetryAcks, 0.400 credit grants and 0.200 Evict completions, which caps the rate at 0.200 lines a cycle (`make measure`, at commit 227884d). The fill phase without Evicts reaches 0.451. The target runs are Full-map runs, so this is no target miss, but retries feed on themselves under this load. Every check of the run passed, and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
-| Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
-| Lint, test and elab take about 19 minutes on 8 cores | none | On an idle 8-core machine the three steps took 1,123 s (lint 22 s, test 1,054 s, elab 47 s) against an aim of about ten minutes, and the whole of `.ci/run` took 1,453 s, within its half hour. With two cores the whole run took 4,114 s, within its 90 minutes (Building and testing). Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each in the 8-core run) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. These are the figures after two rounds of build changes (a fork per top-level test and split functions, then the gate pass and the testbench's optimization level). Cutting further would need fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
-| The reference model matches memory writes to requests by their data | none | A full-line memory write is matched to the I/O write or writeback that it carries by comparing data. An atomic whose result equals the line's value could therefore be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
-| The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although they were accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
-| The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently. The ALU has a second unit test, `atomic_spec`, written from the interface specification without reading the ALU's RTL. |
+| Clock, reset, static | `clk_i`, `rst_ni`, `test_en_i`, `slice_id_i` | 575 MHz clock, active-low reset, scan enable, the PA[8:6] value that this slice owns |
+| REQ in | `req_valid_i`, `req_flit_i`, `req_crd_o` | Requests from agents, with credits |
+| SNP out | `snp_valid_o`, `snp_flit_o`, `snp_crd_i` | Snoops to agents |
+| RSP in and out | `rsp_in_*`, `rsp_out_*` | SnpResp and CompAck from agents, and RetryAck, PCrdGrant, Comp and WbGrant to them |
+| DAT in and out | `dat_in_*`, `dat_out_*` | Snoop and writeback data from agents, and CompData and AtomicData to them |
+| Memory | `mem_req_o`, `mem_rsp_i` | AXI4 master, 256-bit data, 6-bit IDs |
+| I/O | `io0_req_i`, `io0_rsp_o`, `io1_req_i`, `io1_rsp_o` | Two AXI4 slaves, 256-bit data, 4-bit IDs |
+| Registers | `apb_req_i`, `apb_rsp_o`, `irq_o` | APB4 completer (12-bit address, 32-bit data) and a level interrupt |
+| Way power | `way_power_off_o`, `way_power_good_i` | Power switch request and power-good of each filter way |
 
-## Repository
+`dhn_slice` takes the configuration struct `CFG` (`dhn_pkg::dhn_cfg_t`) and the flit, AXI and APB types as parameters. `rtl/dhn_full.f` builds it with `DhnFullCfg` and `rtl/dhn_ptr.f` with `DhnPtrCfg`. The fields of the struct and the two shipped configurations are below.
 
-| Folder | Contents |
-|---|---|
-| rtl/ | SystemVerilog RTL, one module per file, with the file lists `dhn_full.f`, `dhn_ptr.f`, `common.f` and `asap7.f` |
-| rtl/common/ | Shared library: SECDED, FIFO, round-robin arbiter, link credit endpoints, RAM, clock-gate and reset wrappers |
-| rtl/asap7/ | ASAP7 versions of the RAM and clock-gate wrappers, which map large arrays onto the platform's fakeram and fakeregfile macros |
-| dv/ | Unit testbenches (dv/unit), top-level tests (dv/tests), testbench components and our models of the ASAP7 macros |
-| doc/ | Specification in reStructuredText |
-| model/ | Protocol models for rumur |
+| Field | Meaning | `DhnFullCfg` | `DhnPtrCfg` |
+|---|---|---|---|
+| `NumAgents` | Caching agents | 16 | 64 |
+| `PointerDir` | Pointer directory format | 0 | 1 |
+| `NumSets` | Filter sets | 4,096 | 4,096 |
+| `NumWays` | Filter ways | 16 | 16 |
+| `NumBanks` | Filter banks | 4 | 4 |
+| `NumRegions` | Region registers | 64 | 64 |
+| `PocEntries` | POC transaction entries | 64 | 64 |
+| `ReqQueueDepth` | Request queue slots | 128 | 128 |
+| `CompAckSlots` | CompAck table slots | 64 | 64 |
+| `IoReservedEntries` | POC entries kept for the I/O ports | 2 | 2 |
+| `BiEntries` | Back-invalidation entries | 8 | 8 |
+| `BufLines` | Data buffer lines | 64 | 64 |
+| `AgentBufFloor` | Buffer lines that agent requests leave free | 4 | 4 |
+| `IoBufMax` | Bursts in flight per I/O port | 8 | 8 |
+| `MaxReads` | Memory reads outstanding | 48 | 48 |
+| `MaxWrites` | Memory writes outstanding | 16 | 16 |
+| `ReqLinkDepth` | REQ receive buffer | 4 | 4 |
+| `RspLinkDepth` | RSP receive buffer | 8 | 8 |
+| `DatLinkDepth` | DAT receive buffer | 8 | 8 |
+| `SnpCredits` | Most SNP credits held | 16 | 16 |
+| `RspCredits` | Most RSP-out credits held | 16 | 16 |
+| `DatCredits` | Most DAT-out credits held | 16 | 16 |
+| `SnpQueueDepth` | Snoop job queue | 8 | 8 |
+| `WriteQueueDepth` | Filter write queue per bank | 4 | 4 |
+
+The package also holds `DhnFullPnrCfg` and `DhnFullPnrReducedCfg` for layout at 512 sets, and `DhnFullSmallCfg` and `DhnPtrSmallCfg`, the small sizes of the unit and top-level tests.
+
+## Clocks and reset
+
+The slice has one clock, `clk_i` at 575 MHz (1,739 ps), and one reset. `rst_ni` is asserted asynchronously, must stay low for at least four cycles, and is released through a two-flop synchronizer inside the slice. A reset always resets the whole slice. The filter's init walk then runs for 1,024 cycles at full size, and the first REQ credit and the I/O ready signals come only after it, while APB answers from the third cycle. `way_power_good_i` is asynchronous and synchronized by two flops. `test_en_i` opens every clock gate and passes `rst_ni` straight through the synchronizer for scan, and must be low in operation. The interface specification (Reset) gives the cycle of every first transfer.
+
+## RAM and clock-gate wrappers
+
+Every RAM and clock gate sits behind a wrapper. `rtl/common.f` lists the generic models, which simulate and synthesize anywhere, and `rtl/asap7.f` lists the same package and library with the ASAP7 wrappers in their place.
+
+| Wrapper | Generic model | ASAP7 version |
+|---|---|---|
+| `dhn_sram_1p` | `rtl/common/dhn_sram_1p.sv`, one port, read data in the next cycle, a write returns the old word | `rtl/asap7/dhn_sram_1p.sv`, flops up to 4,096 bits, above that tiled from the fakeram macro of least area |
+| `dhn_sram_1r1w` | `rtl/common/dhn_sram_1r1w.sv`, one read and one masked write port | `rtl/asap7/dhn_sram_1r1w.sv`, flops up to 4,096 bits, above that tiled from fakeregfile macros with the mask spread onto their bit mask |
+| `dhn_clock_gate` | `rtl/common/dhn_clock_gate.sv`, latch and AND gate | `rtl/asap7/dhn_clock_gate.sv`, the platform's `ICGx1_ASAP7_75t_R` cell |
+
+The reset synchronizer (`dhn_reset_sync`) and the level synchronizer (`dhn_sync`) are generic flops in both lists. To move the slice to another process, we write the three wrappers again for that process's memory compiler and clock-gate cell, with the same ports and the read and write behaviour of the generic models, and list them in a file list like `rtl/asap7.f`. The flow configuration must then name the new macros' LEF and Liberty files, as `syn/config.mk` does for ASAP7. The unit tests `common_sram_asap7` and `common_clock_reset_asap7` run the wrapper testbenches against our models of the ASAP7 macros, and the same testbenches can check a new version.
+
+## Register header
+
+`sw/dhn_regs.h` is a C header for software that drives the APB registers. It gives the byte offset of every register, the shift and mask of every field, the non-zero reset values, the request class and event counter numbers, and two macros (`DHN_FIELD`, `DHN_GET`) that pack and extract fields. It needs only `<stdint.h>`. Software includes it and adds the offsets to the base address at which the integrator places the slice's 4 KiB register space. The register map itself is in the interface specification (Registers).
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, GNU make, Python 3, a C++ compiler and ccache, and for `make model` the Debian package rumur. The ASAP7 checks read the platform's Liberty files from the OpenROAD flow in `$FLOW_HOME`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, GNU make, Python 3, a C++ compiler and ccache. `make model` needs the Debian package rumur, and the ASAP7 targets need the OpenROAD flow with its ASAP7 platform in `$FLOW_HOME`. CI runs `.ci/run`, which runs the six steps below at `-j` set to the number of cores and prints each step's wall and CPU time.
 
 ```
 make -j8 lint
@@ -93,9 +126,24 @@ make -j8 formal
 make coverage COVERAGE=1
 ```
 
-This is what CI runs (`.ci/run`, with `-j` set to the number of cores), and it prints the wall and CPU time of each step and the costliest builds and test runs. `COVERAGE=1` builds the coverage tests of `make test` with coverage on, so that `make coverage` only merges and reports their data. Without it, `make coverage` builds and runs those tests again on its own. `make mutants COVERAGE=1` builds each mutant exactly as the test step built its test, so ccache serves every generated file that the mutated line leaves unchanged, and a unit test stops at its first failed check. A test that passed in `make test` on the unchanged tree serves as its own baseline, and under `make -j` the mutant copies and their compilers share make's job slots (`doc/verification.rst`, Build time and Mutation testing).
+| Target | What it does | In CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on each build, the common library and the ASAP7 wrappers, with every waiver and its reason in `rtl/lint/` | yes |
+| `make test` | Every unit and top-level test with assertions on, from random initial state on fixed seeds, ending with `N passed, N failed` | yes |
+| `make elab` | Yosys elaboration of each build, failing on an unintended latch, a combinational loop or an undriven or multiply driven net | yes |
+| `make mutants` | The rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test | yes |
+| `make formal` | SymbiYosys proofs of the common library, SECDED, the region filter, the buffer, the POC line chains, the ingress grants and the atomics ALU | yes |
+| `make coverage` | Line, branch, cover-point and covergroup coverage against 90% | yes |
+| `make measure` | The target measurements at the shipped sizes | no |
+| `make regress` | The random top-level tests on 20 seeds | no |
+| `make model` | The protocol models in rumur | no |
+| `make synth` | ASAP7 synthesis and slow-corner timing of each unit and of the slice | no |
+| `make pnr` | ASAP7 layout of each unit at 512 sets | no |
+| `make gate` | Gate-level runs of the small Full-map netlist | no |
 
-Both CI figures below were measured on clean clones of main on an 8-core Linux virtual machine with 24 GB.
+`make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
+
+Both runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB. The 8-core run had the machine to itself and ran on commit 1655dc7, which has the RTL and tests of the present tree, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a, which has the RTL of the present tree. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
 
 | Step | 8 cores, `.ci/run` | 2 cores, `taskset -c 0,1 .ci/run` |
 |---|---|---|
@@ -107,10 +155,75 @@ Both CI figures below were measured on clean clones of main on an 8-core Linux v
 | coverage | 10 s | 7 s |
 | total | 1,453 s | 4,114 s |
 
-The 8-core run had the machine to itself, with a paused layout holding memory but no core, and ran on commit 1655dc7, which has the RTL and tests of the present tree. Every step passed: 146 tests, every mutant row killed or proved equivalent except the waived m58, every proof, and coverage of 96.6% of line points, 99.1% of branch points and all 550 reachable bins. An earlier 8-core run on commit 0c099e4 took 1,297 s, with `top_full_reset_queue` failing on an RTL change that has since been taken out. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six cores. It ran on commit ca4505a, which has the RTL of the present tree, and every test, mutant row and proof passed. Its coverage step failed on one bin, AtomicAdd on a coarse Pointer entry, which `top_ptr_coarse_ops` now reaches. Both totals are within their aims (30 and 90 minutes). Lint, test and elab together took 1,123 s on 8 cores, against an aim of about ten minutes.
+## Measured results
 
-The builds are fast because every top-level test runs in a fork of its own and large generated functions are split, which took the small Full-map build from 541 to 247 CPU seconds and the 64-agent Pointer build from over half an hour to 438 (`doc/verification.rst`, Build time). Two more build settings keep CI within its time, and neither changes what a test checks. Verilator's gate optimization is turned off (`-fno-gate`) in the three small top-level builds, because it took 210 of the 257 s of the small Full-map front end, which runs on one core before any C++ can compile. The generated files that define nothing but coroutines hold the timed testbench code, mostly the test bodies, and nearly half of a top-level model's C++. They compile at `-O0` instead of `-Os` (`dv/verilated_opt.mk`), and the slice's own files keep `-Os`. With a cold cache, on the shared machine at a load average of 10 to 30, the small Full-map coverage build took 1,119 CPU seconds before these changes and 712 after. The test bodies run slower, so `top_full_mix_coherent` took 8.5 CPU seconds against 6.9 side by side, with the same log. The longest run, `top_full_io_write_bi`, took 398 CPU seconds on the loaded machine against 261 at `-Os` in an earlier run that was not side by side, and it lengthens the chain of the test step by about as much. `doc/verification.rst` (Build time) gives the measurements behind these settings. `make measure` runs the target measurements at the shipped sizes, `make model` the protocol models, and `make synth` and `make pnr` the ASAP7 flow; none of these is in CI.
+Figures marked as from an earlier tree were measured before the read hand-off to the CompAck table and have not been repeated on the present tree.
 
-`make lint` runs Verilator `-Wall` and slang on each build and on the common library. Every waiver is in `rtl/lint/` with its reason. `make test` builds and runs every unit and top-level test with assertions on and ends with a line `N passed, N failed`. `make elab` elaborates each build in Yosys and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net. The one intended latch is in the clock gate model. `make mutants` plants the faults of `dv/mutants/mutants.tsv` one at a time and runs each against the test that must catch it. `make formal` proves the FIFO, the link credit pair, the round-robin arbiter, the region filter's counting invariant, the buffer's free list and accounting and the SECDED codec at the arrays' widths with SymbiYosys at small sizes, and checks the POC's line chains, the ingress's grant fairness and the atomics ALU against the specification's function to a stated depth, and `make coverage` reports line, branch and test-plan cover-point coverage of the RTL against 90%. `doc/verification.rst` says what each of them runs and what it leaves out. `make model` runs the protocol models and is not part of CI.
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in the small builds for these and every atomic | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in the small builds for these and every atomic on I | as above |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.451 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
+| Read bandwidth, other Full-map runs | reported | 0.396 at 4 per agent aligned and 0.397 staggered, 0.451 in the fill phase, 0.451 with the slice's own credit returns withheld (ceiling 0.45), and 0.451 in the short form | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
+| Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.451 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
+| Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
+| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages (earlier tree) | `make measure`, test `measure_filter_r64` |
+| Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% (earlier tree). The three tests pass in `make test` on the present tree | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
+| Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads (earlier tree). Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 19,067 snoops (earlier tree). Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
+| Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) | `make measure`, test `measure_accuracy_ptr` |
+| Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold (earlier tree, before the request queue) | `make measure`, test `measure_io_rate` |
+| Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 550 reachable covergroup bins | `make coverage` in the 8-core CI run |
+| Mutants | 30 one-line faults, at most two waived | 70 rows, every one killed or proved equivalent except m58, which is waived | `make mutants` in the 8-core CI run |
+| Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 8, 10 and 16 | `make formal` in the 8-core CI run |
+| Lint, test and elab time | about 10 minutes | 1,123 s on 8 cores (Known issues) | `.ci/run` |
+| CI time, all six steps | half an hour | 1,453 s on 8 cores, 4,114 s on 2 | `.ci/run` |
+| Seed sweep | every run passes | 379 of 380 runs passed, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18` | `make regress` |
+| Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
+| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass | `make gate` |
 
-A test is added by listing it in a `Makefile.inc` beside its testbench (in `dv/unit/<unit>/` or `dv/tests/`). The variables are described at the top of the Makefile. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. Tests run from random initial state on a fixed seed (`SEED=1` by default).
+The verification document (Seed sweep) says which commit each part of the sweep ran on, and the protocol models document (Runs) which runs predate the model's last two edits.
+
+## Synthesis and layout
+
+`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in Full-map, which misses the clock (Known issues). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
+
+| Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) |
+|---|---|---|---|---|---|
+| `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net routed, no violation | +411, +859 | +37, +38 |
+| `dhn_dat_egress` | `DhnFullPnrCfg` | 5,002 | every net routed, no violation | +612, +1,024 | +60, +42 |
+| `dhn_ingress` | `DhnFullPnrCfg` | 4,064 and four macros | every net routed, no violation | +619, +895 | +45, +18 |
+| `dhn_io_port` | `DhnFullPnrCfg` | 15,582 | every net routed, no violation | +307, +800 | +20, +27 |
+| `dhn_pm` | `DhnFullPnrCfg` | 31,434 | every net routed, no violation | +16, +405 | +16, +9 |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 12,080 | every net routed, no violation | +229, +873 | +25, +16 |
+
+The `dhn_mem_master` and `dhn_dat_egress` layouts predate the read hand-off, and the `dhn_victim_bi` layout predates the set hash and the present SDC. `dhn_data_buffer`, `dhn_atomic_alu`, `dhn_snoop`, `dhn_sf_pipe`, `dhn_poc` and `dhn_region_filter` have not been laid out. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice).
+
+## Known issues
+
+Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make measure` and are reported, but do not fail the target.
+
+| Issue | Failing tests | Reason |
+|---|---|---|
+| Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
+| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares. A change that brought the slice to -891 ps made `top_full_reset_queue` fail (a RetryAck into an empty queue and a read past its completion bound), so it is not on main, and its cause has not been found. The Pointer slice has not been synthesized (Synthesis and layout, Whole slice). |
+| Layout is not complete | none | `make pnr` has been run to the end on the six units in the table of Synthesis and layout above, three of them before a later RTL or SDC change. The other six units and the reduced configuration of the POC and the region filter have not been laid out. |
+| Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free slots, so every new request is retried although the queue holds 0.4 requests on average. RSP-out is then busy on every cycle with RetryAcks, grants and Evict completions, which caps the rate at 0.200 lines a cycle. The targets are Full-map runs, so this is no target miss. Every check of the run passed and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
+| Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` | With aligned streaming at the shipped size and watermarks that drain on occupancy alone, automatic mode drained to 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, so the test fails its check that victims do not rise. Every read, snoop and completion bound was correct (645,415 checks). Every drain started with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream, so the victims begin only after the drain to 8 ways has begun. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. `auto_victims` passes in the small builds (Verification, Closure). |
+| Lint, test and elab take about 19 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| The reference model matches memory writes to requests by their data | none | An atomic whose result equals the line's value could be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
+| The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
+| The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
+
+## Repository layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog RTL, one module per file, with the file lists `dhn_full.f`, `dhn_ptr.f`, `common.f` and `asap7.f` |
+| `rtl/common/` | SECDED, FIFO, round-robin arbiter, link credit endpoints, RAM, clock-gate and synchronizer wrappers |
+| `rtl/asap7/` | ASAP7 versions of the RAM and clock-gate wrappers |
+| `dv/` | Unit testbenches (`dv/unit`), top-level tests (`dv/tests`, with the test cases in `dv/tests/cases`), the reference model, checkers, coverage, proofs, mutants, gate-level shell and our models of the ASAP7 macros |
+| `doc/` | Specification in reStructuredText |
+| `model/` | Protocol models for rumur |
+| `syn/` | Flow configuration, SDC and timing scripts for the OpenROAD flow |
+| `sw/` | Register header |
