@@ -25,7 +25,7 @@ Every feature is in both builds and runs in `make test`, except where Known issu
 - Far atomics (AtomicAdd, Swap, CompareSwap, signed and unsigned Min and Max, on 32 and 64 bits) executed at home after every holder is invalidated, in a four-stage ALU that takes one job a cycle.
 - Two I/O-coherent AXI4 slave ports with INCR and WRAP bursts, narrow and unaligned transfers, partial writes merged over the owner's dirty data, same-port write order and up to eight bursts in flight per port.
 - Request ingress with a 128-slot request queue, RetryAck only when it is full, and round-robin credit grants.
-- 64 counting region registers with one increment and two decrements a cycle, so that every count stays exact.
+- 64 counting region registers in front of the filter. Every directory entry keeps the index of the register that counted it, and the commit port takes one increment and two decrements a cycle.
 - The F0 to F6 filter pipeline over four banks, with a hashed set index, a narrow way-valid word with 6-bit partial tags, reads of only the matching wide ways, SECDED with write-back of corrected words, and the all-present broadcast after an uncorrectable error.
 - Victim choice by fewest sharers and an 8-entry back-invalidation tracker.
 - A 64-entry point-of-coherence queue with the line hazard CAM and per-line sleep chains, and a 64-slot CompAck table that takes over a read's line once its memory read has issued.
@@ -111,7 +111,7 @@ The reset synchronizer (`dhn_reset_sync`) and the level synchronizer (`dhn_sync`
 
 ## Register header
 
-`sw/dhn_regs.h` is a C header for software that drives the APB registers. It gives the byte offset of every register, the shift and mask of every field, the non-zero reset values, the request class and event counter numbers, and two macros (`DHN_FIELD`, `DHN_GET`) that pack and extract fields. It needs only `<stdint.h>`. Software includes it and adds the offsets to the base address at which the integrator places the slice's 4 KiB register space. The register map itself is in the interface specification (Registers).
+`sw/dhn_regs.h` is a C header for software that drives the APB registers. It gives the byte offset of every register, the shift and mask of every field, the ID value and the reset values of the way, watermark, clock-gate and revisit registers, the request class and event counter numbers, and two macros (`DHN_FIELD`, `DHN_GET`) that pack and extract fields. It needs only `<stdint.h>`. Software includes it and adds the offsets to the base address at which the integrator places the slice's 4 KiB register space. The register map itself is in the interface specification (Registers).
 
 ## Building and testing
 
