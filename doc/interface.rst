@@ -1187,10 +1187,9 @@ Where requests meet
        around the burst. For example, a request that waits in the request
        queue can be served after an I/O read whose AR came later.
    * - Same line, back-invalidation
-     - A BI entry goes ahead of every request of its line that has not yet
-       been looked up. It never runs beside a request that has been looked up
-       and has not completed, and a request whose CompAck is in the CompAck
-       table has not completed.
+     - As in `Back-invalidation`_. A BI entry never runs beside a request
+       that has been looked up and has not completed, and a request whose
+       CompAck is in the CompAck table has not completed.
    * - Same line, CompAck owed
      - Every later request of the line is served after the CompAck has
        arrived, also while the CompData of a handed-off read still waits for
@@ -1204,11 +1203,10 @@ Where requests meet
        left, including the cycle in which its entry hands the line to the
        table. The outcome is the same.
    * - Same set, ways held for CompAcks
-     - A request that needs a way of a set whose ways are all held by
-       requests in progress (CompAcks owed included) or by damaged entries
-       waits, and it is served once one of those requests completes. A
-       drain or flush walk that passes over such a way comes back to it
-       after the CompAck and finishes.
+     - A request that needs a way waits as in `Back-invalidation`_ while
+       every way of the set is held by requests in progress (CompAcks owed
+       included) or by damaged entries. A drain or flush walk that passes
+       over such a way comes back to it after the CompAck and finishes.
    * - Same transaction number
      - No two outstanding transactions carry the same ``home_txn`` (see
        `CompAck table`_). Which number a grant carries is free within that
@@ -1422,8 +1420,8 @@ The error of a line read is the worse of its two R beats (DECERR over SLVERR
 over OKAY). It goes back in the ``err`` field of both CompData flits, of the
 AtomicData flit, or of every R beat of an I/O read, and the grant and the
 directory change as if there were no error. This holds for a read that has
-already handed its line to the CompAck table. Its CompData carries the error
-and names the slot, and the CompAck is still required. An atomic whose read failed
+already handed its line to the CompAck table (see `CompAck table`_), and
+the CompAck is still required. An atomic whose read failed
 returns the old value that was read, with the error, and does not write
 memory. A write error goes back in the B response of an I/O write. Every
 memory error, read or write, is recorded in the memory-error log, and every

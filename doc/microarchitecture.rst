@@ -42,7 +42,7 @@ Units
    * - Point-of-coherence queue
      - ``dhn_poc``, ``dhn_poc_store``, ``dhn_poc_compack``
      - 64 transaction entries, the line CAM, the per-line sleep chains, the
-       32-slot CompAck table and the schedulers that feed the other units.
+       64-slot CompAck table and the schedulers that feed the other units.
    * - Snoop engine
      - ``dhn_snoop``, ``dhn_dat_in``
      - One SNP flit per target, response counting, and steering of snoop and
@@ -141,13 +141,12 @@ four banks. ``dhn_sf_pipe`` issues operations and walks, keeps the set
 interlock and holds the banks, ``dhn_sf_lookup`` covers F2 to F4, and
 ``dhn_sf_resolve`` covers F5 and F6.
 
-A line's set is its low 12 bits XOR a hash of its tag (``dhn_pkg::set_of``).
-The two low bits of the hashed set pick the bank and the rest pick the row,
-so line 0x1000 (tag 1, low bits zero) is in set 0x9E3, bank 3, row 0x278. The
-interface specification gives the bit map. Without the hash, buffers that sit
-a multiple of 2 MiB apart would put the same position of every stream into
-one set, and the interlock below would pass them one at a time. The POC
-hashes once, when it allocates an entry, and keeps the set beside the line.
+A line's set is its low 12 bits XOR a hash of its tag (``dhn_pkg::set_of``),
+whose bit map and purpose the interface specification gives (Addresses and
+cycles). The two low bits of the hashed set pick the bank and the rest pick
+the row, so line 0x1000 (set 0x9E3) is in bank 3, row 0x278. Without the
+hash, the set interlock below would pass the aligned streams one at a time.
+The POC hashes once, when it allocates an entry, and keeps the set beside the line.
 The hash is five XOR2 levels deep (set bit 8 takes 17 tag bits and its own
 line bit) and runs beside the CAM compare of the allocation cycle.
 The set then travels with the operation (``pipe_op_t.set``), so F0, the lock
@@ -367,50 +366,47 @@ lookup at allocation found no covering register, counted by the testbench.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
+   :widths: 32 17 17 17 17
 
    * - Workload
-     - Bits avoided, 64
-     - Region misses, 64
      - Bits avoided, 32
      - Region misses, 32
      - Bits avoided, 16
      - Region misses, 16
    * - Private streaming, contiguous
      - 85.2%
-     - 0.14%
-     - 85.2%
      - 0.06%
      - 85.2%
      - 0.05%
    * - Private streaming, 512 MiB apart
-     - 85.2%
-     - 0.13%
      - 85.2%
      - 0.06%
      - 85.2%
      - 0.04%
    * - Private streaming, 4 KiB pages
      - 84.4%
-     - 0.06%
-     - 84.4%
      - 0.04%
      - 84.2%
      - 0.03%
    * - Producer-consumer
-     - 82.0%
-     - 5.37%
      - 82.0%
      - 4.44%
      - 82.0%
      - 3.27%
    * - Read-mostly table
      - 82.0%
-     - 1.05%
-     - 82.0%
      - 0.41%
      - 82.0%
      - 0.27%
+
+The table comes from ``measure_filter_r32`` and ``measure_filter_r16`` at
+commit 227884d, which has the RTL of the present tree, and both runs passed.
+The 64-register run (``make measure``, test ``measure_filter_r64``) was made
+on an earlier tree, with the set hash but before the read hand-off, and has
+not been repeated. It passed with 85.2% contiguous, 85.2% apart and 84.3% as
+pages on private streaming and 82.0% on the other two workloads, with region
+misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on
+the table.
 
 Almost every request finds a covering register, so the region filter itself
 saves little on these workloads. The bits avoided come from the narrow
@@ -418,14 +414,6 @@ way-valid word. A ReadShared of a line that nobody holds usually matches no
 partial tag and reads no wide way, and an Evict reads the one wide way of its
 line. The narrow word is read for every request and costs 120 of the 992
 baseline bits in Full-map, so no workload can pass 87.9% this way.
-
-The 64-register columns were measured before the set hash. The
-32- and 16-register columns come from ``measure_filter_r32`` and
-``measure_filter_r16`` at commit 227884d, with the set hash, the request
-queue and the read hand-off, and both runs passed. With the hash,
-``measure_filter_r64`` passes with 85.2%, 85.2% and 84.3% on private
-streaming and 82.0% on the other two workloads, and its region misses are
-0.1% on private streaming, 5.3% on producer-consumer and 0.9% on the table.
 
 Victims and back-invalidation
 =============================
@@ -544,9 +532,10 @@ earliest instead of c1, which only happens under load.
 
 The ingress keeps three counts: ``queue_used`` (slots holding a request),
 the slots reserved by PCrdGrants whose resend has not come, and the slots
-that are free and unreserved. A request with ``allow_retry`` = 1 is queued
-only while more slots are free and unreserved than RetryAcks are owed a
-grant, which is the interface's rule. Otherwise it gets RetryAck. RetryAcks
+that are free and unreserved. From the last count and the RetryAcks still
+owed a grant it decides whether a request with ``allow_retry`` = 1 is queued
+or gets RetryAck, by the rule of the interface specification (Retry and
+credit grants). RetryAcks
 wait in a four-deep queue apart from the REQ head, so a credited resend
 behind a retried request is not held up by the RSP link. A grant goes out
 when a slot is free and unreserved, round-robin over the agents that are
@@ -569,8 +558,8 @@ a later snoop of the line cannot overtake the data. A read served from memory
 is done even earlier, once its memory read is out, because the data path can
 send its CompData alone. The CompAck table (``dhn_poc_compack``,
 ``CompAckSlots`` = 64) keeps the line's place in both cases, so the entry
-can be freed. At the target a streamed line holds its slot about 125 cycles,
-from memory read to CompAck, which is about 56 slots.
+can be freed. The Budgets section gives how many slots a stream holds at
+the target.
 
 Slot *s* is named by ``home_txn`` = 72 + *s* (``CompAckTxnBase``), so
 ``home_txn`` is 8 bits (``HomeTxnW``) and runs to 135. A slot is taken when
@@ -648,10 +637,10 @@ on to the entry, which retires in the ordinary way. A CompAck in the very
 cycle the entry retires is handled the same way, and no hand-off takes
 place.
 
-Evict, WriteBackFull, atomics and I/O requests expect no CompAck. An entry
-with a memory write outstanding (atomic, I/O write, granted WriteBackFull,
-merged line) frees only after the write's B response, so a read of the line
-never reaches memory ahead of the write.
+Evict, WriteBackFull, atomics and I/O requests take no slot. The interface
+specification (CompAck table) gives the point at which each kind of request
+frees its entry, and an entry with a memory write outstanding keeps its line
+until the write's B response.
 
 The testbench reads ``u_poc.compack_used`` (slots bound to a grant or a
 memory job, whether or not their entry has retired) for the occupancy
@@ -851,10 +840,11 @@ AR handshake to its last R beat and a write from its AW handshake to its B,
 and each burst needs one memory round trip, which averages about 104 cycles
 with the 100-cycle memory. With about 14 cycles in the slice around it, eight
 bursts in flight allow at most about 0.07 lines a cycle. Test
-``measure_io_rate`` of ``make measure`` measures 0.068 lines a cycle for
+``measure_io_rate`` of ``make measure`` measured 0.068 lines a cycle for
 back-to-back full-line reads (about 118 cycles held each) and 0.063 for
 writes (about 127 cycles, because the W beats come before the line request
-and the release before the B).
+and the release before the B). That run was made on an earlier tree, before
+the request queue and the read hand-off, and has not been repeated.
 
 The port reports work (a valid on AW, W or AR, or anything in flight) one
 cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready
@@ -1135,18 +1125,13 @@ Budgets
 Read bandwidth as measured
 --------------------------
 
-We measure read bandwidth in steady streaming. Each of the 16 agents holds
-2,048 lines, its share of a 1 MiB L2, and reads lines that nobody holds in
-order through a 4 MiB buffer of its own, so once its cache is full every read
-is followed by the Evict of its oldest line. The buffers are 4 MiB apart
-(aligned), or that plus 67 lines per agent (staggered). The memory model
-answers each read 100 cycles after its AR handshake and holds ARREADY,
-AWREADY and WREADY low on a random 10% of cycles. Each agent holds its own
-inputs low on a random 10% of cycles. The mesh keeps a queue of 8 flits per
-agent and channel and returns the slice's credits, one a cycle per channel,
-as flits leave its slice-side queue, so one agent's stall reaches the slice
-only once that agent's queue is full. Lines are CompData pairs sent over
-20,000 cycles, starting 2,000 cycles after the last cache has filled.
+We measure read bandwidth in steady streaming, as the interface
+specification defines it (Targets and their measurement). Each of the 16
+agents holds 2,048 lines, its share of a 1 MiB L2. The mesh keeps a queue of
+8 flits per agent and channel and returns the slice's credits one a cycle
+per channel, so one agent's stall reaches the slice only once that agent's
+queue is full. The 20,000-cycle window starts 2,000 cycles after the last
+cache has filled.
 
 The test is ``bandwidth``. ``make measure`` runs the target at 8 requests
 per agent (``measure_bandwidth_aligned_8`` and ``_staggered_8``) and at 16

@@ -208,7 +208,8 @@ Runs
 
 The full sizes do not finish in five minutes, so each run enables only what it
 checks. Every message run has one request queue slot and one CompAck table
-slot. Every run below passed with the hand-off in the model. The times are
+slot. Every run below passed in ``make model`` with the hand-off in the
+model. The times are
 the verifier's own, on a shared eight-core machine with a load average
 between 23 and 45, and generating and compiling each verifier added two to
 ten minutes there. The message runs other than message_two_lines were made
@@ -407,8 +408,8 @@ Findings
 ========
 
 Each finding is a counterexample that rumur printed with its fix removed
-(``make -C model counterexamples``). The fixed models pass the same runs.
-The results of the last run of every case are in `Runs`_.
+(``make -C model counterexamples``). The fixed models pass the runs given
+in `Runs`_.
 The same cases are written as top-level tests in the test-case list.
 
 **M-1. Sleeping reads starve a WriteBackFull of buffer lines.** Two agents,
