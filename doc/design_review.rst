@@ -114,13 +114,15 @@ First review
        coherent request, and report per class the fractions of requests that
        read no array and no wide way, at 16, 32 and 64 registers for all
        three workloads.
-     - The ``tag_reads`` measurements (``make measure``) report all three
-       figures for all three workloads at 16, 32 and 64 registers. With the
-       partial tag folded from every tag bit, ``measure_filter_r64`` avoids
-       85.2%, 85.2% and 84.4% on private streaming in its three placements
-       (target met), and the 32- and 16-register runs pass as well. The
-       short forms in ``make test`` (``tags_contiguous``,
-       ``tags_apart``, ``tags_pages``) avoided 86.3%, 86.3% and 85.7%.
+     - The ``tag_reads`` measurements (``make measure``, tests
+       ``measure_filter_r16``, ``_r32`` and ``_r64``) report all three
+       figures for all three workloads at 16, 32 and 64 registers, and each
+       run passed. With the partial tag folded from every tag bit,
+       ``measure_filter_r64`` meets the target on private streaming in its
+       three placements, on a tree from before the read hand-off. The
+       figures are in the microarchitecture document (Filtering as
+       measured). The short forms in ``make test`` (``tags_contiguous``,
+       ``tags_apart``, ``tags_pages``) pass.
    * - DR-9
      - F0 held a pick over 64 entries, a 64:1 mux of the line and a
        64-register region match in series, about 2.6 ns against 1.64 ns.
@@ -130,9 +132,12 @@ First review
      - ``make synth`` per unit at full size. The region lookup round trip in
        the allocation cycle left about 58 ps before wires, so its result is
        now registered and applied a cycle later, and the region filter gets
-       its own copy of the allocation choice. The round trip is now bounded
-       at +223 ps (Full-map) and +184 ps (Pointer) before wires. Layout has
-       not been run.
+       its own copy of the allocation choice. ``make synth-dhn_poc`` and
+       ``make synth-dhn_region_filter`` then bounded the round trip at
+       +223 ps (Full-map) and +184 ps (Pointer) before wires, on a tree from
+       before the set hash, the request queue and the read hand-off. Neither unit has been laid
+       out, and the whole slice misses the clock on other paths (Synthesis
+       and layout, Whole slice).
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
@@ -150,8 +155,8 @@ First review
        cycles.
      - ``make synth-dhn_sf_pipe`` at full size after the BI compare moved to
        F4 (worst slack +275 ps in Full-map and +230 ps in Pointer at the slow
-       corner), and the region filter unit test of a commit meeting the
-       previous cycle's commit (passes).
+       corner, on a tree from before the set hash), and the region filter
+       unit test of a commit meeting the previous cycle's commit (passes).
    * - DR-12
      - DAT carries one flit a cycle. If 10% backpressure removes credit
        returns for good, it carries at best 0.45 lines a cycle, and start-up
@@ -163,11 +168,10 @@ First review
      - Bandwidth measurement at full size (``make measure``, tests
        ``measure_bandwidth_aligned_8`` and ``measure_bandwidth_credit_stall``).
        With the backpressure at the memory's readies and behind the mesh's
-       per-agent queues, DAT-out carries 0.451 lines a cycle (0.902 CompData
-       flits) with the read hand-off and is not the limit. With the slice's
-       own credit returns withheld on 10% of cycles as well, 0.451 lines a
-       cycle, 100.1% of that variant's 0.45 ceiling, which is an average
-       over randomly withheld cycles.
+       per-agent queues, DAT-out is not the limit at the target, and the
+       variant with the slice's own credit returns withheld touches its
+       0.45 ceiling (the microarchitecture document, Read bandwidth as
+       measured).
 
 Second review
 =============
@@ -251,8 +255,9 @@ Review of the hashed set index and the bandwidth budget
      - A request queue of 128 slots ahead of the POC, bypassed when empty,
        with RetryAck only when it is full. An Evict's Comp needs no CompAck.
      - Bandwidth runs (``make measure``, ``measure_bandwidth_aligned_8``
-       and the others): no REQ flit retried at 4 and 8 per agent, 8.6% at
-       16. ``queue_retry`` (queue full, RetryAck, round-robin grants and
+       and the others), which retry no REQ flit at 4 and 8 per agent (the
+       microarchitecture document, Read bandwidth as measured).
+       ``queue_retry`` (queue full, RetryAck, round-robin grants and
        resends, both builds, passes), ``reset_queue`` (passes), the message
        model's queue runs (pass), and the ingress fairness proof of ``make
        formal`` (bounded, depth 16, passes).
@@ -273,9 +278,9 @@ Review of the hashed set index and the bandwidth budget
        Full-map size the three ``top_full_tags_*`` runs of ``make test``
        hand off every read served from memory and pass, with no request
        open longer than 654 cycles. With the hand-off, the bandwidth runs
-       meet the target at 8 and 16 per agent with 60.2 of the 64 slots in
-       use (``measure_bandwidth_aligned_8``, ``doc/microarchitecture.rst``,
-       Read bandwidth as measured).
+       meet the target at 8 and 16 per agent (``measure_bandwidth_aligned_8``
+       and the others, the microarchitecture document, Read bandwidth as
+       measured).
    * - DR-15
      - With buffers 4 MiB apart the tag bits that separate agents flipped
        only low set bits, so streams filled half the sets on all 16 ways,
@@ -284,12 +289,14 @@ Review of the hashed set index and the bandwidth budget
      - The set hash lets low tag bits flip high set bits, the partial tag
        stays a fold of the unhashed tag, and automatic shutdown drains no way
        until 4,096 cycles have passed without a victim.
-     - Per-set occupancy of the aligned streaming run: at most 9 of 16 ways
-       in any set (mean 7.98) and no victims (``measure_bandwidth_aligned_8``).
-       ``hash_set_fill`` and ``hash_pair`` on both builds (pass), and the
-       ``pm_full`` unit test of the victim window (passes). A top-level test
-       in which victims hold off a drain is not yet written;
-       ``measure_auto_ways_streaming`` ran only before its last change.
+     - Per-set occupancy of the aligned streaming run, with no victims
+       (``measure_bandwidth_aligned_8``, the microarchitecture document,
+       Read bandwidth as measured). ``hash_set_fill`` and ``hash_pair`` on
+       both builds (pass), the ``pm_full`` unit test of the victim window
+       (passes), and ``auto_victims``, in which victims hold off an automatic
+       drain, on both builds (passes). ``measure_auto_ways_streaming`` fails
+       its check that victims do not rise under automatic mode and is listed
+       under Known issues in the README.
    * - DR-16
      - A buffer line reserved at allocation is held about 116 cycles, so
        0.45 needs 52 of the 54 agent lines.
@@ -302,8 +309,8 @@ Review of the hashed set index and the bandwidth budget
        ``measure_latency_full`` (``make measure``), where a lookup with no
        snoop still takes 9 cycles from accept to ARVALID at the shipped
        Full-map size. The buffer lines that the ports show in use during
-       the bandwidth runs are in ``doc/microarchitecture.rst``, Read
-       bandwidth as measured.
+       the bandwidth runs are in the microarchitecture document (Read
+       bandwidth as measured).
    * - DR-17
      - The link returns at most one credit a cycle, so withholding the
        slice's own credit returns on 10% of cycles makes 0.45 a ceiling.
@@ -311,10 +318,10 @@ Review of the hashed set index and the bandwidth budget
      - Backpressure is applied at the memory model's ready signals and at
        each agent's own inputs behind the mesh's per-agent queues. The
        credit-withholding variant is reported with its ceiling.
-     - Both variants in ``make measure``: 0.451 at 8 per agent aligned
-       (``measure_bandwidth_aligned_8``), and 0.451 with the slice's
-       credits withheld, which touches its 0.45 ceiling
-       (``measure_bandwidth_credit_stall``).
+     - Both variants in ``make measure`` (``measure_bandwidth_aligned_8``
+       and ``measure_bandwidth_credit_stall``). The first meets the target
+       and the second touches its 0.45 ceiling (the microarchitecture
+       document, Read bandwidth as measured).
    * - Not adopted
      - F0 could issue two operations of one set on consecutive cycles
        because the lock vector is registered.
@@ -418,6 +425,8 @@ revised rule through way control.
        top-level test ``top_full_dr21_drain_damaged``, which is written
        from the interface specification on its own and passes with this
        fix, as does ``top_ptr_dr21_drain_damaged``, the same test on Pointer.
+       ``dr21_flush_damaged`` covers a flush over the same entry on both
+       builds (passes).
 
 Protocol model findings
 =======================

@@ -13,10 +13,10 @@ from the RTL.
 
 Everything runs in Verilator 5.052 with assertions on, from random initial
 state (``+verilator+rand+reset+2``) on fixed seeds. ``make test`` runs every
-unit and top-level test and ends with ``N passed, N failed``. Tests that fail
-today because a feature is not built yet are listed in
-``dv/known_issues.txt``, run and reported, and do not fail the target. The
-README's Known issues section gives the reason for each.
+unit and top-level test and ends with ``N passed, N failed``. A test that
+fails is listed in ``dv/known_issues.txt``, run and reported, and does not
+fail the target. The README's Known issues section gives the reason for
+each.
 
 Top-level environment
 =====================
@@ -311,7 +311,7 @@ and fail when their target is missed.
        interface specification. Both builds.
    * - ``cx_table_hazard``, ``cx_table_chain``, ``cx_table_victim``, ``cx_table_ways``
      - The protocol models' CompAck table counterexamples MC-8 to MC-11
-       (``dv/tests/cases/model_counterexamples.rst``): a request meeting a
+       (Test cases from the protocol models): a request meeting a
        line in the table, a request asleep behind an entry that frees into
        it, victim choice and walks with a line in the table, and an
        allocation waiting for ways that the table holds.
@@ -324,13 +324,9 @@ and fail when their target is missed.
        ahead of its CompAck by 80 cycles of extra RSP latency and must be
        answered after it. CompAcks as close to the hand-off as a 1-cycle
        mesh allows, after reads, MakeUnique, CleanUnique and snoop data,
-       with another request queued behind. Both builds. Every hand-off test
-       passed once on each small build at its own seed (61 on Full-map, 62
-       on Pointer) with ``make test-top_full_handoff_<name>`` and
-       ``make test-top_ptr_handoff_<name>``, as did ``flows_read``, ``mix``,
-       ``compack_order`` and ``compack_full`` on Full-map and ``mix`` on
-       Pointer with the reference model's hand-off changes. All of them
-       pass again with the hand-off in the RTL.
+       with another request queued behind. Both builds. The hand-off tests
+       run as ``make test-top_full_handoff_<name>`` and
+       ``make test-top_ptr_handoff_<name>``.
    * - ``handoff_victim_walk``, ``handoff_two_ways``
      - A victim choice, a flush and a drain meeting a way that a handed-off
        read fills, and the design review's DR-18 case with two ways
@@ -581,12 +577,13 @@ Mutation testing
 
 We plant one-line bugs in the RTL to check that the unit tests notice them.
 These are deliberate test bugs. The table ``dv/mutants/mutants.tsv`` holds
-73 mutants across the units, each with its file and line, old and new text,
+70 mutants across the units, each with its file and line, old and new text,
 kind and the test that must catch it. The first draw had 30 rows. Four of
 them left the table when their lines were rewritten (the ingress's refusal
 of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
 and a later draw added two rows each in the atomics ALU, the I/O port and
-the POC. The I/O port has no testbench of its own, so its rows name a
+the POC. m09, m65 and m66 left the table when the read hand-off rewrote
+their lines. The I/O port has no testbench of its own, so its rows name a
 top-level test (``draw.py --test``). m34 survived ``top_full_io_bursts``
 until the I/O masters held B and R ready low in runs, and is now killed by
 it, and eqy proves m33 equivalent. A mutant is applied
@@ -755,12 +752,12 @@ rows alone. The results are below.
      - ``dhn_data_buffer.sv:148``
      - ``and_to_or``
      - ``buffer_data``
-     - killed by assertion ``a_taken_count``
+     - killed by assertion ``a_taken_count``, then removed with its line
    * - m66
      - ``dhn_data_buffer.sv:175``
      - ``plus_to_minus``
      - ``buffer_data``
-     - killed by a failed check
+     - killed by a failed check, then removed with its line
    * - m67
      - ``dhn_data_buffer.sv:177``
      - ``drop_invert``
@@ -850,8 +847,10 @@ watchdog), a pipeline, POC or maintenance row
 about 4 to 5 minutes, and a memory, buffer or atomics row
 between half a minute and 2 minutes. The 21 simulated rows took 6,140 s of
 build and run time in all, and each eqy proof about 2 minutes. For
-comparison, ``make mutants`` took 328 s for the first 32 rows on an idle
-8-core machine. The four top-level rows are most of the new cost.
+comparison, ``make mutants`` had taken 328 s for the first 32 rows on an
+idle 8-core machine, on an earlier tree. The four top-level rows are most of
+the new cost. The whole table took 280 s in the idle 8-core CI run of the
+present tree (Build time).
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
 source comes from ``dv/mutants/seed``, so a draw can be repeated. A line is
@@ -914,8 +913,8 @@ tests, the three unchanged copies and the three mutants took 28 CPU seconds
 in all, against 83 for building and running the three tests, and 25 of the
 28 compiler calls were served by ccache. Before this, the mutant builds were
 compiled at ``-O1`` with Verilator's own file merging, so they reused little
-beyond the run-time library, and ``make mutants`` took 1,373 s of the last
-2,668 s CI run on an idle 8-core machine.
+beyond the run-time library, and ``make mutants`` took 1,373 s of a
+2,668 s CI run on an idle 8-core machine, on an earlier tree.
 
 Far-atomics unit test
 =====================
@@ -1128,9 +1127,12 @@ from reset to a stated depth.
        first reachable in cycle 11 (cover ``c_passed_over``), so a third
        grant to others would show within the depth.
 
-The last ``make -j3 formal`` run passed all 14 tasks and used 125 CPU
-seconds in all, the longest task being ``region`` at 63, on a machine shared
-with other builds. The process times that SymbiYosys reported are below.
+The process times below are those that SymbiYosys reported in a
+``make -j3 formal`` run on a machine shared with other builds, on an earlier
+tree. That run passed its 14 tasks in 125 CPU seconds, the longest being
+``region`` at 63. ``link_popped`` was added later, and its time comes from a
+run of its own. In the idle 8-core CI run of the present tree, ``make
+formal`` passed all 15 tasks in 35 s (102 CPU seconds).
 
 .. list-table::
    :header-rows: 1
@@ -1470,6 +1472,32 @@ Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
 measure`` uses.
 
+The coverage step of the idle 8-core CI run, on commit 1655dc7 with the RTL
+and tests of the present tree, passed with the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Result
+   * - Line points
+     - 90%
+     - 96.6%, with 18 points excluded
+   * - Branch points
+     - 90%
+     - 99.1%, with 4 points excluded
+   * - Cover points of the test plan
+     - every one
+     - all five hit
+   * - Covergroup bins
+     - every reachable bin
+     - all 550 reachable bins hit, 27 more unreachable
+
+Every excluded point and unreachable bin is listed with its reason in
+``dv/coverage/exclusions.tsv``.
+
 Closure
 =======
 
@@ -1565,8 +1593,9 @@ ECC_LOG and the invariants. ``dr21_flush_damaged`` was added for it.
 We also merged the 22 top-level runs of the table with ``make coverage
 COVERAGE=1 COVERAGE_TESTS="..."``. They hit 432 of the 550 reachable bins,
 with 93.8% of line points and 97.4% of branch points, and none of the bins
-named above was missed. The target fails on such a subset, as expected, and
-the whole coverage run of the suite has not been repeated.
+named above was missed. The target fails on such a subset, as expected. The
+whole coverage run of the suite was made afterwards in the idle 8-core CI
+run of the present tree, and passed (Coverage).
 
 Build time
 ==========
@@ -1699,9 +1728,9 @@ without coverage. Its top-level simulations ran about a fifth to a half
 slower, which matters little because they are short
 (``top_full_mix_coherent`` took 4.8 CPU seconds against 3.9), and the two
 tests that we compared printed the same logs with coverage on as without
-it. On 3 of the 8 cores of the shared machine, ``make -j3 test COVERAGE=1``
-took 1,466 s (2,880 CPU seconds), and ``make coverage COVERAGE=1`` after it
-took 4 s and gave the figures quoted in the README.
+it. On 3 of the 8 cores of the shared machine, on an earlier tree,
+``make -j3 test COVERAGE=1`` took 1,466 s (2,880 CPU seconds), and ``make
+coverage COVERAGE=1`` after it took 4 s.
 
 Mutants run unit by unit in the order of ``MUTANT_UNITS``. The I/O rows
 come first, because they build the small Full-map model, and then the units
