@@ -806,9 +806,9 @@ ports. The allocation stage feeds the CAM and the region lookup, whose path
 has no room for an arbiter, so the choice is made a cycle ahead into a
 register. Only a request that is already waiting can be chosen, which means
 a port gets the stage at most every other cycle, and the ingress keeps it
-whenever no port is chosen. A port's first entry in use is its reserved one.
-Further entries come from the agents' pool, only while at least two of its
-entries are free, so a port never takes the last entry from the request
+whenever no port is chosen. A port's first entry in use is its reserved one,
+and it takes further entries from the agents' pool by the rule of `Buffer and
+entry reservations`_, so a port never takes the last entry from the request
 queue and an agent never starves a port.
 
 The entry already holds the port's buffer line, so a read that is awake and

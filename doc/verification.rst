@@ -1621,7 +1621,8 @@ The builds below were compiled from a clean build folder, with
 ``VERILATOR_JOBS`` as given, on the 8-core machine while other
 builds were running (at times two of ours side by side), so the wall-clock
 times are loose and the CPU times are the firmer figure. The figures
-before the change come from the tree just before it.
+before the change come from the tree just before it, and both columns were
+measured on an earlier tree than the present one.
 
 .. list-table::
    :header-rows: 1
@@ -1740,8 +1741,9 @@ that their long builds do not come last. In CI the unchanged copies find
 every generated file of their tests in the cache that the test step filled,
 and each mutant compiles only what its line changes.
 
-The figures below were taken on the shared 8-core machine while other builds
-and a layout kept its load average between 20 and 40, so
+The figures below were taken on an earlier tree, before the read hand-off,
+on the shared 8-core machine while other builds and a layout kept its load
+average between 20 and 40, so
 they are CPU seconds (user and system), which the load inflates less than
 wall time. The small Full-map build took 709 CPU seconds there against 247
 in the table above, so we take the load to inflate CPU time about
