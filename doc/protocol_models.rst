@@ -208,14 +208,10 @@ Runs
 
 The full sizes do not finish in five minutes, so each run enables only what it
 checks. Every message run has one request queue slot and one CompAck table
-slot. Every run below passed in ``make model`` with the hand-off in the
-model. The times are
-the verifier's own, on a shared eight-core machine with a load average
-between 23 and 45, and generating and compiling each verifier added two to
-ten minutes there. The message runs other than message_two_lines were made
-before the last two edits of the model, which moved one cover point into a
-procedure and added the ``READ_UNIQUE`` constant that those runs leave at
-its default, so neither changes their states.
+slot. Every run below passed in ``make model`` on the present tree, with
+the hand-off in the model. The times are the checker's own, on a shared
+eight-core machine with a load average of about 20, and generating and
+compiling each checker added about a minute there.
 
 .. list-table::
    :header-rows: 1
@@ -229,58 +225,58 @@ its default, so neither changes their states.
      - three agents, one line, one entry, every agent request except
        MakeUnique and the atomic, BI at any time
      - 1,604,806
-     - 198 s
+     - 40 s
    * - message_chain
      - three agents, one line, two entries, ReadShared, ReadUnique,
        MakeUnique, WriteBackFull and Evict, BI at any time
      - 1,815,375
-     - 204 s
+     - 54 s
    * - message_io
      - three agents, one line, one entry, ReadShared, ReadUnique,
        WriteBackFull and every I/O request, BI at any time
      - 1,687,814
-     - 218 s
+     - 45 s
    * - message_atomic
      - as message_io with Evict, the atomic and I/O reads only, no BI
      - 1,885,289
-     - 230 s
+     - 44 s
    * - message_pointer
      - message_line in the Pointer build, no BI
      - 2,423,170
-     - 154 s
+     - 73 s
    * - message_ecc
      - two agents, one line, two ways, one entry, one uncorrectable error, no
        atomic or I/O write
      - 468,252
-     - 36 s
+     - 10 s
    * - message_two_lines
      - two agents, two lines, one filter way, one entry, ReadShared and
        WriteBackFull, BI only by allocation
      - 1,274,813
-     - 109 s
+     - 41 s
    * - message_table
      - two agents, two lines, two filter ways, one entry, ReadShared,
        ReadUnique, CleanUnique and WriteBackFull, no BI
      - 2,316,381
-     - 235 s
+     - 68 s
    * - pipeline_regions
      - lines 0, 2 and 1 in two sets, two entries, reads and Evicts, no CompAck
        table
      - 1,283,506
-     - 270 s
+     - 119 s
    * - pipeline_victims
      - lines 0 and 2 in one set of one way, three entries, reads and Evicts
      - 513,396
-     - 261 s
+     - 77 s
    * - pipeline_widening
      - lines 0, 2 and 4 in one set of one way, two entries, reads only
      - 407,889
-     - 153 s
+     - 40 s
    * - pipeline_errors
      - lines 0 and 2 in one set, two entries, reads, Evicts and atomics,
        one correctable error
      - 262,914
-     - 129 s
+     - 32 s
 
 RetryAck needs more agents than entries and queue slots together, so
 message_chain never sends one, and the runs with one entry do. The queue and
