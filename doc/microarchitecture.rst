@@ -401,12 +401,11 @@ lookup at allocation found no covering register, counted by the testbench.
 
 The table comes from ``measure_filter_r32`` and ``measure_filter_r16`` at
 commit 227884d, which has the RTL of the present tree, and both runs passed.
-The 64-register run (``make measure``, test ``measure_filter_r64``) was made
-on an earlier tree, with the set hash but before the read hand-off, and has
-not been repeated. It passed with 85.2% contiguous, 85.2% apart and 84.3% as
-pages on private streaming and 82.0% on the other two workloads, with region
-misses of 0.1% on private streaming, 5.3% on producer-consumer and 0.9% on
-the table.
+The 64-register run (``make measure``, test ``measure_filter_r64``) on the
+present tree passed with 85.2% contiguous, 85.2% apart and 84.3% as pages on
+private streaming and 82.0% on the other two workloads, with region misses
+of 0.1% on private streaming, 5.7% on producer-consumer and 0.9% on the
+table.
 
 Almost every request finds a covering register, so the region filter itself
 saves little on these workloads. The bits avoided come from the narrow
@@ -843,8 +842,7 @@ bursts in flight allow at most about 0.07 lines a cycle. Test
 ``measure_io_rate`` of ``make measure`` measured 0.068 lines a cycle for
 back-to-back full-line reads (about 118 cycles held each) and 0.063 for
 writes (about 127 cycles, because the W beats come before the line request
-and the release before the B). That run was made on an earlier tree, before
-the request queue and the read hand-off, and has not been repeated.
+and the release before the B). Both figures are from the present tree.
 
 The port reports work (a valid on AW, W or AR, or anything in flight) one
 cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready

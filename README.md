@@ -36,7 +36,7 @@ Every feature is in both builds and runs in `make test`, except where Known issu
 
 This is release 1.0 of the slice, and the ID register reads 0x44484E01 (VERSION 0x01). It contains the RTL of both builds with its file lists, the ASAP7 wrappers, the unit and top-level testbenches with the reference model, the protocol models, the formal proofs, the mutant table, the synthesis and layout setup, the register header and the specification in `doc/`.
 
-The release meets the four targets of the requirements at the shipped sizes (Measured results). The 64-register tag-read run and the Full-map snoop-accuracy run were made on an earlier tree, and their short forms pass in `make test` on the present one. It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis, the Pointer slice has not been synthesized, and `make pnr` has been completed for six units only, so layout of the slice is not signed off (Synthesis and layout, Known issues).
+The release meets the four targets of the requirements at the shipped sizes (Measured results). It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis, the Pointer slice has not been synthesized, and `make pnr` has been completed for six units only, so layout of the slice is not signed off (Synthesis and layout, Known issues).
 
 The later work of the requirements is not in this release:
 
@@ -167,12 +167,12 @@ Figures marked as from an earlier tree were measured before the read hand-off to
 | Read bandwidth, other Full-map runs | reported | 0.396 at 4 per agent aligned and 0.397 staggered, 0.451 in the fill phase, 0.451 with the slice's own credit returns withheld (ceiling 0.45), and 0.451 in the short form | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.451 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
-| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages (earlier tree) | `make measure`, test `measure_filter_r64` |
+| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages | `make measure`, test `measure_filter_r64` |
 | Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% (earlier tree). The three tests pass in `make test` on the present tree | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads (earlier tree). Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
-| Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 19,067 snoops (earlier tree). Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
+| Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads. Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,861 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) | `make measure`, test `measure_accuracy_ptr` |
-| Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold (earlier tree, before the request queue) | `make measure`, test `measure_io_rate` |
+| Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
 | Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 550 reachable covergroup bins | `make coverage` in the 8-core CI run |
 | Mutants | 30 one-line faults, at most two waived | 70 rows, every one killed or proved equivalent except m58, which is waived | `make mutants` in the 8-core CI run |
 | Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 8, 10 and 16 | `make formal` in the 8-core CI run |
