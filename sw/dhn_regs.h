@@ -113,6 +113,12 @@
 #define DHN_REVISIT_WAIT_VALUE_MASK 0x0000FFFFu
 #define DHN_REVISIT_WAIT_RESET 0x00000040u
 
+/* Victims in one window of settled cycles that bring a way back, 0 for never */
+#define DHN_VICTIM_WM 0x048u
+#define DHN_VICTIM_WM_VALUE_SHIFT 0
+#define DHN_VICTIM_WM_VALUE_MASK 0x0000FFFFu
+#define DHN_VICTIM_WM_RESET 0x00000010u
+
 /* Interrupts, same bits in both registers */
 #define DHN_IRQ_STATUS 0x050u
 #define DHN_IRQ_ENABLE 0x054u

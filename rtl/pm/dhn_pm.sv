@@ -118,6 +118,7 @@ module dhn_pm #(
   logic [WmW-1:0] low_wm;
   logic [WmW-1:0] high_wm;
   logic [MinWaysW-1:0] min_ways;
+  logic [WmW-1:0] victim_wm;
   logic [NumWays-1:0] auto_clear;
   logic [NumWays-1:0] auto_set;
   logic [NumWays-1:0] way_restore;
@@ -157,6 +158,7 @@ module dhn_pm #(
       .low_wm_o        (low_wm),
       .high_wm_o       (high_wm),
       .min_ways_o      (min_ways),
+      .victim_wm_o     (victim_wm),
       .auto_clear_i    (auto_clear),
       .auto_set_i      (auto_set),
       .way_restore_i   (way_restore),
@@ -316,6 +318,7 @@ module dhn_pm #(
       .low_wm_i   (low_wm),
       .high_wm_i  (high_wm),
       .min_ways_i (min_ways),
+      .victim_wm_i(victim_wm),
       .victim_i   (pipe_event_i.victim),
       .clear_o    (auto_clear),
       .set_o      (auto_set)

@@ -17,6 +17,7 @@ package dhn_pm_pkg;
   localparam logic [11:0] RegOccupancy = 12'h03C;
   localparam logic [11:0] RegClockGate = 12'h040;
   localparam logic [11:0] RegRevisitWait = 12'h044;
+  localparam logic [11:0] RegVictimWm = 12'h048;
   localparam logic [11:0] RegIrqStatus = 12'h050;
   localparam logic [11:0] RegIrqEnable = 12'h054;
   localparam logic [11:0] RegEccLog = 12'h060;
@@ -59,6 +60,7 @@ package dhn_pm_pkg;
   // Cycles without a victim before the automatic controller may drain a way
   localparam int unsigned VictimWindow = 4096;
   localparam int unsigned VictimWindowW = $clog2(VictimWindow + 1);
+  localparam int unsigned VictimWmReset = 16;
 
   // Clock gates in CLOCK_GATE bit order: the ALU, I/O ports 0 and 1, whose
   // enables leave dhn_pm, and then the walk engine and the BI tracker, which

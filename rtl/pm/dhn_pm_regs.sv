@@ -43,6 +43,7 @@ module dhn_pm_regs #(
     output logic [     WmW-1:0] low_wm_o,
     output logic [     WmW-1:0] high_wm_o,
     output logic [MinWaysW-1:0] min_ways_o,
+    output logic [     WmW-1:0] victim_wm_o,
     input  logic [ NumWays-1:0] auto_clear_i,
     input  logic [ NumWays-1:0] auto_set_i,
 
@@ -122,6 +123,7 @@ module dhn_pm_regs #(
   logic write_low_wm;
   logic write_high_wm;
   logic write_min_ways;
+  logic write_victim_wm;
   logic write_clock_gate;
   logic write_revisit;
   logic write_irq_status;
@@ -139,6 +141,7 @@ module dhn_pm_regs #(
   assign write_low_wm = write_fire && reg_addr == RegLowWm;
   assign write_high_wm = write_fire && reg_addr == RegHighWm;
   assign write_min_ways = write_fire && reg_addr == RegMinWays;
+  assign write_victim_wm = write_fire && reg_addr == RegVictimWm;
   assign write_clock_gate = write_fire && reg_addr == RegClockGate;
   assign write_revisit = write_fire && reg_addr == RegRevisitWait;
   assign write_irq_status = write_fire && reg_addr == RegIrqStatus;
@@ -159,6 +162,7 @@ module dhn_pm_regs #(
   logic [WmW-1:0] low_wm_q;
   logic [WmW-1:0] high_wm_q;
   logic [MinWaysW-1:0] min_ways_q;
+  logic [WmW-1:0] victim_wm_q;
   logic [NumGates-1:0] clock_gate_q;
   logic [RevisitW-1:0] revisit_q;
   logic [NumIrqs-1:0] irq_enable_q;
@@ -188,6 +192,7 @@ module dhn_pm_regs #(
       low_wm_q <= '0;
       high_wm_q <= '1;
       min_ways_q <= MinWaysW'(1);
+      victim_wm_q <= WmW'(VictimWmReset);
       clock_gate_q <= '1;
       revisit_q <= RevisitW'(RevisitReset);
       irq_enable_q <= '0;
@@ -206,6 +211,9 @@ module dhn_pm_regs #(
       end
       if (write_min_ways) begin
         min_ways_q <= wdata[MinWaysW-1:0];
+      end
+      if (write_victim_wm) begin
+        victim_wm_q <= wdata[WmW-1:0];
       end
       if (write_clock_gate) begin
         clock_gate_q <= wdata[NumGates-1:0];
@@ -228,6 +236,7 @@ module dhn_pm_regs #(
   assign low_wm_o = low_wm_q;
   assign high_wm_o = high_wm_q;
   assign min_ways_o = min_ways_q;
+  assign victim_wm_o = victim_wm_q;
 
   // Way control decides whether a flush can start, because it needs to know
   // whether one is already queued or running
@@ -518,6 +527,7 @@ module dhn_pm_regs #(
       RegOccupancy: read_data[OccupancyW-1:0] = occupancy_i;
       RegClockGate: read_data[NumGates-1:0] = clock_gate_q;
       RegRevisitWait: read_data[RevisitW-1:0] = revisit_q;
+      RegVictimWm: read_data[WmW-1:0] = victim_wm_q;
       RegIrqStatus: read_data[NumIrqs-1:0] = irq_status_q;
       RegIrqEnable: read_data[NumIrqs-1:0] = irq_enable_q;
       RegEccLog: begin
