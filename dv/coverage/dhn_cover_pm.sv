@@ -44,6 +44,7 @@ module dhn_cover_pm #(
     RegOccupancy,
     RegClockGate,
     RegRevisitWait,
+    RegVictimWm,
     RegIrqStatus,
     RegIrqEnable,
     RegEccLog,
@@ -78,6 +79,7 @@ module dhn_cover_pm #(
       'h0F: return RegOccupancy;
       'h10: return RegClockGate;
       'h11: return RegRevisitWait;
+      'h12: return RegVictimWm;
       'h14: return RegIrqStatus;
       'h15: return RegIrqEnable;
       'h18: return RegEccLog;
@@ -131,6 +133,7 @@ module dhn_cover_pm #(
       bins occupancy = {RegOccupancy};
       bins clock_gate = {RegClockGate};
       bins revisit_wait = {RegRevisitWait};
+      bins victim_wm = {RegVictimWm};
       bins irq_status = {RegIrqStatus};
       bins irq_enable = {RegIrqEnable};
       bins ecc_log = {RegEccLog};

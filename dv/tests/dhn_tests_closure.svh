@@ -340,6 +340,151 @@
     quiet_check("after victims held off a drain");
   endtask
 
+  // Victims bring a drained way back. With MIN_WAYS one below NumWays the
+  // controller drains the top way on occupancy alone, and one set is then
+  // kept full, so every new line of it takes a victim. The way must return
+  // through power-good and its way init walk, stay on once the victims stop
+  // although occupancy is still below LOW_WM x E, and drain again only after
+  // occupancy has fallen NumSets entries below its level at the enable.
+  localparam int unsigned VictimsToEnable = 2;
+
+  task automatic victim_step(int set, ref int agent, ref line_t lines[$], output bit victim);
+    longint last_before = last_bi_snoop;
+    lines.push_back(fresh(set));
+    load(agent, lines[$]);
+    agent = (agent + 1) % NumAgents;
+    victim = last_bi_snoop > last_before;
+  endtask
+
+  task automatic test_auto_victims_enable();
+    int set = $urandom_range(CFG.NumSets - 1, 0);
+    int top_way = CFG.NumWays - 1;
+    logic [ApbDataW-1:0] lower = AllWays & ~(32'h1 << top_way);
+    int agent = 0;
+    int unsigned victims = 0;
+    bit victim;
+    longint start;
+    longint good_at;
+    longint enabled_at;
+    longint unsigned enables_before;
+    longint unsigned enables_after;
+    logic [ApbDataW-1:0] enabled;
+    logic [ApbDataW-1:0] data;
+    logic [ApbDataW-1:0] occupancy;
+    line_t background[$];
+    line_t hot[$];
+    restart();
+    apb_write_reg(RegLowWm, CFG.NumSets);
+    apb_write_reg(RegHighWm, 32'hFFFF);
+    apb_write_reg(RegMinWays, top_way);
+    apb_write_reg(RegVictimWm, VictimsToEnable);
+    apb_read(RegVictimWm, data);
+    tb_check(data == VictimsToEnable, $sformatf("VICTIM_WM reads %0h after writing %0h", data, VictimsToEnable));
+
+    // Two lines in every other set, so that occupancy can later fall by NumSets
+    for (int other = 0; other < CFG.NumSets; other++) begin
+      if (other == set) continue;
+      for (int index = 0; index < 2; index++) begin
+        background.push_back(fresh(other));
+        push_load(agent, background[$]);
+        agent = (agent + 1) % NumAgents;
+      end
+    end
+    settle();
+
+    // The top way drains on occupancy alone
+    apb_write_reg(RegCtrl, 32'h4);
+    wait_power_off(top_way, 1'b1, 20000, "automatic drain before the victims");
+    apb_poll(RegStatus, StatusInitDone, StatusFlushBusy | StatusDrainBusy | StatusWayInitBusy | StatusInitDone, 5000);
+    apb_read(RegWayEnable, enabled);
+    tb_check(enabled == lower, $sformatf("WAY_ENABLE %0h after the drain on occupancy", enabled));
+    for (int way = 0; way < top_way; way++) begin
+      hot.push_back(fresh(set));
+      load(agent, hot[$]);
+      agent = (agent + 1) % NumAgents;
+    end
+
+    // Victims in the full set, with power-good held back
+    counter_read(CounterWayEnables, enables_before);
+    dhn_tb_top.power_hold[top_way] = 1'b1;
+    power_events.delete();
+    start = cycle;
+    while (enabled != AllWays && cycle - start < 4 * VictimWindow) begin
+      victim_step(set, agent, hot, victim);
+      victims += victim;
+      apb_read(RegWayEnable, enabled);
+      apb_read(RegOccupancy, occupancy);
+      tb_check(occupancy < CFG.NumSets * top_way, $sformatf("OCCUPANCY %0d is not below LOW_WM x E", occupancy));
+    end
+    $display("automatic ways under victims: WAY_ENABLE %0h after %0d victims in %0d cycles", enabled, victims,
+             cycle - start);
+    tb_check(enabled == AllWays, $sformatf("WAY_ENABLE %0h after %0d victims with VICTIM_WM %0d", enabled, victims,
+                                           VictimsToEnable));
+    tb_check(victims >= VictimsToEnable, $sformatf("way %0d came back after %0d victims", top_way, victims));
+
+    // The same power-up as a software enable
+    cycles(200);
+    tb_check(dhn_tb_top.way_power_off[top_way] === 1'b0, $sformatf("way_power_off_o[%0d] still high", top_way));
+    apb_read(RegWayStatus, data);
+    tb_check(!data[top_way], $sformatf("WAY_STATUS %08h: way %0d enabled without power-good", data, top_way));
+    apb_read(RegStatus, data);
+    tb_check((data & StatusWayInitBusy) != 0, $sformatf("STATUS %08h: no WAY_INIT_BUSY while way %0d waits", data,
+                                                       top_way));
+    dhn_tb_top.power_hold[top_way] = 1'b0;
+    start = cycle;
+    while (!dhn_tb_top.way_power_good[top_way] && cycle - start < 4000) cycles(1);
+    tb_check(dhn_tb_top.way_power_good[top_way], $sformatf("way %0d has no power-good", top_way));
+    good_at = dhn_tb_top.edge_count;
+    do begin
+      apb_read(RegWayStatus, data);
+    end while (!data[top_way] && dhn_tb_top.edge_count - good_at < 4000);
+    enabled_at = dhn_tb_top.edge_count;
+    tb_check(data == AllWays, $sformatf("WAY_STATUS %08h 4000 cycles after way %0d's power-good", data, top_way));
+    tb_check(enabled_at - good_at >= 1 + WalkRows, $sformatf("way %0d enabled %0d cycles after its power-good rose",
+                                                             top_way, enabled_at - good_at));
+    counter_read(CounterWayEnables, enables_after);
+    tb_check(enables_after == enables_before + 1, $sformatf("WAY_ENABLES counted %0d enables for one",
+                                                            enables_after - enables_before));
+    tb_check(power_events.size() == 1 && power_events[0].way == top_way && !power_events[0].off,
+             $sformatf("%0d power events while victims came, expected way %0d powering on", power_events.size(),
+                       top_way));
+
+    // No victims now, and occupancy stays within NumSets of its level at the
+    // enable, so the floor keeps the way on
+    apb_read(RegOccupancy, occupancy);
+    tb_check(occupancy < CFG.NumSets * CFG.NumWays, $sformatf("OCCUPANCY %0d would not drain on the watermark",
+                                                              occupancy));
+    power_events.delete();
+    cycles(3 * VictimWindow);
+    for (int index = 0; index < CFG.NumSets / 2; index++) begin
+      for (int each = 0; each < NumAgents; each++) push_evict(each, background[index]);
+    end
+    settle();
+    cycles(2 * VictimWindow);
+    apb_read(RegWayEnable, enabled);
+    apb_read(RegOccupancy, data);
+    $display("automatic ways after the victims: WAY_ENABLE %0h, OCCUPANCY %0d against %0d at the enable", enabled,
+             data, occupancy);
+    tb_check(enabled == AllWays && power_events.size() == 0,
+             $sformatf("way %0d drained again with OCCUPANCY %0d, %0d at its enable", top_way, data, occupancy));
+
+    // Once occupancy has fallen NumSets entries, the way drains again
+    clean(background);
+    clean(hot);
+    apb_read(RegOccupancy, data);
+    tb_check(data + CFG.NumSets <= occupancy, $sformatf("OCCUPANCY %0d after the evictions, %0d at the enable", data,
+                                                        occupancy));
+    wait_power_off(top_way, 1'b1, 3 * VictimWindow, "drain once occupancy fell");
+    apb_read(RegWayEnable, enabled);
+    tb_check(enabled == lower, $sformatf("WAY_ENABLE %0h once occupancy fell", enabled));
+
+    apb_write_reg(RegCtrl, 32'h0);
+    apb_write_reg(RegVictimWm, 32'h10);
+    apb_write_reg(RegWayEnable, AllWays);
+    apb_poll(RegWayStatus, AllWays, '1, 5000);
+    quiet_check("after victims brought a way back");
+  endtask
+
   // Drain of a way that holds a damaged wide entry, by software and in
   // automatic mode. The drain must take the way's clean entries, put its
   // WAY_ENABLE bit back, leave the damaged entry and its register alone, and
@@ -541,6 +686,7 @@
       "region_freed": fork test_region_freed(); join
       "snoop_crossing": fork test_snoop_crossing(); join
       "auto_victims": fork test_auto_victims(); join
+      "auto_victims_enable": fork test_auto_victims_enable(); join
       "drain_damaged": fork test_drain_damaged(); join
       "flush_damaged": fork test_flush_damaged(); join
       default: known = 1'b0;

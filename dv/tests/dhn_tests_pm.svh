@@ -10,6 +10,7 @@
   localparam logic [ApbAddrW-1:0] RegOccupancy = 12'h03C;
   localparam logic [ApbAddrW-1:0] RegClockGate = 12'h040;
   localparam logic [ApbAddrW-1:0] RegRevisitWait = 12'h044;
+  localparam logic [ApbAddrW-1:0] RegVictimWm = 12'h048;
   localparam logic [ApbAddrW-1:0] RegMemErrLog = 12'h070;
   localparam logic [ApbAddrW-1:0] RegMemErrAddrLo = 12'h074;
   localparam logic [ApbAddrW-1:0] RegMemErrAddrHi = 12'h078;
@@ -71,6 +72,7 @@
     map.push_back('{"OCCUPANCY", RegOccupancy, AccessRo, 32'h0, 32'h0});
     map.push_back('{"CLOCK_GATE", RegClockGate, AccessRw, 32'hF, 32'hF});
     map.push_back('{"REVISIT_WAIT", RegRevisitWait, AccessRw, 32'h40, 32'hFFFF});
+    map.push_back('{"VICTIM_WM", RegVictimWm, AccessRw, 32'h10, 32'hFFFF});
     map.push_back('{"IRQ_STATUS", RegIrqStatus, AccessW1c, 32'h0, 32'h0});
     map.push_back('{"IRQ_ENABLE", RegIrqEnable, AccessRw, 32'h0, 32'hF});
     map.push_back('{"ECC_LOG", RegEccLog, AccessW1c, 32'h0, 32'h0});

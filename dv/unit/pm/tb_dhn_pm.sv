@@ -41,6 +41,7 @@ module tb_dhn_pm #(
   localparam logic [11:0] AddrOccupancy = 12'h03C;
   localparam logic [11:0] AddrClockGate = 12'h040;
   localparam logic [11:0] AddrRevisitWait = 12'h044;
+  localparam logic [11:0] AddrVictimWm = 12'h048;
   localparam logic [11:0] AddrIrqStatus = 12'h050;
   localparam logic [11:0] AddrIrqEnable = 12'h054;
   localparam logic [11:0] AddrEccLog = 12'h060;
@@ -550,6 +551,7 @@ module tb_dhn_pm #(
     read_expect(AddrOccupancy, 32'h0, "OCCUPANCY");
     read_expect(AddrClockGate, 32'hF, "CLOCK_GATE");
     read_expect(AddrRevisitWait, RevisitWaitReset, "REVISIT_WAIT");
+    read_expect(AddrVictimWm, 32'h10, "VICTIM_WM");
     read_expect(AddrIrqStatus, 32'h0, "IRQ_STATUS");
     read_expect(AddrIrqEnable, 32'h0, "IRQ_ENABLE");
     read_expect(AddrEccLog, 32'h0, "ECC_LOG");
@@ -670,6 +672,11 @@ module tb_dhn_pm #(
     apb_write(AddrMinWays, 32'h0);
     read_expect(AddrMinWays, 32'h0, "MIN_WAYS zero");
     apb_write(AddrMinWays, 32'h1);
+    apb_write(AddrVictimWm, 32'hFFFF_FFFF);
+    read_expect(AddrVictimWm, 32'h0000FFFF, "VICTIM_WM all ones");
+    apb_write(AddrVictimWm, 32'h0);
+    read_expect(AddrVictimWm, 32'h0, "VICTIM_WM zero");
+    apb_write(AddrVictimWm, 32'h10);
     apb_write(AddrClockGate, 32'hFFFF_FFF0);
     read_expect(AddrClockGate, 32'h0, "CLOCK_GATE zero");
     apb_write(AddrClockGate, 32'hFFFF_FFFF);
@@ -711,7 +718,7 @@ module tb_dhn_pm #(
                      AddrWayStatus, AddrWayPower, AddrWayDamaged, AddrLowWm, AddrHighWm, AddrMinWays,
                      AddrOccupancy, AddrClockGate, AddrIrqStatus, AddrIrqEnable, AddrEccLog,
                      AddrEccCorr, AddrEccUncorr, AddrEccInject, AddrMemErrLog, AddrMemErrLo,
-                     AddrMemErrHi, AddrCounterCtrl, AddrRevisitWait}) begin
+                     AddrMemErrHi, AddrCounterCtrl, AddrRevisitWait, AddrVictimWm}) begin
       return 1'b1;
     end
     return word == AddrRevisitWait || (word >= 12'h100 && word <= 12'h264);
@@ -723,7 +730,6 @@ module tb_dhn_pm #(
         12'h018,
         12'h01C,
         12'h2A0,
-        12'h048,
         12'h04C,
         12'h058,
         12'h05C,
@@ -1799,6 +1805,84 @@ module tb_dhn_pm #(
     read_expect(AddrOccupancy, 32'h0, "OCCUPANCY empty after the victim test");
   endtask
 
+  // Victims bring a drained way back. Two victims in any 4,096 cycles stay
+  // below VICTIM_WM = 3 and change nothing, a window with three or more sets
+  // the lowest clear bit, and the floor then keeps the way on until occupancy
+  // has fallen Sets entries below its level at the enable. VICTIM_WM = 0
+  // turns the rule off.
+  task automatic victims_apart(input int unsigned count, input int unsigned gap, output bit moved);
+    moved = 1'b0;
+    for (int unsigned n = 0; n < count; n++) begin
+      victim_request = 1'b1;
+      for (int unsigned i = 0; i < gap; i++) begin
+        @(negedge clk);
+        moved |= way_draining != '0 || way_power_off != 16'h8000;
+      end
+    end
+  endtask
+
+  task automatic test_auto_victim_enable();
+    bit moved;
+    logic [63:0] enables_before;
+    logic [63:0] value;
+    clear_directory();
+    power_follows = 1'b1;
+    fill_entries(Sets + 200, 16'h00FF);
+    apb_write(AddrLowWm, 32'd400);
+    apb_write(AddrHighWm, 32'hFFFF);
+    apb_write(AddrMinWays, 32'd15);
+    apb_write(AddrVictimWm, 32'd3);
+    apb_write(AddrCtrl, 32'h4);
+    wait_for(AddrWayEnable, 32'hFFFF, 32'h7FFF, 2 * DrainLimit, "way 15 drains on occupancy");
+    wait_for(AddrStatus, 32'hE, 32'h0, DrainLimit, "the drain of way 15 ends");
+    read_expect(AddrWayPower, 32'h8000, "way 15 off", 32'hFFFF);
+
+    // Below VICTIM_WM
+    victims_apart(10, 2100, moved);
+    check(!moved, "no way moves with two victims in any 4,096 cycles");
+    read_expect(AddrWayEnable, 32'h7FFF, "way 15 stays off below VICTIM_WM");
+
+    // Three or more in one window
+    apb_write(AddrCounterCtrl, 32'h1);
+    read_counter(CntWayEnables, enables_before);
+    apb_write(AddrCounterCtrl, 32'h0);
+    victims_apart(12, 500, moved);
+    wait_for(AddrWayEnable, 32'hFFFF, 32'hFFFF, 2 * VictimWindow, "way 15 asked for after a window of victims");
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 2 * Rows + 200, "way 15 back after its way init");
+    apb_write(AddrCounterCtrl, 32'h1);
+    read_counter(CntWayEnables, value);
+    apb_write(AddrCounterCtrl, 32'h0);
+    check_eq(value - enables_before, 64'(1), "WAY_ENABLES after the victims");
+
+    // The floor holds the way on through quiet windows
+    moved = 1'b0;
+    for (int i = 0; i < 3 * VictimWindow; i++) begin
+      @(negedge clk);
+      moved |= way_draining != '0 || way_power_off != '0;
+    end
+    check(!moved, "no drain while occupancy stays within Sets of its level at the enable");
+    read_expect(AddrWayEnable, 32'hFFFF, "the floor keeps way 15 on");
+
+    // Occupancy falls by more than Sets entries
+    clear_directory();
+    wait_for(AddrWayEnable, 32'hFFFF, 32'h7FFF, 2 * VictimWindow, "way 15 drains once occupancy has fallen");
+    wait_for(AddrStatus, 32'hE, 32'h0, DrainLimit, "the second drain of way 15 ends");
+
+    // VICTIM_WM = 0
+    apb_write(AddrVictimWm, 32'h0);
+    victims_apart(30, 400, moved);
+    check(!moved, "no way moves with VICTIM_WM = 0");
+
+    apb_write(AddrCtrl, 32'h0);
+    apb_write(AddrLowWm, 32'h0);
+    apb_write(AddrMinWays, 32'h1);
+    apb_write(AddrVictimWm, 32'h10);
+    apb_write(AddrWayEnable, 32'hFFFF);
+    wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows + DrainLimit, "every way on after the victim enable test");
+    cycles(4);
+    read_expect(AddrOccupancy, 32'h0, "OCCUPANCY empty after the victim enable test");
+  endtask
+
   // Automatic control with a damaged entry in way 15. Its drain fails and
   // gives the way back, and the controller then drains the ways below it
   // and never picks way 15 again.
@@ -1939,6 +2023,7 @@ module tb_dhn_pm #(
     test_walk_order();
     test_auto();
     test_auto_victims();
+    test_auto_victim_enable();
     test_auto_damaged();
     test_carry();
     test_reset_mid_walk();
