@@ -283,13 +283,16 @@ Review of the hashed set index and the bandwidth budget
      - Target missed
      - The set hash lets low tag bits flip high set bits, the partial tag
        stays a fold of the unhashed tag, and automatic shutdown drains no way
-       until 4,096 cycles have passed without a victim.
+       until 4,096 cycles have passed without a victim. A settled window of
+       4,096 cycles with VICTIM_WM victims or more gives a way back, and a
+       floor keeps it on until occupancy has fallen by NumSets entries.
      - Per-set occupancy of the aligned streaming run: at most 9 of 16 ways
        in any set (mean 7.98) and no victims (``measure_bandwidth_aligned_8``).
-       ``hash_set_fill`` and ``hash_pair`` on both builds (pass), and the
-       ``pm_full`` unit test of the victim window (passes). A top-level test
-       in which victims hold off a drain is not yet written;
-       ``measure_auto_ways_streaming`` ran only before its last change.
+       ``hash_set_fill`` and ``hash_pair`` on both builds (pass), the
+       ``pm_full`` unit test of the victim window and of the victim enable
+       (passes), ``auto_victims`` and ``auto_victims_enable`` on both small
+       builds (pass), and ``measure_auto_ways_streaming`` (``make measure``,
+       passes with 0 victims in the last 3,700 lines at 10 ways).
    * - DR-16
      - A buffer line reserved at allocation is held about 116 cycles, so
        0.45 needs 52 of the 54 agent lines.

@@ -782,8 +782,9 @@ of a machine at a load average of 15 to 24.
      - 4.43 mW and 7.08 mW
 
 Measured by ``make pnr-dhn_pm`` (``DhnFullPnrCfg``, the present SDC and the
-20 ps hold margin) on commit ``f490c90``, whose power and maintenance RTL is
-that of the present tree. The unit's walk counters and registers take their
+20 ps hold margin) on commit ``f490c90``, whose power and maintenance RTL
+predates only the victim enable of automatic way control (VICTIM_WM, the
+victim window count and the floor). The unit's walk counters and registers take their
 widths from the set count, so this is the 512-set configuration. The run took
 110 minutes on three threads of a shared machine.
 
@@ -985,7 +986,8 @@ compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
 ``make synth-dhn_poc``, ``make synth-dhn_victim_bi`` and
 ``make synth-dhn_pm`` on the present RTL (the POC with the region port's own
 source choice and the entry table in ``dhn_poc_store``, the tracker with the
-new victim count, and power and maintenance with the walks). The
+new victim count, and power and maintenance with the walks, before the
+victim enable of automatic way control). The
 ``dhn_region_filter`` rows of both builds come from a new
 ``make synth-dhn_region_filter``, which gave the same figures as before.
 The ``dhn_poc`` rows of both builds predate the read hand-off (Whole slice

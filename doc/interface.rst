@@ -1571,25 +1571,52 @@ write while CTRL.AUTO_WAYS is set.
 
 In automatic mode (CTRL.AUTO_WAYS = 1) the controller acts whenever no walk
 is running or queued and every way is where WAY_ENABLE puts it, so no way is
-draining or waiting for power-good. Let E be the number of set bits of
-WAY_ENABLE and N the value of OCCUPANCY. If N < LOW_WM x E, E > MIN_WAYS,
-no allocation has taken a victim in the last 4,096 cycles, and some set bit
-of WAY_ENABLE has its WAY_DAMAGED bit clear, it clears the highest such
-bit. Otherwise, if N > HIGH_WM x E
-and E < NumWays, it sets the lowest clear bit. A way in WAY_DAMAGED is
-therefore never chosen for draining again until a reset, though it still
-counts in E. Values of MIN_WAYS below 1 act as 1. LOW_WM and HIGH_WM are thus
-entries per enabled way, and software must keep LOW_WM below HIGH_WM. For
-example, with LOW_WM = 10, HIGH_WM = 20 and MIN_WAYS = 12, an occupancy of 100
-drains ways 15, 14, 13 and 12 one after the other. An occupancy of 241 then
-brings way 12 back, and the controller stays at 13 ways while N is between
-130 and 260.
+draining or waiting for power-good. We call such a cycle settled. Let E be the
+number of set bits of WAY_ENABLE, N the value of OCCUPANCY and F the
+controller's floor, described below. In a settled cycle the controller takes
+the first of these actions whose conditions hold, and no other:
+
+#. If the previous cycle ended a victim window that held at least VICTIM_WM
+   victims, VICTIM_WM is not 0 and E < NumWays, it sets the lowest clear bit
+   and sets F to E + 1.
+#. If N < LOW_WM x E, E > MIN_WAYS, E > F, no allocation has taken a victim
+   in the last 4,096 cycles, and some set bit of WAY_ENABLE has its
+   WAY_DAMAGED bit clear, it clears the highest such bit.
+#. If N > HIGH_WM x E and E < NumWays, it sets the lowest clear bit.
+
+A way in WAY_DAMAGED is therefore never chosen for draining again until a
+reset, though it still counts in E. Values of MIN_WAYS below 1 act as 1.
+LOW_WM and HIGH_WM are entries per enabled way, and software must keep LOW_WM
+below HIGH_WM. For example, with LOW_WM = 10, HIGH_WM = 20 and MIN_WAYS = 12,
+an occupancy of 100 drains ways 15, 14, 13 and 12 one after the other. An
+occupancy of 241 then brings way 12 back, and the controller stays at 13 ways
+while N is between 130 and 260.
 
 When an allocation takes a victim in cycle *k*, the controller clears no bit
 in cycles *k* + 1 to *k* + 4,096. After a reset the controller acts as if the
 last victim was more than 4,096 cycles ago. A victim does not stop a drain
-that has already begun, and it does not hold back the enabling of a way.
-Software that sets the ways directly is not affected.
+that has already begun.
+
+Low occupancy does not mean that the sets in use have room, so the controller
+also counts the victims that allocations take, over victim windows of 4,096
+settled cycles in a row with AUTO_WAYS set. A window begins in the first such
+cycle and again in the cycle after each window ends. A cycle that is not
+settled, or in which AUTO_WAYS is 0, abandons the window in progress, so a
+window never counts the victims taken while a way drains or comes back. A
+window that ends with VICTIM_WM victims or more shows that the enabled ways
+are too few for the sets in use, and the first action gives one way back. The
+way then powers up and is initialized exactly as after a software enable.
+
+The floor F keeps the controller from draining that way again while the load
+is the same. F is 0 after reset. It returns to 0 when AUTO_WAYS is cleared,
+and when N is at most the value of OCCUPANCY in the cycle of the enable that
+set F, minus NumSets (one way of entries). For example, at the shipped size
+with LOW_WM = 4,096, HIGH_WM = 0xFFFF and MIN_WAYS = 1, a steady stream that
+keeps just under 32,768 entries lets the controller drain to 8 ways. If the sets
+in use need 9 ways, allocations take victims from then on, the next window
+passes VICTIM_WM, and way 8 comes back with F = 9. The controller then stays
+at 9 ways until N falls by 4,096 entries. Software that sets the ways
+directly is not affected by victims or by F.
 
 WAY_DRAINS counts ways whose power-off bit rose at the end of a drain, and
 WAY_ENABLES counts ways that were enabled again after their way init walk.
@@ -1687,6 +1714,11 @@ outside the map get PSLVERR.
      - RW
      - 0x40
      - Cycles between revisit rounds of a flush or drain walk
+   * - 0x048
+     - VICTIM_WM
+     - RW
+     - 0x10
+     - Victims in one window that bring a way back
    * - 0x050
      - IRQ_STATUS
      - W1C
@@ -1913,6 +1945,14 @@ write clears the register).
      - Cycles a flush or drain walk waits before it visits again the sets
        it passed over for held entries, counted from the first such set or
        from the end of the previous round. 0 starts the next round at once.
+   * - VICTIM_WM
+     - VALUE
+     - 15:0
+     - RW
+     - Victims in one victim window that make the automatic controller
+       enable a way, see `Way power`_. 0 turns that rule off. The reset
+       value of 16 is just under 1% of the allocations that a window holds
+       at the read bandwidth target.
    * - IRQ_STATUS
      - ECC_CORR
      - 0

@@ -1013,7 +1013,7 @@ control reports that every way is where WAY_ENABLE puts it and no flush is
 queued or running, and it changes one bit of WAY_ENABLE. The change unsettles
 the ways in the next cycle, so the controller never acts twice on one
 occupancy figure, and the products, one cycle behind WAY_ENABLE, are never
-used stale. The hysteresis comes only from the gap between the two
+used stale. On occupancy the hysteresis comes from the gap between the two
 watermarks. With LOW_WM = 10 and HIGH_WM = 20, a slice at 13 ways holds
 between 130 and 260 entries, drains a way below 130 and adds one above 260.
 
@@ -1025,6 +1025,27 @@ F5 reports each victim it moves in ``pipe_event_t.victim``, which clears a
 13-bit counter in ``dhn_pm_auto``, and the counter saturates at the window.
 It leaves reset full, because no allocation has taken a victim yet, so an
 idle slice drains as before. Adding ways is not held back by victims.
+
+A quiet window before each drain is not enough on its own. Under aligned
+streaming at the shipped size, occupancy allows 8 ways while the hashed sets
+need 9 or more, so every drain starts with no victim in sight and the victims
+begin only after the last one. We therefore count victims as well. A 13-bit
+cycle counter and a 13-bit victim counter run while the controller could act
+and clear whenever it cannot, and at the end of each 4,096-cycle window the
+count is compared with VICTIM_WM into a one-cycle flag. The flag wins over a
+drain and sets the lowest clear bit of WAY_ENABLE, so the way comes back
+through the usual power-good wait and way init walk. Way control stays
+unsettled for the whole return, so the victims taken before the way can
+allocate never count toward a second enable.
+
+An enable for victims also loads a floor of E + 1 ways and the occupancy of
+that cycle. Without the floor the quiet window would come round 4,096 cycles
+after the way returned, the controller would drain it again, and the slice
+would swing between 8 and 9 ways and lose lines to victims on every swing.
+The floor is dropped when occupancy has fallen NumSets entries below the
+recorded value, which takes a real change of load, or when software clears
+AUTO_WAYS. A drain down to the floor from above it (after a HIGH_WM enable)
+is still allowed.
 
 The controller picks the highest way that is enabled and not in WAY_DAMAGED.
 Without that mask a way with a damaged entry would be chosen again at once,

@@ -425,6 +425,16 @@ and fail when their target is missed.
        three windows of 4,096 cycles. No way may drain. Once the loads stop,
        the highest way must drain between 16 cycles before and 256 cycles
        after the window has passed since the last BI snoop. Both builds.
+   * - ``auto_victims_enable``
+     - Automatic way control with MIN_WAYS one below the number of ways and
+       VICTIM_WM = 2. The top way drains on occupancy alone, and loads into
+       one full set then take victims with the way's power-good held low.
+       The way must be asked for again, stay out of WAY_STATUS until its
+       power-good and a way init walk, and count once in WAY_ENABLES. Once
+       the victims stop it must stay on for five windows while occupancy is
+       below LOW_WM x E and falls by half of NumSets, and it must drain
+       again once occupancy has fallen NumSets entries below its level at
+       the enable. Both builds.
    * - ``dr21_drain_damaged``
      - A wide double-bit error in the entry of a line that an agent holds
        Modified, then a drain of its way by software, and in a second phase
@@ -569,6 +579,11 @@ corner is not reached.
    * - Automatic shutdown hysteresis
      - ``auto_ways``
      - No way changes power while occupancy moves inside the band.
+   * - A drained way given back for victims
+     - ``auto_victims_enable``
+     - WAY_ENABLE reads all ways again while loads into one full set take
+       victims, WAY_ENABLES counts one enable, and no way changes power
+       while occupancy stays within NumSets of its level at the enable.
 
 Snoop accuracy is counted by the agents, which see every snoop that finds
 them holding nothing with no Evict or WriteBackFull outstanding. The model
@@ -677,7 +692,7 @@ rows alone. The results are below.
      - ``snoop_engine``
      - killed by a failed check
    * - m50
-     - ``dhn_pm_regs.sv:311``
+     - ``dhn_pm_regs.sv:345``
      - ``fill_zero_to_ones``
      - ``eqy``
      - equivalent (eqy)
@@ -1544,15 +1559,30 @@ the table was read from the test's own ``coverage.dat``.
        the last BI snoop (4,092 in Pointer), against a window of 4,096.
    * - ``measure_auto_ways_streaming`` at the shipped size
      - ``make measure``, test ``measure_auto_ways_streaming``
-     - Failed on its last check, and it is listed as a known issue. Its
-       build at the shipped size was compiled at the default ``-Os``, and
-       the run ended after 234,771 cycles with 645,415 checks passed and
-       none of the reads, snoops or completion bounds wrong. With every way
-       on, the window saw 0 victims in 3,637 lines. Automatic mode then
-       started 8 drains, each with no victim in the 4,096 cycles before it,
-       and stopped at 8 enabled ways, where the last window saw 2,339
-       victims in 2,491 lines. The test requires no more victims per line
-       than with every way on.
+     - Failed on its last check before automatic mode could give ways back.
+       With every way on, the window saw 0 victims in 3,637 lines.
+       Automatic mode then started 8 drains, each with no victim in the
+       4,096 cycles before it, and stopped at 8 enabled ways, where the last
+       window saw 2,339 victims in 2,491 lines. With the VICTIM_WM rule at
+       its reset value of 16 the test passed, with 719,002 checks and none
+       of the reads, snoops or completion bounds wrong. It saw 0 victims in
+       3,697 lines with every way on, the same 8 drains, 1,934 victims
+       outside the drains while the controller gave back two ways, 10 ways
+       enabled at the end, and 0 victims in the last 3,700 lines. The test
+       requires no more victims per line than with every way on.
+   * - Victims bringing a drained way back, and the floor after it
+     - ``top_full_auto_victims_enable``, ``top_ptr_auto_victims_enable``,
+       and ``test_auto_victim_enable`` of the ``pm_full`` and ``pm_ptr``
+       unit tests
+     - All four passed. In ``top_full_auto_victims_enable`` the top way
+       was asked for again after 8 victims in 3,232 cycles and stayed on
+       with OCCUPANCY at 25 against 33 at the enable. Built with the RTL
+       from before the rule, ``top_full_auto_victims_enable`` fails (WAY_ENABLE
+       still 7 after 41 victims in 16,438 cycles, and VICTIM_WM refused with
+       PSLVERR), and so does ``pm_full``. With the floor term taken out of
+       the drain condition in a copy of the RTL, both fail on their floor
+       checks (the top-level test saw way 3 drain again with OCCUPANCY at
+       25 against 33 at the enable).
 
 The items were found on the tree as follows. The tests are named in
 ``dv/tests/Makefile.inc``, the proof in ``dv/formal/proofs.sby`` (task
