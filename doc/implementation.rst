@@ -986,8 +986,8 @@ compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
 ``make synth-dhn_poc``, ``make synth-dhn_victim_bi`` and
 ``make synth-dhn_pm`` on the present RTL (the POC with the region port's own
 source choice and the entry table in ``dhn_poc_store``, the tracker with the
-new victim count, and power and maintenance with the walks, before the
-victim enable of automatic way control). The
+new victim count, and power and maintenance with the walks). The
+``dhn_pm`` rows predate the victim enable of automatic way control. The
 ``dhn_region_filter`` rows of both builds come from a new
 ``make synth-dhn_region_filter``, which gave the same figures as before.
 The ``dhn_poc`` rows of both builds predate the read hand-off (Whole slice
