@@ -288,15 +288,17 @@ Review of the hashed set index and the bandwidth budget
      - Target missed
      - The set hash lets low tag bits flip high set bits, the partial tag
        stays a fold of the unhashed tag, and automatic shutdown drains no way
-       until 4,096 cycles have passed without a victim.
+       until 4,096 cycles have passed without a victim. A settled window of
+       4,096 cycles with VICTIM_WM victims or more gives a way back, and a
+       floor keeps it on until occupancy has fallen by NumSets entries.
      - Per-set occupancy of the aligned streaming run, with no victims
        (``measure_bandwidth_aligned_8``, the microarchitecture document,
        Read bandwidth as measured). ``hash_set_fill`` and ``hash_pair`` on
        both builds (pass), the ``pm_full`` unit test of the victim window
-       (passes), and ``auto_victims``, in which victims hold off an automatic
-       drain, on both builds (passes). ``measure_auto_ways_streaming`` fails
-       its check that victims do not rise under automatic mode and is listed
-       under Known issues in the README.
+       and of the victim enable (passes), ``auto_victims`` and
+       ``auto_victims_enable`` on both small builds (pass), and
+       ``measure_auto_ways_streaming`` (``make measure``, passes with 0
+       victims in the last 3,700 lines at 10 ways).
    * - DR-16
      - A buffer line reserved at allocation is held about 116 cycles, so
        0.45 needs 52 of the 54 agent lines.

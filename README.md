@@ -30,7 +30,7 @@ Every feature is in both builds and runs in `make test`, except where Known issu
 - Victim choice by fewest sharers and an 8-entry back-invalidation tracker.
 - A 64-entry point-of-coherence queue with the line hazard CAM and per-line sleep chains, and a 64-slot CompAck table that takes over a read's line once its memory read has issued.
 - A 64-line data buffer and a 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
-- Power and maintenance over APB with init, flush, drain and way-init walks, way power-off and re-enable, automatic way shutdown between two watermarks, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker, an ECC error log with injection, a memory-error log and 45 event counters.
+- Power and maintenance over APB with init, flush, drain and way-init walks, way power-off and re-enable, automatic way shutdown between two watermarks with a way given back after a window of VICTIM_WM victims, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker, an ECC error log with injection, a memory-error log and 45 event counters.
 
 ## Release 1.0
 
@@ -209,7 +209,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares. A change that brought the slice to -891 ps made `top_full_reset_queue` fail (a RetryAck into an empty queue and a read past its completion bound), so it is not on main, and its cause has not been found. The Pointer slice has not been synthesized (Synthesis and layout, Whole slice). |
 | Layout is not complete | none | `make pnr` has been run to the end on the six units in the table of Synthesis and layout above, three of them before a later RTL or SDC change. The other six units and the reduced configuration of the POC and the region filter have not been laid out. |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free slots, so every new request is retried although the queue holds 0.4 requests on average. RSP-out is then busy on every cycle with RetryAcks, grants and Evict completions, which caps the rate at 0.200 lines a cycle. The targets are Full-map runs, so this is no target miss. Every check of the run passed and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
-| Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` | With aligned streaming at the shipped size and watermarks that drain on occupancy alone, automatic mode drained to 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, so the test fails its check that victims do not rise. Every read, snoop and completion bound was correct (645,415 checks). Every drain started with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream, so the victims begin only after the drain to 8 ways has begun. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. `auto_victims` passes in the small builds (Verification, Closure). |
+| A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
 | Lint, test and elab take about 19 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The reference model matches memory writes to requests by their data | none | An atomic whose result equals the line's value could be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
