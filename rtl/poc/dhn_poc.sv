@@ -438,6 +438,7 @@ module dhn_poc #(
   // waits in its entry for the scheduler above.
   logic result_read;
   logic result_forward;
+  logic bufsel_result;
 
   assign result_read = result_proceed && (is_atomic(
       entry_op[result_idx]
@@ -445,8 +446,13 @@ module dhn_poc #(
       result_i.grant inside {GrantCompData, GrantAtomic};
   assign result_forward = result_i.snoop_valid
       && result_i.snoop_op inside {SnpSharedFwd, SnpUniqueFwd};
+  // The ahead line is refused while the reservation scheduler holds the
+  // same entry, granted or not. Testing its grant instead would put the
+  // allocation CAM and the data buffer's answer in front of the memory job
+  // and the CompAck claim, a path of about 65 levels.
+  assign bufsel_result = bufsel_valid && bufsel_idx == result_idx && wants_buf[result_idx];
   assign ahead_take = result_read && !result_forward && !buf_valid[result_idx]
-      && !buf_gnt[result_idx] && buf_ahead_valid_i;
+      && !bufsel_result && buf_ahead_valid_i;
   assign ahead_gnt = ahead_take ? result_onehot : '0;
   assign buf_ahead_take_o = ahead_take;
 

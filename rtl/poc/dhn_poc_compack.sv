@@ -171,9 +171,15 @@ module dhn_poc_compack #(
     end
   end
 
-  assign reload  = bind_spare | ~spare_valid_q;
-  assign pick[0] = reload[0] ? first_set(free_q) : '0;
-  assign pick[1] = reload[1] ? first_set(free_q & ~pick[0]) : '0;
+  // Both candidates come from free_q alone, so a late bind only steers muxes
+  logic [Slots-1:0] first_free;
+  logic [Slots-1:0] second_free;
+
+  assign first_free = first_set(free_q);
+  assign second_free = first_set(free_q & ~first_free);
+  assign reload = bind_spare | ~spare_valid_q;
+  assign pick[0] = reload[0] ? first_free : '0;
+  assign pick[1] = !reload[1] ? '0 : reload[0] ? second_free : first_free;
 
   // CompAck
   logic [Slots-1:0] ack_onehot;
