@@ -137,6 +137,14 @@
     int unsigned entry_grants = 0;
     int unsigned sent = 0;
     longint step;
+    line_t left[$];
+
+    // The agents first give up every line that earlier traffic left them.
+    // Otherwise a load of the fill can need an Evict or a WriteBackFull to
+    // make room, and a WriteBackFull keeps its entry while its WbData is
+    // held with the CompAcks.
+    foreach (holders[line]) left.push_back(line);
+    clean(left);
 
     watch_ports();
     for (int agent = 0; agent < NumAgents; agent++) hold_acks[agent] = 1'b1;
