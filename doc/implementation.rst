@@ -560,18 +560,26 @@ or not, and found the spare candidates from ``free_q`` alone. With it,
 tests, ``make formal-poc``, the POC mutant rows, 48 top-level tests of the
 small builds, ``top_full_bandwidth_short`` (0.452), the three
 ``top_full_tags_*`` runs and ``measure_latency_full`` passed. The whole
-slice with it is the second run below. The change is not on main, because
-``top_full_reset_queue`` failed with it in the test step of ``.ci/run``: a
-RetryAck for requests into an empty queue around the resets, and a
+slice with it is the second run below. ``top_full_reset_queue`` failed with
+it at first, with a RetryAck for requests into an empty queue and a
 ReadShared that took 5,887 cycles against its completion bound of 5,231.
-The same test passed on the RTL without the change. Its cause has not been
-found. The ``dhn_poc`` row in the table above is the one from before the
-read hand-off, because the unit has not been synthesized alone on main's
-present RTL.
+The fault was in the test, not in the RTL. After the traffic between two
+resets an agent sometimes had to write back a dirty line to make room for a
+load of the next queue fill. The test holds WbData with the CompAcks, so
+that WriteBackFull kept its POC entry, the last load of the fill found no
+entry, and every count after it was off by one. The slow ReadShared was
+that last load, which got an entry only when the holds ended and completed
+before the testbench had counted the held answers in its Lc (the README's
+Known issues). The change only moved the
+traffic enough to hit this on the test's own seed, and the RTL without it
+failed the same way on five of twelve other seeds. The fills now start from
+empty caches. The test then passed with the change on its own seed and
+twelve others, and without it on its own seed and the five that had failed.
+The change is in the RTL again. The ``dhn_poc`` row in the table above is
+still the one from before the read hand-off.
 
 A second run of ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` with
-that change, at commit ``8d96b42``, gave the figures below. They are not the
-figures of main's RTL, which are those of the first run. It took about 45
+that change, at commit ``8d96b42``, gave the figures below. It took about 45
 minutes with ``NUM_CORES=2`` on a machine that ran a layout and a CI run
 beside it.
 
@@ -618,8 +626,7 @@ has not been cut yet. The natural cut is a register on the POC's F5 decision ahe
 of the memory job and the spare claim, which costs a cycle on a lookup with
 no snoop (9 cycles today, the budget), so it must come with a cycle taken
 out elsewhere on that path. This is the second attempt at the slice clock.
-Its -891 ps is the best figure reached, on RTL that is not on main, and main
-stays at the first run's -1,090 ps.
+Its -891 ps is the best figure reached.
 
 Layout
 ======

@@ -503,7 +503,11 @@ the lowest free line into a register whenever the register is empty or
 being taken, and the agents' reservation port has not asked in that cycle,
 and counts it against the floor then. F5 only has to take the registered
 index, so the lookup keeps its 9-cycle budget. Note that one agent line is
-therefore always reserved while the buffer is above its floor.
+therefore always reserved while the buffer is above its floor. F5 leaves the
+picked line alone while the reservation scheduler has the same entry
+selected, whether or not the buffer grants that request in the cycle. Testing
+the grant itself would put the allocation CAM and the buffer's answer in
+front of the memory job and the CompAck claim.
 ``buffer_data`` checks the picked line, its count against the floor and the
 floor itself against a model of the reservations, and
 ``measure_latency_full`` still gives 9 cycles from accept to ARVALID for a
