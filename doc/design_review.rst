@@ -138,7 +138,9 @@ First review
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
      - Target missed
      - Read-type requests reserve their buffer line at allocation, and F5
-       writes the AR queue through a bypass, so ARVALID comes in c8.
+       writes the AR queue through a bypass, so ARVALID comes in c8. The
+       bypass starts from the pipeline's ``direct_read`` flag, because the
+       full decision and the POC's memory job do not fit one cycle together.
      - Top-level test ``latency``: 9 cycles for every lookup without a snoop
        and 5 on a region miss (passes).
    * - DR-11
@@ -294,9 +296,10 @@ Review of the hashed set index and the bandwidth budget
      - A buffer line reserved at allocation is held about 116 cycles, so
        0.45 needs 52 of the 54 agent lines.
      - Target at risk
-     - A lookup-path read takes its buffer line at F5, from a line that
-       the buffer has picked ahead, and waits in its entry when none is
-       free. Agent requests keep a floor of four free lines
+     - A lookup-path read that F5 sends straight to memory takes its buffer
+       line at F5, from a line that the buffer has picked ahead. It waits in
+       its entry when none is free, and so does a read whose snoop can return
+       data. Agent requests keep a floor of four free lines
        (``AgentBufFloor``).
      - ``buffer_data`` for the line picked ahead and the floor, and
        ``measure_latency_full`` (``make measure``), where a lookup with no

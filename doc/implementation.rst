@@ -621,12 +621,18 @@ BI tracker (66). On the worst path the pipeline's decision logic
 (``u_resolve/u_decide``) takes about 1,020 ps from ``f5_o`` to the result
 port, and the POC's result handling, output pick and spare claim take about
 1,600 ps more. Each unit was timed alone with 348 ps for its neighbour, so
-the two shares were never checked together until the slice was. The path
-has not been cut yet. The natural cut is a register on the POC's F5 decision ahead
-of the memory job and the spare claim, which costs a cycle on a lookup with
-no snoop (9 cycles today, the budget), so it must come with a cycle taken
-out elsewhere on that path. This is the second attempt at the slice clock.
-Its -891 ps is the best figure reached.
+the two shares were never checked together until the slice was. This is
+the second attempt at the slice clock. Its -891 ps is the best figure
+reached.
+
+A register on the F5 result ahead of the memory job would cost a cycle on a
+lookup with no snoop, which takes 9 cycles against a budget of 9. The path
+is cut instead by the pipeline's ``direct_read`` flag (Microarchitecture,
+Filter pipeline), which comes from the F5 registers without the decision
+tables. The POC starts the memory job, the take of the line picked ahead and
+the CompAck claim from that flag alone, and the decision itself now feeds
+only registers in the POC's entries. The whole slice has not been
+synthesized with this change.
 
 Layout
 ======

@@ -109,7 +109,9 @@ covers the lines just ahead of it. Such a read takes no buffer line at
 allocation. It is issued in c2, F5 in c7 finds no directory entry and takes
 the line that the buffer has picked ahead, and the memory job leaves through
 the F5 bypass with the CompData's requester, transaction, state and slot in
-it (ARVALID in c8). The entry frees in the next cycles. We never hold a POC
+it (ARVALID in c8). The POC starts that job from the pipeline's
+``direct_read`` flag (see Filter pipeline) rather than from the decision
+itself. The entry frees in the next cycles. We never hold a POC
 entry or a buffer line for a read that is still waiting for F0.
 
 Had the line matched an active entry, the new entry would have gone to sleep
@@ -179,7 +181,8 @@ of one per way.
        compare.
    * - F5
      - Decision: next directory state, victim, region commit, snoop, memory
-       and grant plans to the POC. A victim holds F5 for a second cycle.
+       and grant plans to the POC, and the direct-read flag. A victim holds
+       F5 for a second cycle.
    * - F6
      - Write the wide way and the narrow word into the bank write queue.
 
@@ -203,6 +206,29 @@ An F5 result is one of four outcomes: proceed with the plan, replay, sleep
 behind a BI entry (the line matched one that was created after this entry was
 accepted), or wait (the BI tracker is full or every way of the set is
 excluded) until any BI entry or any POC entry of the same set completes.
+
+In the whole slice at the slow corner the decision took about 1,020 ps,
+and the POC's memory job, CompAck claim and the memory master's read tracker
+about 1,600 ps more (``make synth SYN_UNITS=dhn_slice``
+at commit ``8d96b42``), so the two cannot
+share F5. F5 therefore also sends ``direct_read``, which is worked out from
+the F5 registers alone (tag hit, ECC flags, BI match, free way, victim and
+region choice) without the decision tables. It is set on a lookup pass that
+proceeds for these requests:
+
+* ReadShared, ReadUnique or an atomic that misses the directory with no
+  damaged way,
+* ReadShared that hits an S entry,
+* IoRead that finds no owner and no damaged way.
+
+Each of them gets no snoop and a CompData, atomic or I/O grant with no
+memory write, which ``a_direct_read`` in ``dhn_sf_resolve`` checks against
+the decision tables in every test. The POC sends the memory job, takes the
+line picked ahead and claims the CompAck slot at F5 only for a result with
+``direct_read``, and uses the rest of the result only for the entry's own
+state. A read that gets no snoop but is not covered (a CleanUnique that the
+requester lost, a ReadUnique of its own U entry, a rewrite pass) waits in its
+entry for the reservation and memory schedulers instead.
 
 Entry formats
 -------------
@@ -476,12 +502,13 @@ return data is sent.
      - Rule
    * - Agent read-type request (ReadShared, ReadUnique, CleanUnique, atomic)
      - A region miss that is awake at allocation reserves there, since its
-       memory read leaves at once. Every other read takes its line when F5
-       sends it to memory or to a snoop that can return data, from the line
-       picked ahead. With none picked, the entry keeps its decision and waits
-       for a line from the reservation scheduler, which costs no replay. A
-       read that the owner forwards takes none, and one whose owner cannot
-       forward gets its line for the fallback read the same way. An entry
+       memory read leaves at once. A read that F5 sends straight to memory
+       (``direct_read``) takes the line picked ahead. Every other read,
+       including one whose snoop can return data, keeps its decision and
+       waits for a line from the reservation scheduler, which costs no
+       replay, and so does a direct read when no line is picked. A read that
+       the owner forwards takes none, and one whose owner cannot forward gets
+       its line for the fallback read the same way. An entry
        that goes back to sleep before its memory read is issued returns its
        line.
    * - WriteBackFull whose requester is the owner
@@ -1116,8 +1143,8 @@ Budgets
        (c3), ARVALID (c4), one cycle of margin for arbitration.
    * - Accept to ARVALID, lookup with no snoop
      - 9 cycles: accept (c0), allocation (c1), F0 pick (c2), F1 to F5 (c3 to
-       c7), the line picked ahead taken at F5, ARVALID from F5 through the
-       bypassed AR queue (c8).
+       c7), the line picked ahead taken at F5 on ``direct_read``, ARVALID
+       from F5 through the bypassed AR queue (c8).
    * - Read bandwidth
      - 48 reads outstanding for about 103 cycles each give 0.466 lines a
        cycle against a target of 0.45, so a read must always be waiting to

@@ -708,6 +708,7 @@ package dhn_pkg;
     logic                 dir_hit;
     logic                 entry_freed;
     logic [WayIdxW-1:0]   way;
+    logic                 direct_read;
   } pipe_result_t;
 
   // Victim moved into the back-invalidation tracker at F5

@@ -433,26 +433,24 @@ module dhn_poc #(
       .onehot_o    (bufsel_onehot)
   );
 
-  // Line picked ahead for a read that F5 sends to memory, or to a snoop that
-  // can return data. A forwarded read takes none. With none picked the read
-  // waits in its entry for the scheduler above.
+  // Line picked ahead for a read that F5 sends to memory. Every other read
+  // waits in its entry for the scheduler above. Only the pipeline's
+  // direct_read flag may start the memory job and the CompAck claim at F5,
+  // because the rest of the result arrives too late for them.
+  logic result_direct;
   logic result_read;
-  logic result_forward;
   logic bufsel_result;
 
-  assign result_read = result_proceed && (is_atomic(
+  assign result_direct = result_valid_i && result_i.direct_read;
+  assign result_read = result_direct && (is_atomic(
       entry_op[result_idx]
-  ) || entry_op[result_idx] inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}) &&
-      result_i.grant inside {GrantCompData, GrantAtomic};
-  assign result_forward = result_i.snoop_valid
-      && result_i.snoop_op inside {SnpSharedFwd, SnpUniqueFwd};
+  ) || entry_op[result_idx] inside {ReqReadShared, ReqReadUnique});
   // The ahead line is refused while the reservation scheduler holds the
   // same entry, granted or not. Testing its grant instead would put the
   // allocation CAM and the data buffer's answer in front of the memory job
   // and the CompAck claim, a path of about 65 levels.
   assign bufsel_result = bufsel_valid && bufsel_idx == result_idx && wants_buf[result_idx];
-  assign ahead_take = result_read && !result_forward && !buf_valid[result_idx]
-      && !bufsel_result && buf_ahead_valid_i;
+  assign ahead_take = result_read && !buf_valid[result_idx] && !bufsel_result && buf_ahead_valid_i;
   assign ahead_gnt = ahead_take ? result_onehot : '0;
   assign buf_ahead_take_o = ahead_take;
 
@@ -487,7 +485,6 @@ module dhn_poc #(
   logic [IdxW-1:0] mem_bind_entry;
 
   // Memory jobs, buffer release, snoop jobs and Comp or WbGrant responses
-  logic result_bypass;
   logic [N-1:0] mem_take;
   logic [N-1:0] buf_free_apply;
   logic [N-1:0] snoop_take;
@@ -495,12 +492,7 @@ module dhn_poc #(
 
   // A read decided at F5 without snoops can leave with its CompData, so its
   // entry frees as soon as the memory job is taken
-  assign bypass_handoff = result_proceed && !result_i.snoop_valid
-      && result_i.grant == GrantCompData && allocates(
-      entry_op[result_idx]
-  );
-  assign result_bypass = result_proceed && !result_i.snoop_valid && (result_i.grant == GrantAtomic
-      || (result_i.grant inside {GrantCompData, GrantIo} && !result_i.mem_write));
+  assign bypass_handoff = result_direct && allocates(entry_op[result_idx]);
 
   dhn_poc_out #(
       .CFG        (CFG),
@@ -523,7 +515,7 @@ module dhn_poc #(
       .wants_mem_i        (wants_mem),
       .mem_write_i        (mem_write),
       .bypass_ok_i        (bypass_ok),
-      .bypass_valid_i     (result_bypass),
+      .bypass_valid_i     (result_direct),
       .bypass_idx_i       (result_idx),
       .bypass_line_valid_i(ahead_take),
       .bypass_line_i      (buf_ahead_idx_i),
@@ -915,6 +907,7 @@ module dhn_poc #(
   a_slot_ack_entry: assert property (slot_ack_valid |-> entry_valid[slot_ack_idx]
     && ack_slot_valid[slot_ack_idx]);
   a_no_bi_beside_slot: assert property (alloc_fire |-> !(alloc_slot_match && alloc_bi_hit));
+  a_direct_proceeds: assert property (result_direct |-> result_proceed && !result_i.snoop_valid);
   a_ahead_free: assert property (ahead_take |-> !buf_gnt[result_idx] && entry_valid[result_idx]);
   a_handoff_mem_take: assert property (mem_slot_bind |-> mem_take[mem_slot_entry]);
   a_late_alone: assert property (late_fire |-> !mem_slot_bind && !mem_done_onehot[late_idx]);

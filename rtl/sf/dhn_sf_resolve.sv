@@ -262,6 +262,25 @@ module dhn_sf_resolve #(
   assign use_victim = allocate && !have_free;
   assign freed = proceed && decision.entry_freed;
 
+  // Reads that F5 sends straight to memory, found from the F5 registers
+  // without the decision tables. The POC starts its memory job from this flag
+  // alone, because the decision and that job do not fit one cycle together.
+  logic direct_shared;
+  logic direct_miss;
+  logic direct_io;
+  logic direct_read;
+
+  assign direct_shared = f5_i.op.op == dhn_pkg::ReqReadShared && clean_hit
+      && hit_entry.state == dhn_pkg::DirS;
+  assign direct_miss = !clean_hit && !damaged && (dhn_pkg::is_atomic(
+      f5_i.op.op
+  ) || (f5_i.op.op inside {dhn_pkg::ReqReadShared, dhn_pkg::ReqReadUnique} &&
+        (have_free || have_victim) && f5_wide_i.choice.kind != dhn_pkg::RegNone));
+  assign direct_io = f5_i.op.op == dhn_pkg::ReqIoRead && !damaged
+      && !(clean_hit && hit_entry.state inside {dhn_pkg::DirU, dhn_pkg::DirO});
+  assign direct_read = f5_request && f5_i.op.pass == dhn_pkg::PassLookup && !fix_error && !bi_hit
+      && (direct_shared || direct_miss || direct_io);
+
   // Walk move: the lowest movable way of the walk
   logic [NumWays-1:0] walk_way;
   logic walk_move;
@@ -440,6 +459,7 @@ module dhn_sf_resolve #(
       result_o.entry_freed = decision.entry_freed;
       result_o.way = way_index(entry_way);
     end
+    result_o.direct_read = direct_read;
   end
 
   assign result_valid_o = f5_request;
@@ -504,6 +524,9 @@ module dhn_sf_resolve #(
   a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_i.candidate != '0));
   a_victim_candidate: assert property (use_victim |-> (f5_wide_i.candidate & victim_way) != '0);
   a_moved_entry: assert property (bi_alloc_valid_o |-> bi_alloc_o.entry == way_info[bi_alloc_o.way]);
+  a_direct_read: assert property (direct_read |-> proceed && !decision.snoop_valid
+      && (decision.grant == dhn_pkg::GrantAtomic
+          || (decision.grant inside {dhn_pkg::GrantCompData, dhn_pkg::GrantIo} && !decision.mem_write)));
   a_region_miss_no_hit: assert property (f5_request && !f5_i.op.region_hit |-> !clean_hit);
   a_walk_left_unmoved: assert property (walk_done_valid_o
       |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0

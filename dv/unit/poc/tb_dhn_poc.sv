@@ -933,6 +933,11 @@ module tb_dhn_poc #(
     endcase
     r.entry_freed = freed;
 
+    // Reads that the pipeline marks for the memory job at F5: a directory
+    // miss of ReadShared, ReadUnique or an atomic, and ReadShared on S
+    r.direct_read = !r.snoop_valid && ((!present && (txns[t].op inside {ReqReadShared, ReqReadUnique}
+        || is_atomic(txns[t].op))) || (txns[t].op == ReqReadShared && present && d.state == DirS));
+
     // What the POC must do with this plan
     txns[t].grant = r.grant;
     txns[t].grant_state = r.grant_state;
