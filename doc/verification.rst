@@ -303,7 +303,9 @@ and fail when their target is missed.
    * - ``reset_queue``
      - Resets with the queue full and the table occupied, then an access in
        the first cycle after each reset, and one RetryAck per REQ flit
-       beyond a full queue.
+       beyond a full queue. Each fill starts with the agents' caches
+       emptied, so that no load needs a WriteBackFull while WbData is held
+       with the CompAcks.
    * - ``hash_set_fill``, ``hash_pair``
      - One hashed set filled with its victims forced, and two lines of
        different agents that hash to one set issued back to back. The lines
