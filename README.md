@@ -36,7 +36,7 @@ Everything below is in both builds and is exercised by `make test`, except where
 | Target | Requirement | Measured | How |
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles (ReadShared, ReadUnique) at the shipped sizes of both builds with the request queue bypassed, and 5 in the small Full-map and Pointer builds of `make test`. Every atomic took 5 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped sizes of both builds, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test` | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles (ReadShared on S and on I, ReadUnique on I) at the shipped sizes of both builds, and 9 in the small Full-map and Pointer builds of `make test`. Every atomic on I took 9 cycles in `make test`. `measure_latency_full` and `measure_latency_ptr` gave the same figures, and 5 cycles on a region miss, after the POC started its F5 memory job from the pipeline's `direct_read` flag | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`; `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
 | Read bandwidth in steady streaming, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 8 requests per agent (aligned and staggered buffers) and at 16 (aligned) | Met. 0.451 lines a cycle at 8 per agent with aligned buffers, 0.452 staggered and 0.451 at 16 aligned, with no other error reported. Reported beside them: 0.396 at 4 per agent aligned and 0.397 staggered, where each agent's read and Evict take about 122 and 12 cycles at the slice's ports, 0.451 in the fill phase without Evicts, and 0.451 with the slice's own credit returns withheld on 10% of cycles (that variant's ceiling is 0.45). The short form gave 0.451, and 0.452 once the POC started its F5 memory job from the pipeline's `direct_read` flag. The target runs have not been repeated since that change. Pointer (64 agents at 8 per agent, 512-line caches) gave 0.200 lines a cycle at commit 227884d with no other error reported, and 0.451 in its fill phase. Half of its REQ flits were retried and RSP-out carried a flit on every cycle (`doc/microarchitecture.rst`, Read bandwidth as measured) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16`, `_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, `_ptr`; `make test`, test `top_full_bandwidth_short` |
 | Most filter ways used in any set, aligned streaming | reported | 9 of 16 (mean 7.97), 10 with staggered buffers, by the specification's set hash over the lines the agents hold | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% with each agent's whole 4 MiB buffer after the previous one, 85.2% with the buffers 512 MiB apart, 84.3% as 4 KiB pages scattered at random, with the set hash. The short forms (3,072 lines per agent) gave 86.3%, 86.3% and 85.6% | `make measure`, test `measure_filter_r64`; `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
@@ -61,7 +61,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` and are r
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other hand-off tests check that later requests, walks, victims, resets and errors keep the line order around a CompAck that is owed, which the earlier design kept as well by holding the entry until the CompData left. They guard the hand-off against ordering faults, but only `handoff_entries_free` shows that the hand-off itself takes place. |
-| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares (5,710 of them end in the memory master's read tracker). F5 now leaves the picked buffer line alone while the reservation scheduler holds the entry, which brought the POC alone to +70 ps and the slice to -891 ps, with every path then starting at the pipeline's F5 result register. That change was out for a while because `top_full_reset_queue` failed with it, but the fault was in the test (`doc/implementation.rst`, Whole slice). These are two attempts. Since then the POC starts its memory job and CompAck claim at F5 from the pipeline's `direct_read` flag, which comes from the F5 registers without the decision, so the decision no longer runs into the memory job. The slice has not been synthesized with that change. The Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
+| The whole Full-map slice has not met 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps against the 1,739 ps clock at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares (5,710 of them end in the memory master's read tracker). F5 now leaves the picked buffer line alone while the reservation scheduler holds the entry, which brought the POC alone to +70 ps and the slice to -891 ps, with every path then starting at the pipeline's F5 result register. That change was out for a while because `top_full_reset_queue` failed with it, but the fault was in the test (`doc/implementation.rst`, Whole slice). These are two attempts. Since then the POC starts its memory job and CompAck claim at F5 from the pipeline's `direct_read` flag, which comes from the F5 registers without the decision, so the decision no longer runs into the memory job. The slice has not been synthesized with that change. The Pointer slice has not been synthesized (`doc/implementation.rst`, Whole slice). |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted, which is a false failure and never a missed one. `top_full_reset_queue` showed this once, before its queue fills started from empty caches. |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | The shipped Pointer build has 64 agents, so 8 requests per agent put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free queue slots, so every new request is retried although the queue holds 0.4 requests on average. Half of the REQ flits are retried, and RSP-out is busy on every cycle with 0.400 RetryAcks, 0.400 credit grants and 0.200 Evict completions, which caps the rate at 0.200 lines a cycle (`make measure`, at commit 227884d). The fill phase without Evicts reaches 0.451. The target runs are Full-map runs, so this is no target miss, but retries feed on themselves under this load. Every check of the run passed, and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` (`make measure`) | At the shipped size with aligned streaming, the watermarks set to drain on occupancy alone (LOW_WM = 4,096, HIGH_WM = 0xFFFF, MIN_WAYS = 1) and the last 8,192 cycles of 150,000 measured, automatic mode drained 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, and the test fails its check that victims do not rise. Every read, snoop and completion bound of the run was correct (645,415 checks). The test saw every drain start with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream (Measured results), so the victims begin only after the drain to 8 ways has begun, and a victim neither stops a drain that has begun nor enables a way. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. At the top level of the small builds, `auto_victims` passes (`doc/verification.rst`, Closure). |
