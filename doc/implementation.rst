@@ -254,21 +254,21 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +1,021
      - ``poc_job_i`` to ``bi_job_ready_o`` (7)
    * - ``dhn_sf_pipe``
-     - 104,961
-     - 10,718
+     - 107,078
+     - 10,778
      - 272
-     - 210,675
-     - +275
-     - +584
-     - ``bi_valid_i`` to ``bi_alloc_o`` (17)
+     - 211,013
+     - +233
+     - +635
+     - ``vsel_way_i`` to ``bi_alloc_o`` (17)
    * - ``dhn_poc``
-     - 153,406
-     - 10,751
+     - 203,279
+     - 16,564
      - 3
-     - 19,330
-     - +214
-     - +651
-     - ``result_i`` to ``mem_job_o`` (19)
+     - 25,560
+     - +62
+     - +530
+     - ``result_i`` to ``mem_job_o`` (22)
    * - ``dhn_ingress``
      - 1,969
      - 395
@@ -575,8 +575,7 @@ traffic enough to hit this on the test's own seed, and the RTL without it
 failed the same way on five of twelve other seeds. The fills now start from
 empty caches. The test then passed with the change on its own seed and
 twelve others, and without it on its own seed and the five that had failed.
-The change is in the RTL again. The ``dhn_poc`` row in the table above is
-still the one from before the read hand-off.
+The change is in the RTL again.
 
 A second run of ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` with
 that change, at commit ``8d96b42``, gave the figures below. It took about 45
