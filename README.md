@@ -157,14 +157,14 @@ Both runs below were made on clean clones of main on an 8-core Linux virtual mac
 
 ## Measured results
 
-Figures marked as from an earlier tree were measured before the read hand-off to the CompAck table and have not been repeated on the present tree.
+Figures marked as from an earlier tree were measured before a later RTL change named beside them and have not been repeated on the present tree.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in the small builds for these and every atomic | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in the small builds for these and every atomic on I | as above |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.451 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
-| Read bandwidth, other Full-map runs | reported | 0.396 at 4 per agent aligned and 0.397 staggered, 0.451 in the fill phase, 0.451 with the slice's own credit returns withheld (ceiling 0.45), and 0.451 in the short form | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in the small builds for these and every atomic on I, with the F5 memory job started from the pipeline's `direct_read` flag | as above |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.451 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned (earlier tree, before the F5 memory job was started from `direct_read`) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
+| Read bandwidth, other Full-map runs | reported | 0.396 at 4 per agent aligned and 0.397 staggered, 0.451 in the fill phase, 0.451 with the slice's own credit returns withheld (ceiling 0.45), all on the earlier tree, and 0.452 in the short form on the present one | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.451 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages | `make measure`, test `measure_filter_r64` |
@@ -213,6 +213,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Lint, test and elab take about 19 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The reference model matches memory writes to requests by their data | none | An atomic whose result equals the line's value could be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
 | The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
+| The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
 
 ## Repository layout
