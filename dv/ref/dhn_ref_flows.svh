@@ -10,6 +10,7 @@
     } req_status_e;
 
     typedef struct {
+      int id;
       int agent;
       int txn;
       req_op_e op;
@@ -23,12 +24,17 @@
       bit agent_done;
       bit must_retry;
       bit queue_room;
+      bit retriable;
       int unsigned queue_waiting;
       longint accepted;
       int unsigned ahead;
+      int unsigned overtaken;
+      longint completed;
+      longint finished;
       bit applied;
       bit evaluated;
       logic [63:0] old_value;
+      line_data_t line_before;
       int io_port;
       int io_burst;
     } request_t;
@@ -75,9 +81,6 @@
       if (!lines.exists(line)) lines[line] = new();
       return lines[line];
     endfunction
-
-    // Far atomics and I/O writes whose effect is still to be applied
-    static int atomics_pending[line_t][$];
 
     // Set once an uncorrectable wide error has been injected since reset
     static bit damage_possible;

@@ -93,8 +93,8 @@
     static function int io_request(int port, io_burst_t burst, req_op_e op);
       ref_line record = line_of(burst.line);
       int id = next_request_id++;
-      requests[id] = '{agent: -1, txn: -1, op: op, line: burst.line, status: ReqAtPort, accepted: cycle,
-                       old_value: '0, io_port: port, io_burst: 0, default: '0};
+      requests[id] = '{id: id, agent: -1, txn: -1, op: op, line: burst.line, status: ReqAtPort, accepted: cycle,
+                       completed: -1, finished: -1, old_value: '0, io_port: port, io_burst: 0, default: '0};
       requests[id].agent_done = 1'b1;
       foreach (record.queue[index]) if (requests[record.queue[index]].status inside {ReqAtPort, ReqServed}) requests[id].ahead++;
       foreach (io_reads[port][index]) if (io_reads[port][index].request >= 0) requests[id].ahead++;
@@ -177,49 +177,6 @@
       return base;
     endfunction
 
-    // Memory write of an I/O write: the burst's bytes over the latest value,
-    // as a whole line or under the burst's strobes. Returns the write's
-    // request, or -1.
-    static function int io_write_applies(line_t line, line_data_t data, logic [LineBytes-1:0] strobes);
-      line_data_t latest = value_of(line);
-      line_data_t bit_mask = byte_mask(strobes);
-      if (!io_writes_pending.exists(line)) return -1;
-      foreach (io_writes_pending[line][index]) begin
-        int id = io_writes_pending[line][index];
-        line_data_t merged = io_merge(latest, id);
-        if ((strobes == '1 && data === merged) || (strobes == io_write_mask[id] && (data & bit_mask) === (merged & bit_mask))) begin
-
-          // Writes of one port to one line reach memory in AW order
-          for (int earlier = 0; earlier < index; earlier++) begin
-            int other = io_writes_pending[line][earlier];
-            if (requests.exists(other) && requests[other].io_port == requests[id].io_port) begin
-              tb_error($sformatf("%s reached memory ahead of the earlier %s", request_text(id), request_text(other)));
-            end
-          end
-          shadow_write(line, merged, request_text(id));
-          io_write_done[id] = 1'b1;
-          io_writes_pending[line].delete(index);
-          return id;
-        end
-      end
-      return -1;
-    endfunction
-
-    // Whether the line's open service can take a memory write of one of its
-    // pending I/O writes, as write_service decides
-    static function bit io_write_expected(line_t line);
-      ref_line record = line_of(line);
-      ref_service last;
-      if (!io_writes_pending.exists(line) || record.services.size() == 0) return 1'b0;
-      last = record.services[$];
-      if (last.complete || last.closed || last.writes != 0 || last.kind == SvcBi) return 1'b0;
-      foreach (io_writes_pending[line][index]) begin
-        int id = io_writes_pending[line][index];
-        if (last.request == id || (last.kind == SvcUnknown && compatible(last, requests[id], -1))) return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
     // Responses come back in request order per port
     static function void ref_port_io_r(int port, io_r_t beat);
       io_burst_t burst;
@@ -280,9 +237,9 @@
                                                             burst.addr, response.resp, burst.refused));
         return;
       end
+      io_response(burst, 1'b1, port);
       if (!io_write_done[burst.request]) tb_error($sformatf("io%0d write of line %0h answered before memory took it", port,
                                                             burst.line));
-      io_response(burst, 1'b1, port);
     endfunction
 
     static function void io_response(io_burst_t burst, bit write, int port);

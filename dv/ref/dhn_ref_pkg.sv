@@ -134,6 +134,12 @@ package dhn_ref_pkg;
     resp_err_e write_err = RespOkay;
     bit write_full;
     bit [LineBytes-1:0] write_mask;
+    line_data_t write_data;
+    line_data_t write_base;
+    bit write_settled;
+    bit write_in_shadow;
+    int write_causes[$];
+    ref_service join_target;
 
     // Responses to the requester
     grant_seen_e grant = GrantNoneSeen;
@@ -209,8 +215,10 @@ package dhn_ref_pkg;
     static longint txn_reuse_checks;
     static longint entry_grants;
     static longint memory_writes_checked;
+    static longint writes_held_open;
     static longint atomics_applied;
     static longint bound_checks;
+    static longint bound_checks_overtaken;
     static longint max_completion;
 
     static function void note_row(string row);

@@ -118,8 +118,8 @@
           + 4 * longint'(cfg.NumSets / cfg.NumBanks) + 4096;
     endfunction
 
-    static function void check_bound(string what, longint start, int unsigned ahead);
-      longint took = cycle - start;
+    static function void check_bound(string what, longint start, longint finish, int unsigned ahead);
+      longint took = finish - start;
       longint bound = bound_for(ahead);
       bound_checks++;
       if (took > max_completion) max_completion = took;
@@ -156,6 +156,7 @@
 
     static function bit compatible(ref_service service, request_t request, int home_txn);
       if (service.kind != SvcUnknown) return 1'b0;
+      if (service.write_causes.size() != 0 && !names_cause(service, request.id)) return 1'b0;
       if (home_txn >= 0 && service.home_txn >= 0 && service.home_txn != home_txn) return 1'b0;
       if (service.writes != 0 && !(is_atomic(request.op) || request.op inside {ReqIoWriteFull, ReqIoWritePart})) return 1'b0;
       if (service.reads != 0 && !(request.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqIoRead}
@@ -179,6 +180,24 @@
         requests[id].must_retry = 1'b0;
       end
       if (requests[id].status != ReqDone) requests[id].status = ReqServed;
+      if (service.writes != 0 && !service.write_settled) settle_write(service);
+
+      // A held write that would join this service was an atomic's only if
+      // it was this request's
+      foreach (lines[service.line].services[index]) begin
+        ref_service held = lines[service.line].services[index];
+        if (held.join_target == service && !held.write_settled) begin
+          if (names_cause(held, id)) begin
+            void'(claim_write(held, id, home_txn));
+            break;
+          end
+          leave_target(held);
+          for (int cause = held.write_causes.size() - 1; cause >= 0; cause--) begin
+            if (requests[held.write_causes[cause]].agent >= 0) held.write_causes.delete(cause);
+          end
+          causes_left(held);
+        end
+      end
     endfunction
 
     // The service of a request, found from its first response. A response that
@@ -196,6 +215,18 @@
       foreach (record.services[index]) begin
         if (record.services[index].request == id) return record.services[index];
       end
+
+      // A memory write held open for this request. An I/O write is answered
+      // only after its memory B, and when two held writes have theirs, the
+      // ports allow either order, so the first whose bytes fit is taken.
+      foreach (record.services[index]) begin
+        ref_service held = record.services[index];
+        if (held.request < 0 && !held.write_settled && names_cause(held, id)
+            && (request.agent >= 0 || held.writes_done != 0)) begin
+          if (service == null || (!write_fits(service, id) && write_fits(held, id))) service = held;
+        end
+      end
+      if (service != null) return claim_write(service, id, home_txn);
       if (may_lag) begin
         foreach (record.services[index]) begin
           if (service == null && compatible(record.services[index], request, home_txn)) service = record.services[index];
@@ -259,31 +290,119 @@
         end
       end
       if (is_bi) note_released(line);
+      next_service_began(record);
       return new_service(record, line, is_bi ? SvcBi : SvcUnknown);
     endfunction
 
-    // Service for a memory write, chosen once its data shows which I/O write
-    // it carries (carrier, or -1 for none). A BI entry writes only dirty data
-    // it was passed, and an I/O read is complete once its data is in, so a
-    // write after either belongs to the next request of the line.
-    static function ref_service write_service(line_t line, int carrier, longint issued);
+    // Service for a memory write. The slice has one memory transaction of a
+    // line open at a time, so the write belongs to the line's open service
+    // unless that service already wrote or is a BI entry that was passed no
+    // dirty data. After a memory read only an atomic writes, and an I/O read
+    // is complete once its data is in, so when the open service read memory
+    // and has no request yet, a whole-line write may be an atomic's in that
+    // service or a full I/O write's in the next. It then gets a service of
+    // its own that joins the open one if an atomic turns out to have made it.
+    static function ref_service write_service(line_t line, longint issued, logic [LineBytes-1:0] strobes);
       ref_line record = line_of(line);
       ref_service last = (record.services.size() != 0) ? record.services[$] : null;
       ref_service service;
-      if (last != null && !last.complete && !last.closed && last.writes == 0) begin
-        if (last.kind == SvcBi) begin
-          if (last.pass_dirty != '0 && carrier < 0) return last;
-        end else if (carrier < 0 || last.request == carrier
-                     || (last.kind == SvcUnknown && compatible(last, requests[carrier], -1))) begin
-          service = last;
+      ref_service target;
+      if (last != null && !last.complete && !last.closed && last.writes == 0
+          && (last.kind != SvcBi || last.pass_dirty != '0)) begin
+        if (last.reads == 0) return last;
+        if (last.request >= 0 && requests.exists(last.request) && is_atomic(requests[last.request].op)) return last;
+        if (last.request < 0 && strobes == '1) begin
+          if (!io_full_write_pending(line)) return last;
+          target = last;
         end
       end
-      if (service == null) begin
-        service = new_service(record, line, SvcUnknown);
-        service.started = issued;
+      next_service_began(record);
+      service = new_service(record, line, SvcUnknown);
+      service.started = issued;
+      if (target != null) begin
+        target.closed = 1'b0;
+        service.join_target = target;
       end
-      if (carrier >= 0 && service.request < 0) claim(service, carrier, -1);
       return service;
+    endfunction
+
+    static function bit io_full_write_pending(line_t line);
+      if (!io_writes_pending.exists(line)) return 1'b0;
+      foreach (io_writes_pending[line][index]) begin
+        int id = io_writes_pending[line][index];
+        if (requests.exists(id) && requests[id].op == ReqIoWriteFull && requests[id].status == ReqAtPort) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // A held write found to be an atomic's moves into the service it joins
+    static function ref_service join_write(ref_service held);
+      ref_service target = held.join_target;
+      ref_line record = line_of(held.line);
+      held.join_target = null;
+      target.writes += held.writes;
+      target.writes_done += held.writes_done;
+      target.write_err = held.write_err;
+      target.write_full = held.write_full;
+      target.write_mask = held.write_mask;
+      target.write_data = held.write_data;
+      target.write_base = held.write_base;
+      target.write_in_shadow = held.write_in_shadow;
+      if (held.last_inbound > target.last_inbound) target.last_inbound = held.last_inbound;
+      foreach (write_map[id]) if (write_map[id] == held) write_map[id] = target;
+      foreach (record.services[index]) begin
+        if (record.services[index] == held) begin
+          record.services.delete(index);
+          open_services--;
+          break;
+        end
+      end
+      return target;
+    endfunction
+
+    // A held write that is not an atomic's stays the next service
+    static function void leave_target(ref_service held);
+      if (!held.join_target.complete) held.join_target.closed = 1'b1;
+      held.join_target = null;
+    endfunction
+
+    // Claim a held write for one of its causes
+    static function ref_service claim_write(ref_service held, int id, int home_txn);
+      ref_service service = held;
+      held.write_causes.delete();
+      if (held.join_target != null) begin
+        if (requests[id].agent >= 0) service = join_write(held);
+        else leave_target(held);
+      end
+      claim(service, id, home_txn);
+      return service;
+    endfunction
+
+    // A snoop, memory read or memory write of a new service shows that the
+    // line's earlier services have completed. An atomic completes only once
+    // its AtomicData has left, so an atomic that has sent none by now did
+    // not make an earlier write that is held open.
+    static function void next_service_began(ref_line record);
+      foreach (record.services[index]) begin
+        ref_service service = record.services[index];
+        if (service.request < 0 && !service.write_settled && service.write_causes.size() != 0) begin
+          for (int cause = service.write_causes.size() - 1; cause >= 0; cause--) begin
+            if (requests[service.write_causes[cause]].agent >= 0) service.write_causes.delete(cause);
+          end
+          causes_left(service);
+        end
+      end
+    endfunction
+
+    // A held write whose causes have narrowed to one is checked now
+    static function void causes_left(ref_service service);
+      if (service.write_causes.size() == 1) begin
+        void'(claim_write(service, service.write_causes[0], -1));
+      end else if (service.write_causes.size() == 0) begin
+        tb_error($sformatf("memory write of line %0h: every request that could have made it made none or another",
+                           service.line));
+        service.write_settled = 1'b1;
+      end
     endfunction
 
     static function bit service_done(ref_service service);
@@ -309,8 +428,13 @@
       if (service.kind inside {SvcAgent, SvcIo} && !service.complete && service_done(service)) begin
         request_t request = requests[service.request];
         service.complete = 1'b1;
+
+        // An agent request's bound is checked once its line's earlier
+        // services are known, because an I/O burst accepted after it may
+        // have been served ahead of it
         if (request.status != ReqDone) begin
-          check_bound(request_text(service.request), request.accepted, request.ahead);
+          if (request.agent < 0) check_bound(request_text(service.request), request.accepted, cycle, request.ahead);
+          requests[service.request].completed = cycle;
           requests[service.request].status = ReqDone;
         end
       end
@@ -372,7 +496,19 @@
           requests[other].must_retry = 1'b1;
         end
       end
+
+      // An I/O burst served ahead of agent requests accepted before it adds
+      // one to each of their bounds
+      for (int index = 0; index < position && request.agent < 0; index++) begin
+        int other = record.queue[index];
+        if (requests[other].agent >= 0 && requests[other].status != ReqRetried) requests[other].overtaken++;
+      end
       if (position >= 0) record.queue.delete(position);
+      if (request.agent >= 0 && request.completed >= 0) begin
+        request = requests[service.request];
+        check_bound(request_text(service.request), request.accepted, request.completed, request.ahead + request.overtaken);
+        if (request.overtaken != 0) bound_checks_overtaken++;
+      end
       if (request.op == ReqEvict && request.agent >= 0) record.evicts_pending[request.agent] = 1'b0;
 
       optional = record.evicts_pending & record.dir.holders;
@@ -411,7 +547,7 @@
       account_snoops(service, chosen.broadcast);
       class_served[req_class(request.op)]++;
       requests[service.request].evaluated = 1'b1;
-      if (request.agent_done) requests.delete(service.request);
+      if (request.agent_done) retire(service.request);
     endfunction
 
     static function void evaluate_bi(ref_line record, ref_service service);
@@ -474,10 +610,10 @@
         tb_error($sformatf("agent %0d reuses txn %0d while %s is open", agent, txn, request_text(current_request[key])));
       end
       current_request[key] = next_request_id;
-      requests[next_request_id] = '{agent: agent, txn: txn, op: op, line: line, offset: offset, wide: wide, sgn: sgn,
-                                    operand: operand, compare: compare, status: ReqBegun, accepted: -1,
-                                    old_value: '0, io_port: -1, io_burst: -1, default: '0};
-      if (is_atomic(op)) atomics_pending[line].push_back(next_request_id);
+      requests[next_request_id] = '{id: next_request_id, agent: agent, txn: txn, op: op, line: line, offset: offset,
+                                    wide: wide, sgn: sgn, operand: operand, compare: compare, status: ReqBegun,
+                                    accepted: -1, completed: -1, finished: -1, old_value: '0, io_port: -1, io_burst: -1,
+                                    default: '0};
       if (op == ReqEvict) line_of(line).evicts_pending[agent] = 1'b1;
       next_request_id++;
       if (agent_line_op.exists(line_key)) begin
@@ -493,8 +629,27 @@
       int key = agent_key(agent, txn);
       if (!current_request.exists(key) || !requests.exists(current_request[key])) return;
       requests[current_request[key]].agent_done = 1'b1;
+      requests[current_request[key]].finished = cycle;
       agent_line_op.delete(agent_line_key(agent, requests[current_request[key]].line));
-      if (requests[current_request[key]].evaluated) requests.delete(current_request[key]);
+      if (requests[current_request[key]].evaluated) retire(current_request[key]);
+    endfunction
+
+    // The agent's own time from acceptance to completion, kept by the count
+    // of its bound for the end-of-test check
+    static function void note_duration(int id);
+      request_t request = requests[id];
+      if (request.agent >= 0 && request.accepted >= 0 && request.finished >= 0) begin
+        int unsigned ahead = request.ahead + request.overtaken;
+        longint duration = request.finished - request.accepted;
+        if (!max_duration_by_ahead.exists(ahead) || duration > max_duration_by_ahead[ahead]) begin
+          max_duration_by_ahead[ahead] = duration;
+        end
+      end
+    endfunction
+
+    static function void retire(int id);
+      note_duration(id);
+      requests.delete(id);
     endfunction
 
     static function bit ref_read_check(int agent, line_t line, line_data_t data);
@@ -542,11 +697,22 @@
 
     // Reset: every transaction is lost and memory is the reference again
     static function void ref_reset();
+
+      // Requests that completed with an earlier service of their line still
+      // unknown are checked with the overtaking bursts seen so far
+      foreach (requests[id]) begin
+        if (requests[id].agent >= 0 && !requests[id].evaluated) begin
+          if (requests[id].completed >= 0) begin
+            check_bound(request_text(id), requests[id].accepted, requests[id].completed,
+                        requests[id].ahead + requests[id].overtaken);
+          end
+          note_duration(id);
+        end
+      end
       requests.delete();
       current_request.delete();
       lines.delete();
       open_services = 0;
-      atomics_pending.delete();
       versions.delete();
       snoop_map.delete();
       ack_map.delete();
@@ -594,9 +760,11 @@
       foreach (requests[other]) begin
         queued_ahead += (other != id && requests[other].agent >= 0 && requests[other].status == ReqAtPort);
       end
+      requests[id].retriable = 1'b0;
       if (flit.allow_retry) begin
         requests[id].queue_waiting = queued_ahead + retries_pending;
         requests[id].queue_room = requests[id].queue_waiting < cfg.ReqQueueDepth;
+        requests[id].retriable = !requests[id].queue_room;
       end else if (retries_pending == 0 || !credits_sent.exists(int'(flit.src)) || credits_sent[int'(flit.src)].size() == 0) begin
         tb_error($sformatf("resend of %s with no PCrdGrant outstanding", request_text(id)));
       end else begin
@@ -607,13 +775,13 @@
       requests[id].status = ReqAtPort;
       requests[id].accepted = cycle;
       requests[id].ahead = queued_ahead;
+      requests[id].overtaken = 0;
       foreach (record.queue[index]) begin
         if (requests[record.queue[index]].status inside {ReqAtPort, ReqServed}) requests[id].ahead++;
       end
       foreach (record.services[index]) begin
         if (record.services[index].kind == SvcBi && !record.services[index].complete) requests[id].ahead++;
       end
-      req_accept_ahead[key] = requests[id].ahead;
       record.queue.push_back(id);
       requests_accepted++;
     endfunction
@@ -804,7 +972,7 @@
             tb_error($sformatf("PCrdGrant to agent %0d, which is owed none", flit.node));
           end else begin
             check_grant_order(int'(flit.node));
-            check_bound($sformatf("PCrdGrant to agent %0d", flit.node), grants_owed[int'(flit.node)].pop_front(),
+            check_bound($sformatf("PCrdGrant to agent %0d", flit.node), grants_owed[int'(flit.node)].pop_front(), cycle,
                         grants_ahead[int'(flit.node)].pop_front());
             credits_sent[int'(flit.node)].push_back(cycle);
           end
@@ -889,7 +1057,6 @@
                                request_text(id), flit.data[63:0], old_value));
             requests[id].applied = 1'b1;
             requests[id].old_value = flit.data[63:0];
-            drop_atomic(id);
           end
           if (service.snoops_open != 0) tb_error($sformatf("AtomicData for %s before every snoop answer", request_text(id)));
           progress(service);
@@ -898,26 +1065,15 @@
       endcase
     endfunction
 
-    static function void drop_atomic(int id);
-      line_t line = requests[id].line;
-      if (!atomics_pending.exists(line)) return;
-      foreach (atomics_pending[line][index]) begin
-        if (atomics_pending[line][index] == id) begin
-          atomics_pending[line].delete(index);
-          break;
-        end
-      end
-    endfunction
-
     static function void apply_atomic(int id);
       request_t request = requests[id];
       line_data_t data = value_of(request.line);
       requests[id].old_value = atomic_old_value(data, request.offset, request.wide);
+      requests[id].line_before = data;
       requests[id].applied = 1'b1;
       shadow_write(request.line, atomic_apply(data, request.op, request.offset, request.wide, request.sgn,
                                               request.operand, request.compare), request_text(id));
       atomics_applied++;
-      drop_atomic(id);
     endfunction
 
     // Memory port
@@ -991,7 +1147,6 @@
     static function void ref_port_mem_w(mem_w_t beat);
       ref_service service;
       int id;
-      int carrier;
       if (write_order.size() == 0) begin
         tb_error("memory W beat ahead of its AW");
         return;
@@ -1003,12 +1158,14 @@
       if (write_beat < 2) return;
       write_beat = 0;
       id = write_order.pop_front();
-      carrier = check_write(write_line[id], write_data, write_strobes);
-      service = write_service(write_line[id], carrier, write_issued[id]);
+      service = write_service(write_line[id], write_issued[id], write_strobes);
       service.writes++;
       service.write_full = (write_strobes == '1);
       service.write_mask = write_strobes;
+      service.write_data = write_data;
+      service.write_base = value_of(write_line[id]);
       write_map[id] = service;
+      attribute_write(service);
     endfunction
 
     static function void ref_port_mem_b(mem_b_t response);
@@ -1033,43 +1190,220 @@
       progress(service);
     endfunction
 
-    // A memory write carries the latest value of its line, a far atomic's
-    // result, or an I/O write merged over the latest value. Returns the I/O
-    // write it carries, or -1.
-    static function int check_write(line_t line, line_data_t data, logic [LineBytes-1:0] strobes);
-      line_data_t latest = value_of(line);
-      line_data_t bit_mask = byte_mask(strobes);
-      int carrier;
+    // Writes of one line reach memory one at a time in the order their
+    // services run. A write names its request only when that service already
+    // has one (a WbGrant, an AtomicData sent first, a BI entry's snoops).
+    // Otherwise the requests that may be served next are the oldest agent
+    // request of the line and the oldest write of each I/O port, and those
+    // whose flow fits the service's snoops, reads and strobes are its causes.
+    // With one cause left its bytes are checked at once. With more, each order
+    // is allowed, so the write stays open until the AtomicData or B response
+    // of one of them names it and is then checked against the line as it was
+    // before the write.
+    static function void attribute_write(ref_service service);
+      int causes[$];
       memory_writes_checked++;
-
-      // A merged I/O write whose bytes the line already holds writes the
-      // latest value unchanged. We count it as that write when the line's
-      // open service can be an I/O write's.
-      if (strobes == '1 && data === latest) begin
-        carrier = io_write_expected(line) ? io_write_applies(line, data, strobes) : -1;
-        tb_pass();
-        return carrier;
+      if (service.kind == SvcBi) begin
+        check_write_bytes(service, "a BI entry", service.write_base, '1);
+        service.write_settled = 1'b1;
+        return;
       end
-      if (atomics_pending.exists(line)) begin
-        foreach (atomics_pending[line][index]) begin
-          int id = atomics_pending[line][index];
-          request_t request = requests[id];
-          if (strobes == '1 && data === atomic_apply(latest, request.op, request.offset, request.wide, request.sgn,
-                                                     request.operand, request.compare)) begin
-            apply_atomic(id);
-            tb_pass();
-            return -1;
+      if (service.request >= 0) begin
+        settle_write(service);
+        return;
+      end
+      write_causes(service, causes);
+      if (causes.size() == 0) begin
+        tb_error($sformatf("memory write of line %0h with strobes %016h, which no request of the line can have made now (%s)",
+                           service.line, service.write_mask, service.text()));
+        service.write_settled = 1'b1;
+        return;
+      end
+      if (causes.size() == 1) begin
+        void'(claim_write(service, causes[0], -1));
+        return;
+      end
+
+      // Hold the write open, with memory's new value in the shadow
+      service.write_causes = causes;
+      writes_held_open++;
+      begin
+        line_data_t mask = byte_mask(service.write_mask);
+        bit fits = 1'b0;
+        string names = "";
+        foreach (causes[index]) begin
+          if (write_fits(service, causes[index])) fits = 1'b1;
+          names = {names, (names == "") ? "" : " or ", request_text(causes[index])};
+        end
+        if (!fits) begin
+          tb_error($sformatf("memory write of line %0h with strobes %016h fits none of %s: %s", service.line,
+                             service.write_mask, names, version_hint(service.line, service.write_data)));
+        end
+        shadow_write(service.line, (service.write_data & mask) | (service.write_base & ~mask), {"a write of ", names});
+        service.write_in_shadow = 1'b1;
+      end
+    endfunction
+
+    static function bit write_fits(ref_service service, int id);
+      line_data_t mask = byte_mask(service.write_mask);
+      line_data_t after;
+      logic [LineBytes-1:0] strobes;
+      return write_expected(service, id, after, strobes) && strobes == service.write_mask
+          && (service.write_data & mask) === (after & mask);
+    endfunction
+
+    static function bit names_cause(ref_service service, int id);
+      foreach (service.write_causes[index]) if (service.write_causes[index] == id) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Other writes of the line that are held open and may be this request's
+    static function int open_writes_naming(line_t line, ref_service service, int port, bit agent);
+      int count = 0;
+      foreach (lines[line].services[index]) begin
+        ref_service other = lines[line].services[index];
+        bit names = 1'b0;
+        if (other == service || other.write_settled || other.request >= 0) continue;
+        foreach (other.write_causes[cause]) begin
+          request_t request = requests[other.write_causes[cause]];
+          if (agent ? (request.agent >= 0) : (request.agent < 0 && request.io_port == port)) names = 1'b1;
+        end
+        count += names;
+      end
+      return count;
+    endfunction
+
+    static function void write_causes_push(ref int causes[$], ref_service service, int id);
+      line_data_t after;
+      logic [LineBytes-1:0] strobes;
+      request_t request = requests[id];
+      ref_service flow = (request.agent >= 0 && service.join_target != null) ? service.join_target : service;
+      if (!compatible(flow, request, -1) || !write_expected(service, id, after, strobes)) return;
+      if (strobes != service.write_mask) return;
+      if (is_atomic(request.op) && (flow.reads != 0 ? flow.read_err != RespOkay : flow.pass_dirty == '0)) return;
+      causes.push_back(id);
+    endfunction
+
+    static function void write_causes(ref_service service, ref int causes[$]);
+      ref_line record = line_of(service.line);
+      int unsigned room;
+
+      // Agent requests in the order they were accepted. An Evict or a stale
+      // WriteBackFull may have been served with its Comp I still to come,
+      // and a request that may yet get RetryAck has no place.
+      room = 1 + open_writes_naming(service.line, service, -1, 1'b1);
+      foreach (record.queue[index]) begin
+        request_t request = requests[record.queue[index]];
+        if (room == 0) break;
+        if (request.agent < 0 || request.status != ReqAtPort || request.op inside {ReqEvict, ReqWriteBackFull}) continue;
+        if (is_atomic(request.op)) write_causes_push(causes, service, request.id);
+        if (!request.retriable) room--;
+      end
+
+      // I/O writes of each port in AW order
+      for (int port = 0; port < 2; port++) begin
+        room = 1 + open_writes_naming(service.line, service, port, 1'b0);
+        if (io_writes_pending.exists(service.line)) begin
+          foreach (io_writes_pending[service.line][index]) begin
+            int id = io_writes_pending[service.line][index];
+            if (room != 0 && requests.exists(id) && requests[id].io_port == port && requests[id].status == ReqAtPort) begin
+              write_causes_push(causes, service, id);
+              room--;
+            end
           end
         end
       end
-      carrier = io_write_applies(line, data, strobes);
-      if (carrier >= 0) begin
+    endfunction
+
+    // The line and strobes a request's memory write must have, from the line
+    // before the write and the service's snoop answers. Zero for a request
+    // that writes no memory.
+    static function bit write_expected(ref_service service, int id, output line_data_t after,
+                                       output logic [LineBytes-1:0] strobes);
+      request_t request = requests[id];
+      after = service.write_base;
+      strobes = '1;
+      case (request.op)
+        ReqWriteBackFull: return 1'b1;
+        ReqIoWriteFull: after = io_merge(service.write_base, id);
+        ReqIoWritePart: begin
+          after = io_merge(service.write_base, id);
+          if (service.pass_dirty == '0) strobes = io_write_mask[id];
+        end
+        default: begin
+          if (!is_atomic(request.op)) return 1'b0;
+          if (request.applied) after = request.line_before;
+          after = atomic_apply(after, request.op, request.offset, request.wide, request.sgn, request.operand,
+                               request.compare);
+        end
+      endcase
+      return 1'b1;
+    endfunction
+
+    static function void check_write_bytes(ref_service service, string what, line_data_t after,
+                                           logic [LineBytes-1:0] strobes);
+      line_data_t mask = byte_mask(strobes);
+      if (service.write_mask != strobes) begin
+        tb_error($sformatf("memory write of line %0h for %s with strobes %016h, expected %016h", service.line, what,
+                           service.write_mask, strobes));
+      end else if ((service.write_data & mask) !== (after & mask)) begin
+        tb_error($sformatf("memory write of line %0h for %s: %s%s", service.line, what,
+                           first_word_difference(service.write_data & mask, after & mask),
+                           version_hint(service.line, service.write_data)));
+      end else begin
         tb_pass();
-        return carrier;
       end
-      tb_error($sformatf("memory write of line %0h with strobes %016h: %s%s", line, strobes,
-                         first_word_difference(data & bit_mask, latest & bit_mask), version_hint(line, data)));
-      return -1;
+    endfunction
+
+    // Check a write against the request its service has, then apply it
+    static function void settle_write(ref_service service);
+      int id = service.request;
+      line_t line = service.line;
+      line_data_t after;
+      logic [LineBytes-1:0] strobes;
+      service.write_settled = 1'b1;
+      service.write_causes.delete();
+      if (!requests.exists(id) || !write_expected(service, id, after, strobes)) return;
+      check_write_bytes(service, request_text(id), after, strobes);
+
+      if (is_atomic(requests[id].op) && !requests[id].applied) begin
+        requests[id].old_value = atomic_old_value(service.write_base, requests[id].offset, requests[id].wide);
+        requests[id].line_before = service.write_base;
+        requests[id].applied = 1'b1;
+        atomics_applied++;
+        if (!service.write_in_shadow) shadow_write(line, after, request_text(id));
+      end
+      if (requests[id].op inside {ReqIoWriteFull, ReqIoWritePart}) begin
+        int position = -1;
+        if (io_writes_pending.exists(line)) begin
+          foreach (io_writes_pending[line][index]) if (io_writes_pending[line][index] == id) position = index;
+        end
+        for (int index = 0; index < position; index++) begin
+          int other = io_writes_pending[line][index];
+          if (requests.exists(other) && requests[other].io_port == requests[id].io_port
+              && open_writes_naming(line, service, requests[other].io_port, 1'b0) == 0) begin
+            tb_error($sformatf("%s reached memory ahead of the earlier %s", request_text(id), request_text(other)));
+          end
+        end
+        if (position >= 0) io_writes_pending[line].delete(position);
+        io_write_done[id] = 1'b1;
+        if (!service.write_in_shadow) shadow_write(line, after, request_text(id));
+      end
+      service.write_in_shadow = 1'b1;
+
+      // The request is no other open write's cause now
+      foreach (lines[line].services[index]) begin
+        ref_service other = lines[line].services[index];
+        if (other != service && !other.write_settled && other.request < 0 && names_cause(other, id)) begin
+          foreach (other.write_causes[cause]) begin
+            if (other.write_causes[cause] == id) begin
+              other.write_causes.delete(cause);
+              break;
+            end
+          end
+          causes_left(other);
+        end
+      end
     endfunction
 
     // APB: an armed uncorrectable wide injection may damage any entry
@@ -1165,9 +1499,9 @@
         tb_error($sformatf("%0d memory reads and %0d writes never finished", read_map.size(), write_line.size()));
       end
       io_final();
-      $display("model: %0d services checked (%0d BI, %0d I/O, %0d broadcasts), %0d memory writes, %0d atomics, %0d bound checks (longest %0d cycles)",
-               services_checked, bi_checked, io_checked, broadcasts, memory_writes_checked, atomics_applied,
-               bound_checks, max_completion);
+      $display("model: %0d services checked (%0d BI, %0d I/O, %0d broadcasts), %0d memory writes (%0d held open for their cause), %0d atomics, %0d bound checks (longest %0d cycles, %0d with overtaking I/O bursts)",
+               services_checked, bi_checked, io_checked, broadcasts, memory_writes_checked, writes_held_open,
+               atomics_applied, bound_checks, max_completion, bound_checks_overtaken);
       begin
         string seen = "";
         foreach (rows_seen[row]) seen = {seen, (seen == "") ? "" : ", ", $sformatf("%s %0d", row, rows_seen[row])};

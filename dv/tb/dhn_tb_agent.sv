@@ -76,7 +76,6 @@ module dhn_tb_agent #(
       bit copy_lost;
       longint start;
       bit late;
-      int unsigned ahead;
     } txn_t;
 
     txn_t txns[int];
@@ -219,10 +218,8 @@ module dhn_tb_agent #(
       entry.copy_lost = 1'b0;
       entry.start = cycle;
       entry.late = 1'b0;
-      entry.ahead = line_requests.exists(line) ? line_requests[line] + 1 : 1;
       txns[txn] = entry;
       busy[line] = txn;
-      line_requests[line] = entry.ahead;
       agent_stats[agent_id].outstanding = txns.size();
       send_req(txn);
       return txn;
@@ -231,24 +228,8 @@ module dhn_tb_agent #(
     function void finish_txn(int txn);
       txn_t entry = txns[txn];
       longint latency = cycle - entry.start;
-      int key = agent_id * 256 + txn;
       dhn_ref_pkg::ref_complete(agent_id, txn, state_of(entry.line));
       if (latency > agent_stats[agent_id].max_latency) agent_stats[agent_id].max_latency = latency;
-
-      // Time from acceptance at the slice, by the requests that could be ahead
-      if (req_accept_cycle.exists(key)) begin
-        longint duration = cycle - req_accept_cycle[key];
-        int unsigned ahead = req_accept_ahead.exists(key) ? req_accept_ahead[key] : entry.ahead;
-        if (!max_duration_by_ahead.exists(ahead) || duration > max_duration_by_ahead[ahead]) begin
-          max_duration_by_ahead[ahead] = duration;
-        end
-        req_accept_cycle.delete(key);
-        req_accept_ahead.delete(key);
-      end
-      if (line_requests.exists(entry.line)) begin
-        if (line_requests[entry.line] <= 1) line_requests.delete(entry.line);
-        else line_requests[entry.line]--;
-      end
       busy.delete(entry.line);
       txns.delete(txn);
       agent_stats[agent_id].outstanding = txns.size();
@@ -765,10 +746,6 @@ module dhn_tb_agent #(
     // Reset drops everything the agent holds
     function void clear_all();
       foreach (cache[line]) holder_update(agent_id, line, StI);
-      foreach (txns[txn]) begin
-        req_accept_cycle.delete(agent_id * 256 + txn);
-        req_accept_ahead.delete(agent_id * 256 + txn);
-      end
       cache.delete();
       fill_order.delete();
       txns.delete();

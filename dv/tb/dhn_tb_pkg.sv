@@ -322,14 +322,9 @@ package dhn_tb_pkg;
   longint mem_reads;
   longint mem_writes;
 
-  // Completion bound. The harness stamps each REQ flit as it reaches the
-  // slice, the reference model counts the requests that could have been ahead
-  // of it on its line or in the request queue (a BI entry counts as one),
-  // agents record the longest time to completion by that count, and the port
-  // monitors keep the environment latencies the bound is built from.
-  longint req_accept_cycle[int];
-  int unsigned req_accept_ahead[int];
-  int unsigned line_requests[line_t];
+  // Completion bound. The reference model keeps, by the count of its bound,
+  // the longest time an agent took from acceptance to completion, and the
+  // port monitors keep the environment latencies the bound is built from.
   longint max_duration_by_ahead[int unsigned];
   longint memory_latency_max;
   longint snoop_answer_max;

@@ -454,7 +454,6 @@ module dhn_tb_top;
       if (req_valid) begin
         dhn_ref_pkg::ref_port_req(req_flit);
         req_flits_in++;
-        req_accept_cycle[int'(req_flit.src) * 256 + int'(req_flit.txn)] = cycle;
         if (req_flit.op inside {ReqReadShared, ReqReadUnique}) req_seen_cycle[addr_line(req_flit.addr)] = cycle;
       end
 
@@ -566,8 +565,6 @@ module dhn_tb_top;
     power_hold = '0;
     dhn_ref_pkg::ref_reset();
     holders_clear();
-    line_requests.delete();
-    req_accept_cycle.delete();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
