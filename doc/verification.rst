@@ -64,6 +64,41 @@ Top-level environment
        at most one per damaged way in all, never fall below them, and an
        uncorrectable word in a set that the test did not name is an error.
 
+Reference model
+---------------
+
+The reference model follows each line through the services of its requests
+and BI entries, one at a time in line order. It checks each service against
+the decision tables of the interface specification once that service and
+every earlier one of its line have completed.
+
+A memory write is matched to its cause by its line and the order of
+services, never by its data. The slice has one memory transaction of a line
+open at a time, so a write belongs to the line's open service. When that
+service already has its request (a WbGrant, an AtomicData sent ahead of the
+write, or the snoops of a BI entry), the write is checked at once against
+the line as it was before the write, with the request's bytes merged or its
+atomic applied. Otherwise the possible causes are the oldest accepted agent
+request of the line and the oldest accepted write of each I/O port, kept to
+those whose flow fits the service's snoops, memory read and strobes. A
+single cause is checked at once. Two causes can remain, for example an
+atomic and an I/O partial write that both met dirty data, and the
+specification allows either order. The model then holds the write open
+until the AtomicData or the I/O B response of one of them names it, and
+checks the bytes against the line as it was before the write. Memory's new
+value goes into the shadow meanwhile, so that later reads are checked
+against it. A whole-line write that follows the memory read of a service
+with no request yet is held in the same way, because it can be an atomic's
+write in that service or a full I/O write that starts the next one after an
+I/O read.
+
+The completion bound of an agent request is checked when its service is
+evaluated, because only then are the earlier services of its line known.
+Its k is the count taken at acceptance plus the I/O bursts of its line that
+were accepted after it and served before it. The model also keeps the
+longest time an agent took from acceptance to completion for each k, and
+every top-level test checks those times against the bound at its end.
+
 Top-level tests
 ===============
 

@@ -211,8 +211,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free slots, so every new request is retried although the queue holds 0.4 requests on average. RSP-out is then busy on every cycle with RetryAcks, grants and Evict completions, which caps the rate at 0.200 lines a cycle. The targets are Full-map runs, so this is no target miss. Every check of the run passed and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | Automatic way control lets victims rise under streaming | `measure_auto_ways_streaming` | With aligned streaming at the shipped size and watermarks that drain on occupancy alone, automatic mode drained to 8 ways and then saw 2,339 victims in 2,491 lines, against 0 in 3,637 lines with every way on, so the test fails its check that victims do not rise. Every read, snoop and completion bound was correct (645,415 checks). Every drain started with no victim in the 4,096 cycles before it, as the interface specification requires (Way power), but the hashed sets need up to 9 ways under this stream, so the victims begin only after the drain to 8 ways has begun. We read this as the rule of the specification rather than a fault of the RTL, so either the rule or the test's expectation must change. `auto_victims` passes in the small builds (Verification, Closure). |
 | Lint, test and elab take about 19 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
-| The reference model matches memory writes to requests by their data | none | An atomic whose result equals the line's value could be taken for an I/O write whose bytes happen to match, and a lost merge would then go unseen. No run has shown it, and no test builds it. |
-| The model's completion bound leaves out overtaking I/O bursts | none | The specification's bound for an agent request counts the I/O bursts of its line that are served before it although accepted after it. The reference model's watchdog counts only what was ahead at acceptance, so it is stricter than the specification and could report a correct but slow request. It has not done so in any run. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
 
 ## Repository layout
