@@ -163,14 +163,14 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in the small builds for these and every atomic | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in the small builds for these and every atomic on I, with the F5 memory job started from the pipeline's `direct_read` flag | as above |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.451 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned (earlier tree, before the F5 memory job was started from `direct_read`) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
-| Read bandwidth, other Full-map runs | reported | 0.396 at 4 per agent aligned and 0.397 staggered, 0.451 in the fill phase, 0.451 with the slice's own credit returns withheld (ceiling 0.45), all on the earlier tree, and 0.452 in the short form on the present one | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
+| Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above and 0.452 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.451 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages | `make measure`, test `measure_filter_r64` |
 | Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% (earlier tree). The three tests pass in `make test` on the present tree | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads. Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
-| Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,861 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
+| Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
 | Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 550 reachable covergroup bins | `make coverage` in the 8-core CI run |
