@@ -1213,7 +1213,7 @@ slice's ports, so the mesh and the agents add to them.
      - Staggered, 4
      - Credits withheld
    * - Lines a cycle (target 0.45 at 8 and 16)
-     - 0.451
+     - 0.452
      - 0.452
      - 0.451
      - 0.396
@@ -1222,14 +1222,14 @@ slice's ports, so the mesh and the agents add to them.
    * - Lines a cycle in the fill phase, no Evicts
      - 0.451
      - 0.451
-     - 0.451
+     - 0.452
      - 0.451
      - 0.451
      - 0.448
    * - Reads accepted with no AR yet
+     - 57.7
      - 57.8
-     - 57.8
-     - 119.2
+     - 119.1
      - 4.0
      - 3.9
      - 54.6
@@ -1248,7 +1248,7 @@ slice's ports, so the mesh and the agents add to them.
      - 3.4
      - 7.5
    * - Reads granted with CompAck owed
-     - 6.2
+     - 6.3
      - 6.3
      - 6.2
      - 5.4
@@ -1262,42 +1262,42 @@ slice's ports, so the mesh and the agents add to them.
      - 50.8
      - 61.5
    * - Grants naming a POC entry in the window
+     - 3
      - 2
      - 2
-     - 4
      - 0
      - 0
      - 8
    * - Evicts accepted with Comp not yet sent
      - 6.6
      - 6.6
-     - 67.5
+     - 67.8
      - 4.7
      - 4.6
      - 6.3
    * - Request queue slots in use, ``queue_used`` (of 128)
+     - 2.3
      - 2.4
-     - 2.4
-     - 122.1
+     - 122.3
      - 0.8
      - 0.8
      - 1.8
    * - Read round trip at the ports (cycles)
-     - 240.0
+     - 239.3
      - 239.9
-     - 375.1
+     - 375.2
      - 122.1
      - 121.9
      - 241.0
    * - Evict round trip at the ports (cycles)
      - 14.6
      - 14.5
-     - 148.8
+     - 149.3
      - 11.8
      - 11.6
      - 14.1
    * - REQ-in flits a cycle
-     - 0.903
+     - 0.904
      - 0.903
      - 0.974
      - 0.792
@@ -1339,9 +1339,12 @@ slice's ports, so the mesh and the agents add to them.
      - 10
      - 9
 
-At 8 requests per agent the slice carries 0.451 lines a cycle with aligned
-buffers and 0.452 with staggered ones, and 0.451 at 16, which meets the
-target in all three runs. Memory is now the bound, as planned. It holds 46.6
+At 8 requests per agent the slice carries 0.452 lines a cycle with aligned
+buffers and with staggered ones, and 0.451 at 16, which meets the target in
+all three runs. These three columns come from the present tree. The runs at
+4 per agent and with credits withheld, and the flit rates below REQ-in, were
+taken before F5 started its memory job from ``direct_read`` and have not
+been repeated. Memory is now the bound, as planned. It holds 46.6
 of its 48 reads on average, and about 55 more reads wait in their entries
 for a memory read slot (57.8 accepted without an AR, 2.4 of them still in
 the request queue). DAT-out is busy on 90% of cycles. Nothing is retried at
