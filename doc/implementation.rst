@@ -542,8 +542,7 @@ cross units are listed by sink unit below, each with its worst endpoint.
      - -732
      - ``mem_job_o`` register (57 levels)
 
-The other 2,194 failing endpoints are inside the POC. The Pointer build has
-not been run on the present RTL.
+The other 2,194 failing endpoints are inside the POC.
 
 The chain came from F5's use of the line the buffer picks ahead. F5 takes
 that line only when the reservation scheduler's request for the same entry
@@ -630,8 +629,85 @@ is cut instead by the pipeline's ``direct_read`` flag (Microarchitecture,
 Filter pipeline), which comes from the F5 registers without the decision
 tables. The POC starts the memory job, the take of the line picked ahead and
 the CompAck claim from that flag alone, and the decision itself now feeds
-only registers in the POC's entries. The whole slice has not been
-synthesized with this change.
+only registers in the POC's entries.
+
+A third run of ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg``, on the
+present RTL with the ``direct_read`` flag, gave the figures below. It took
+about 39 minutes with ``NUM_CORES=1`` on a machine that ran layouts, unit
+synthesis and a CI run beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells
+     - 591,031
+   * - Flops
+     - 64,853
+   * - Macros
+     - 287
+   * - Area (um2, macros included)
+     - 277,931
+   * - Worst slack, ``reg2reg`` (ps)
+     - -313
+   * - Worst slack, ``in2reg`` (ps)
+     - +196
+   * - Worst slack, ``reg2out`` (ps)
+     - +493
+   * - Worst slack, ``in2out`` (ps)
+     - +633
+   * - Worst slack, ``to_mem`` (ps)
+     - +375
+   * - Worst slack, ``from_mem`` (ps)
+     - +370
+   * - Failing endpoints, all and crossing units
+     - 3,513 and 3,129
+
+The slice still misses the clock, by 313 ps, on 3,513 endpoints. This is
+the third attempt and the best figure so far. Of the failing paths, 3,058
+start at the pipeline's F5 wide register (``u_sf_pipe.u_lookup/f5_wide_o``),
+454 at the POC's I/O pick and one at the F5 result register. On the worst
+path, ``direct_read`` leaves the pipeline after about 560 ps, and the POC's
+result handling, output pick, spare claim and spare reload take the other
+1,480 ps, so the POC's share is now the whole miss. The next cut belongs
+there, for example a spare reload from registered state only. The paths
+that cross units are listed below by source and sink, each with its worst
+endpoint.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 10 54
+
+   * - From, to
+     - Endpoints
+     - Slack
+     - Worst end (levels)
+   * - ``u_sf_pipe`` to ``u_poc``
+     - 1,425
+     - -313
+     - ``spare_q`` of the CompAck slots (47)
+   * - ``u_poc`` to ``u_data_buffer``
+     - 70
+     - -189
+     - ``agent_room_q``, from the I/O pick (42)
+   * - ``u_sf_pipe`` to ``u_pm``
+     - 1
+     - -143
+     - ``short_q`` of automatic way control, through the victim count (39)
+   * - ``u_sf_pipe`` to ``u_mem_master``
+     - 1,579
+     - -128
+     - ``read_home_txn_q`` of the read tracker (44)
+   * - ``u_sf_pipe`` to ``u_victim_bi``
+     - 54
+     - -100
+     - ``mem_job_o`` register (42)
+
+The other 384 failing endpoints are inside the POC. The path into ``u_pm``
+is new with the victim count of automatic way control, which adds a 13-bit
+sum and a compare after the pipeline's victim decision.
 
 Layout
 ======
