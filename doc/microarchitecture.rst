@@ -1383,13 +1383,16 @@ window are already banked, so the run touches it rather than passing it.
 
 The fill phase alone (``measure_bandwidth_fill``) gives 0.451 lines a
 cycle, and the short form in ``make test`` (``top_full_bandwidth_short``,
-256-line caches and a 5,000-cycle window) gives 0.451 as well.
+256-line caches and a 5,000-cycle window) gives 0.452 on the present tree.
 
 The Pointer run (``measure_bandwidth_ptr``) has 64 agents at 8 requests
 each, with 512-line caches so that the agents hold the same 32,768 lines.
-It was run at commit 227884d and reported no error (528,869 checks, the
-longest request 671 cycles). It carries 0.451 lines a cycle in its fill
-phase but only 0.200 in steady streaming.
+On the present tree it reported no error (528,818 checks) and carries
+0.450 lines a cycle in its fill phase but only 0.200 in steady streaming,
+with half of the REQ flits retried and RSP-out busy on every cycle. The
+table below comes from an earlier run at commit 227884d, before F5 started
+its memory job from ``direct_read``, which gave 0.451 and 0.200 and the
+longest request 671 cycles.
 
 .. list-table:: Steady streaming over 20,000 cycles, Pointer, 64 agents at 8
    :header-rows: 1

@@ -165,7 +165,7 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in the small builds for these and every atomic on I, with the F5 memory job started from the pipeline's `direct_read` flag | as above |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
 | Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above and 0.452 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
-| Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.451 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
+| Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages | `make measure`, test `measure_filter_r64` |
 | Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% (earlier tree). The three tests pass in `make test` on the present tree | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
