@@ -171,7 +171,7 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% (earlier tree). The three tests pass in `make test` on the present tree | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads. Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
-| Snoops to non-holders, Pointer | reported | 20,378 of 141,222 snoops (14.4%) | `make measure`, test `measure_accuracy_ptr` |
+| Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
 | Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 550 reachable covergroup bins | `make coverage` in the 8-core CI run |
 | Mutants | 30 one-line faults, at most two waived | 70 rows, every one killed or proved equivalent except m58, which is waived | `make mutants` in the 8-core CI run |
