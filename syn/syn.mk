@@ -18,6 +18,11 @@ PNR_CFG_dhn_poc ?= DhnFullPnrReducedCfg
 PNR_CFG_dhn_region_filter ?= DhnFullPnrReducedCfg
 pnr_cfg = $(or $(PNR_CFG_$(1)),$(PNR_CFG))
 
+# The write data and mask pins of the data buffer's eight macros need more hold
+# buffers than the repair may add with the 20 ps margin, so it repairs to zero
+PNR_HOLD_MARGIN_dhn_data_buffer ?= 0
+pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
+
 # Yosys's abc hangs when TERM is unset or dumb, or TMPDIR is long
 FLOW = env TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(NUM_CORES)
@@ -42,7 +47,7 @@ endef
 define pnr_unit
   ( work=$(abspath $(PNR_DIR))/$(1); report=$$work/$(call pnr_cfg,$(1)); \
     flow_args="WORK_HOME=$$work DESIGN_NAME=$(1) DHN_CFG=$(call pnr_cfg,$(1)) \
-      FLOW_VARIANT=$(call pnr_cfg,$(1))"; \
+      FLOW_VARIANT=$(call pnr_cfg,$(1)) $(call pnr_hold,$(1))"; \
     mkdir -p $$report; rm -f $$report/summary.txt; \
     echo "pnr $(1) $(call pnr_cfg,$(1))"; \
     if ! $(FLOW) $$flow_args finish > $$report/flow.log 2>&1; then \
