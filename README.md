@@ -36,7 +36,7 @@ Every feature is in both builds and runs in `make test`, except where Known issu
 
 This is release 1.0 of the slice, and the ID register reads 0x44484E01 (VERSION 0x01). It contains the RTL of both builds with its file lists, the ASAP7 wrappers, the unit and top-level testbenches with the reference model, the protocol models, the formal proofs, the mutant table, the synthesis and layout setup, the register header and the specification in `doc/`.
 
-The release meets the four targets of the requirements at the shipped sizes (Measured results). It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis, the Pointer slice has not been synthesized, and `make pnr` has been completed for six units only, so layout of the slice is not signed off (Synthesis and layout, Known issues).
+The release meets the four targets of the requirements in the runs that measure them at the shipped sizes (Measured results), and the Pointer build's read bandwidth at 8 requests per agent falls short of the Full-map figure (Known issues). It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis in both builds, and `make pnr` has not been completed for every unit, so layout of the slice is not signed off (Synthesis and layout, Known issues).
 
 The later work of the requirements is not in this release:
 
@@ -186,7 +186,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 
 ## Synthesis and layout
 
-`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in Full-map, which misses the clock (Known issues). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
+`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds, which misses the clock (Known issues). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) |
 |---|---|---|---|---|---|
@@ -206,7 +206,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| The whole Full-map slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg` gives -1,090 ps at the slow corner before placement, on 8,072 endpoints that all start at `chosen_q` of the POC's I/O pick and run through F5's use of the buffer's same-cycle reservation grant into the memory job and the CompAck spares. A change that brought the slice to -891 ps made `top_full_reset_queue` fail (a RetryAck into an empty queue and a read past its completion bound), so it is not on main, and its cause has not been found. The Pointer slice has not been synthesized (Synthesis and layout, Whole slice). |
+| The whole slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice` gives -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints. Most failing paths start at the pipeline's F5 wide register, and on the worst Full-map path `direct_read` leaves the pipeline after about 560 ps while the POC's result handling, output pick and CompAck spare claim and reload take the other 1,480 ps. The others start at the POC's I/O pick and end in the data buffer's reservation counts (-189 and -285 ps). One endpoint is the victim count of automatic way control, which adds a 13-bit sum and a compare after the pipeline's victim decision (-143 and -156 ps), and registering the victim flag ahead of that count would remove it. Full-map had three attempts (-1,090 ps, -891 ps and -313 ps), and Pointer gave -1,317 ps before the `direct_read` flag and -285 ps with it (Synthesis and layout, Whole slice). |
 | Layout is not complete | none | `make pnr` has been run to the end on the six units in the table of Synthesis and layout above, three of them before a later RTL or SDC change. The other six units and the reduced configuration of the POC and the region filter have not been laid out. |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free slots, so every new request is retried although the queue holds 0.4 requests on average. RSP-out is then busy on every cycle with RetryAcks, grants and Evict completions, which caps the rate at 0.200 lines a cycle. The targets are Full-map runs, so this is no target miss. Every check of the run passed and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
