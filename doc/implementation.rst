@@ -709,6 +709,80 @@ The other 384 failing endpoints are inside the POC. The path into ``u_pm``
 is new with the victim count of automatic way control, which adds a 13-bit
 sum and a compare after the pipeline's victim decision.
 
+``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnPtrCfg`` was run twice. On the
+RTL before the ``direct_read`` flag it gave -1,317 ps on 8,537 endpoints,
+8,228 of them from the POC's I/O pick and 309 from the F5 wide register
+into the region counts (-102 ps). On the present RTL it gave the figures
+below, in about 63 minutes beside the Full-map run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells
+     - 670,581
+   * - Flops
+     - 74,249
+   * - Macros
+     - 287
+   * - Area (um2, macros included)
+     - 464,219
+   * - Worst slack, ``reg2reg`` (ps)
+     - -285
+   * - Worst slack, ``in2reg`` (ps)
+     - +130
+   * - Worst slack, ``reg2out`` (ps)
+     - +415
+   * - Worst slack, ``in2out`` (ps)
+     - +656
+   * - Worst slack, ``to_mem`` (ps)
+     - +387
+   * - Worst slack, ``from_mem`` (ps)
+     - +395
+   * - Failing endpoints, all and crossing units
+     - 2,936 and 2,414
+
+Of the failing paths, 2,320 start at the F5 wide register and 616 at the
+POC's I/O pick. The worst runs from the I/O pick into the data buffer's
+reservation count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 10 54
+
+   * - From, to
+     - Endpoints
+     - Slack
+     - Worst end (levels)
+   * - ``u_poc`` to ``u_data_buffer``
+     - 94
+     - -285
+     - ``vector_count_q``, from the I/O pick (44)
+   * - ``u_sf_pipe`` to ``u_poc``
+     - 1,405
+     - -210
+     - ``spare_q`` of the CompAck slots (45)
+   * - ``u_sf_pipe`` to ``u_pm``
+     - 1
+     - -156
+     - ``short_q`` of automatic way control (42)
+   * - ``u_sf_pipe`` to ``u_mem_master``
+     - 821
+     - -123
+     - ``read_home_txn_q`` of the read tracker (47)
+   * - ``u_sf_pipe`` to ``u_victim_bi``
+     - 38
+     - -49
+     - ``mem_job_o`` register (42)
+   * - ``u_sf_pipe`` to ``u_region_filter``
+     - 55
+     - -43
+     - ``count_q``, the region decrement of F5 (40)
+
+The other 522 failing endpoints are inside the POC.
+
 Layout
 ======
 
