@@ -190,7 +190,8 @@ results.
 Results
 =======
 
-Measured by ``make synth`` on ``DhnFullCfg`` (slow corner, before placement).
+Measured by ``make synth`` on ``DhnFullCfg`` on the present RTL (slow corner,
+before placement).
 Slacks are in picoseconds and area is in square micrometres, macros included.
 
 .. list-table::
@@ -214,45 +215,45 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +755
      - ``lookup_line_i`` to ``lookup_hit_o`` (12)
    * - ``dhn_victim_bi``
-     - 9,862
+     - 9,773
      - 1,232
      - 0
-     - 1,331
-     - +430
-     - +883
-     - ``vsel_entries_i`` to ``vsel_way_o`` (18)
+     - 1,316
+     - +435
+     - +881
+     - ``vsel_entries_i`` to ``rotate_q`` (18)
    * - ``dhn_pm``
-     - 28,074
-     - 4,591
+     - 28,205
+     - 4,687
      - 0
-     - 3,944
-     - +139
-     - +331
-     - ``apb_req_i`` to ``u_regs.rdata_q`` (24)
+     - 4,047
+     - +114
+     - +365
+     - ``apb_req_i`` to ``u_regs.rdata_q`` (27)
    * - ``dhn_data_buffer``
-     - 3,904
-     - 108
+     - 3,778
+     - 115
      - 8
-     - 2,214
-     - +755
-     - +1,090
-     - ``wr_beat_i`` to ``wr_ready_o`` (7)
+     - 2,204
+     - +751
+     - +1,061
+     - ``wr_beat_i`` to ``wr_ready_o`` (6)
    * - ``dhn_dat_egress``
-     - 4,611
-     - 979
+     - 4,731
+     - 987
      - 0
-     - 674
-     - +1,068
-     - +1,373
-     - ``u_flits.read_ptr_q`` to ``dat_flit_o`` (7)
+     - 684
+     - +888
+     - +1,362
+     - ``job_valid_i`` to ``mem_job_ready_o`` (4)
    * - ``dhn_mem_master``
-     - 19,164
-     - 3,664
+     - 41,407
+     - 7,776
      - 0
-     - 2,680
-     - +764
-     - +1,021
-     - ``poc_job_i`` to ``bi_job_ready_o`` (7)
+     - 5,914
+     - +576
+     - +791
+     - ``bi_job_i`` to ``bi_job_ready_o`` (10)
    * - ``dhn_sf_pipe``
      - 107,078
      - 10,778
@@ -270,39 +271,39 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +530
      - ``result_i`` to ``mem_job_o`` (22)
    * - ``dhn_ingress``
-     - 1,969
-     - 395
-     - 0
-     - 300
-     - +716
-     - +1,009
-     - ``rsp_ready_i`` to ``req_ready_o`` (7)
+     - 2,423
+     - 483
+     - 4
+     - 1,472
+     - +909
+     - +1,013
+     - ``alloc_ready_i`` to ``read_addr_q`` (7)
    * - ``dhn_snoop``
-     - 23,289
-     - 3,911
+     - 22,687
+     - 3,924
      - 0
-     - 3,276
-     - +423
-     - +802
+     - 3,239
+     - +412
+     - +876
      - ``buf_query_txn_i`` to ``buf_query_idx_o`` (14)
    * - ``dhn_atomic_alu``
-     - 8,595
-     - 1,508
+     - 8,811
+     - 1,521
      - 0
-     - 1,182
-     - +734
-     - +1,032
+     - 1,209
+     - +729
+     - +1,100
      - ``job_valid_i`` to ``job_ready_o`` (8)
    * - ``dhn_io_port``
-     - 14,384
-     - 2,633
+     - 14,531
+     - 2,637
      - 0
-     - 1,988
-     - +651
-     - +922
-     - ``axi_req_i`` to ``u_queue.burst_q`` (15)
+     - 2,002
+     - +647
+     - +889
+     - ``clock_on_i`` to ``axi_rsp_o`` (10)
 
-Measured by ``make synth`` on ``DhnPtrCfg``:
+Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
 
 .. list-table::
    :header-rows: 1
@@ -325,100 +326,103 @@ Measured by ``make synth`` on ``DhnPtrCfg``:
      - +755
      - ``lookup_line_i`` to ``lookup_hit_o`` (12)
    * - ``dhn_victim_bi``
-     - 14,900
+     - 15,039
      - 1,232
      - 0
-     - 1,981
-     - +205
-     - +880
-     - ``vsel_entries_i`` to ``vsel_way_o`` (23)
+     - 2,003
+     - +193
+     - +871
+     - ``vsel_entries_i`` to ``vsel_way_o`` (22)
    * - ``dhn_pm``
-     - 27,585
-     - 4,593
+     - 28,296
+     - 4,689
      - 0
-     - 3,943
-     - +139
-     - +356
+     - 4,035
+     - +193
+     - +346
      - ``apb_req_i`` to ``u_regs.rdata_q`` (23)
    * - ``dhn_data_buffer``
-     - 3,904
-     - 108
+     - 3,778
+     - 115
      - 8
-     - 2,214
-     - +755
-     - +1,090
-     - ``wr_beat_i`` to ``wr_ready_o`` (7)
+     - 2,204
+     - +751
+     - +1,061
+     - ``wr_beat_i`` to ``wr_ready_o`` (6)
    * - ``dhn_dat_egress``
-     - 4,611
-     - 979
+     - 4,731
+     - 987
      - 0
-     - 674
-     - +1,068
-     - +1,373
-     - ``u_flits.read_ptr_q`` to ``dat_flit_o`` (7)
+     - 684
+     - +888
+     - +1,362
+     - ``job_valid_i`` to ``mem_job_ready_o`` (4)
    * - ``dhn_mem_master``
-     - 19,164
-     - 3,664
+     - 41,407
+     - 7,776
      - 0
-     - 2,680
-     - +764
-     - +1,021
-     - ``poc_job_i`` to ``bi_job_ready_o`` (7)
+     - 5,914
+     - +576
+     - +791
+     - ``bi_job_i`` to ``bi_job_ready_o`` (10)
    * - ``dhn_sf_pipe``
-     - 126,873
-     - 12,694
+     - 132,208
+     - 12,754
      - 272
-     - 389,392
-     - +230
-     - +592
-     - ``bi_valid_i`` to ``bi_alloc_o`` (18)
+     - 389,969
+     - +214
+     - +605
+     - ``vsel_way_i`` to ``bi_alloc_o`` (21)
    * - ``dhn_poc``
-     - 176,624
-     - 13,823
+     - 228,459
+     - 19,636
      - 3
-     - 22,454
-     - +217
-     - +650
-     - ``bi_new_valid_i`` to ``buf_rsv_req_o`` (17)
+     - 28,740
+     - -3
+     - +468
+     - ``result_i`` to ``mem_job_o`` (22)
    * - ``dhn_ingress``
-     - 5,521
-     - 876
-     - 0
-     - 790
-     - +574
-     - +800
-     - ``rsp_ready_i`` to ``req_ready_o`` (11)
+     - 5,869
+     - 965
+     - 4
+     - 1,956
+     - +859
+     - +859
+     - ``pending_q`` to ``pending_q`` (13)
    * - ``dhn_snoop``
-     - 46,394
-     - 8,015
+     - 47,281
+     - 8,028
      - 0
-     - 6,560
-     - +415
-     - +758
+     - 6,708
+     - +395
+     - +771
      - ``buf_query_txn_i`` to ``buf_query_idx_o`` (16)
    * - ``dhn_atomic_alu``
-     - 8,595
-     - 1,508
+     - 8,811
+     - 1,521
      - 0
-     - 1,182
-     - +734
-     - +1,032
+     - 1,209
+     - +729
+     - +1,100
      - ``job_valid_i`` to ``job_ready_o`` (8)
    * - ``dhn_io_port``
-     - 14,384
-     - 2,633
+     - 14,531
+     - 2,637
      - 0
-     - 1,988
-     - +651
-     - +922
-     - ``axi_req_i`` to ``u_queue.burst_q`` (15)
+     - 2,002
+     - +647
+     - +889
+     - ``clock_on_i`` to ``axi_rsp_o`` (10)
 
-Every unit meets timing at synthesis in both builds. ``dhn_victim_bi`` used
+Every unit meets timing at synthesis in both builds except the Pointer POC,
+whose path from ``result_i`` to ``mem_job_o`` misses its port budgets by
+3 ps. That is the path of the F5 memory job, and the whole slice times it
+without budgets (Whole slice). ``dhn_victim_bi`` used
 to miss by 68 ps in Pointer, from ``vsel_entries_i`` to ``rotate_q`` in 30
 logic levels, because it counted the 64 decoded holder bits of every
 candidate. It now counts the pointers of a precise entry in three bits, or
 the groups of a coarse one, and encodes the next rotate start straight from
-the one-hot victim, which gives +205 ps in Pointer and +430 ps in Full-map.
+the one-hot victim, which gives +193 ps in Pointer and +435 ps in Full-map.
 ``dhn_atomic_alu`` and ``dhn_io_port`` do not depend on the directory format
 and give the same netlist in both builds.
 
@@ -456,13 +460,16 @@ that feeds the CAM, the entry registers and the BI compares, so abc put
 the bound was 585 + 399 + 1,080 - 2,086 = -22 ps before wires.
 ``dhn_poc_io`` now keeps its own copy of the source choice for the region
 port. The copy is two flops, stored inverted because Yosys merges flops
-that have equal inputs. ``make synth-dhn_poc`` now gives +780 ps on
-``region_line_o`` and +1,130 ps on ``region_hit_i`` in Full-map, so both
-ports have at least 780 + 399 + 1,130 - 2,086 = +223 ps before wires. In
-Pointer the figures are +786 and +1,085 ps, for at least +184 ps. The worst
-bit of ``region_line_o`` is now on the second port, where the lookup
-scheduler's index selects one of the 64 entry lines. These paths must still
-be checked when the slice is timed whole or laid out.
+that have equal inputs. With that copy ``make synth-dhn_poc`` gave +780 ps
+on ``region_line_o`` and +1,130 ps on ``region_hit_i`` in Full-map, for a
+bound of +223 ps. On the present RTL the POC gives +749 and +826 ps in
+Full-map and +722 and +864 ps in Pointer, so the bound is -112 and -101 ps,
+because the entry store and the CompAck table added logic behind
+``region_hit_i``. The bound adds the worst bit of each port, which need not
+lie on one path. The whole slice times the real path, and its failing
+endpoints inside the POC have not been sorted by whether they pass the
+region filter. The worst bit of ``region_line_o`` is on the second port,
+where the lookup scheduler's index selects one of the 64 entry lines.
 
 Whole slice
 ===========
