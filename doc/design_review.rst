@@ -134,10 +134,11 @@ First review
        now registered and applied a cycle later, and the region filter gets
        its own copy of the allocation choice. ``make synth-dhn_poc`` and
        ``make synth-dhn_region_filter`` then bounded the round trip at
-       +223 ps (Full-map) and +184 ps (Pointer) before wires, on a tree from
-       before the set hash, the request queue and the read hand-off. Neither unit has been laid
-       out, and the whole slice misses the clock on other paths (Synthesis
-       and layout, Whole slice).
+       +223 ps (Full-map) and +184 ps (Pointer) before wires. On the present
+       RTL the same bound from the worst port bits is -112 and -101 ps,
+       while the whole slice, which times the real path, misses the clock
+       on the F5 and I/O pick paths (Synthesis and layout, Results and
+       Whole slice).
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
@@ -155,9 +156,9 @@ First review
      - The covering search runs in F4 and F5 corrects it only against the
        previous cycle's commit. An operation with a victim holds F5 two
        cycles.
-     - ``make synth-dhn_sf_pipe`` at full size after the BI compare moved to
-       F4 (worst slack +275 ps in Full-map and +230 ps in Pointer at the slow
-       corner, on a tree from before the set hash), and the region filter
+     - ``make synth-dhn_sf_pipe`` at full size on the present RTL (worst
+       slack +233 ps in Full-map and +214 ps in Pointer at the slow corner),
+       and the region filter
        unit test of a commit meeting the previous cycle's commit (passes).
    * - DR-12
      - DAT carries one flit a cycle. If 10% backpressure removes credit
