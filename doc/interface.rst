@@ -1574,9 +1574,9 @@ number of set bits of WAY_ENABLE, N the value of OCCUPANCY and F the
 controller's floor, described below. In a settled cycle the controller takes
 the first of these actions whose conditions hold, and no other:
 
-#. If the previous cycle ended a victim window that held at least VICTIM_WM
-   victims, VICTIM_WM is not 0 and E < NumWays, it sets the lowest clear bit
-   and sets F to E + 1.
+#. If a victim window that held at least VICTIM_WM victims ended two cycles
+   earlier (its last cycle is *k* - 2 for an action in cycle *k*), VICTIM_WM
+   is not 0 and E < NumWays, it sets the lowest clear bit and sets F to E + 1.
 #. If N < LOW_WM x E, E > MIN_WAYS, E > F, no allocation has taken a victim
    in the last 4,096 cycles, and some set bit of WAY_ENABLE has its
    WAY_DAMAGED bit clear, it clears the highest such bit.

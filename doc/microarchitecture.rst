@@ -1051,10 +1051,15 @@ need 9 or more, so every drain starts with no victim in sight and the victims
 begin only after the last one. We therefore count victims as well. A 13-bit
 cycle counter and a 13-bit victim counter run while the controller could act
 and clear whenever it cannot, and at the end of each 4,096-cycle window the
-count is compared with VICTIM_WM into a one-cycle flag. The flag wins over a
-drain and sets the lowest clear bit of WAY_ENABLE, so the way comes back
-through the usual power-good wait and way init walk. Way control stays
-unsettled for the whole return, so the victims taken before the way can
+count is compared with VICTIM_WM into a one-cycle flag. The victim report
+reaches ``dhn_pm_auto`` late in the cycle, after the F5 decision, so it is
+registered together with that cycle's AUTO_WAYS and settled state, and both
+counters run one cycle behind. The flag is therefore up in the second cycle
+after the window's last cycle. No drain can slip in between, because the
+window's victims keep the quiet counter short of 4,096 until then. The flag
+wins over a drain and sets the lowest clear bit of WAY_ENABLE, so the way
+comes back through the usual power-good wait and way init walk. Way control
+stays unsettled for the whole return, so the victims taken before the way can
 allocate never count toward a second enable.
 
 An enable for victims also loads a floor of E + 1 ways and the occupancy of

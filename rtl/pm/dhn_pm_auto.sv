@@ -81,14 +81,30 @@ module dhn_pm_auto #(
   // comes back are never charged to the ways that follow.
   localparam logic [WindowW-1:0] WindowLast = WindowW'(dhn_pm_pkg::VictimWindow - 1);
 
+  // The victim flag comes late out of the F5 decision, so we register it with
+  // the cycle's active state and run the window one cycle behind. Its flag
+  // then rises two cycles after the window's last cycle.
+  logic victim_q;
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_q <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      victim_q <= victim_i;
+      active_q <= active;
+    end
+  end
+
   logic [WindowW-1:0] window_q;
   logic [WindowW-1:0] window_victims_q;
   logic [WindowW-1:0] window_victims;
   logic window_end;
   logic short_q;
 
-  assign window_victims = window_victims_q + WindowW'(victim_i);
-  assign window_end = active && window_q == WindowLast;
+  assign window_victims = window_victims_q + WindowW'(victim_q);
+  assign window_end = active_q && window_q == WindowLast;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,7 +112,7 @@ module dhn_pm_auto #(
       window_victims_q <= '0;
       short_q <= 1'b0;
     end else begin
-      if (!active || window_end) begin
+      if (!active_q || window_end) begin
         window_q <= '0;
         window_victims_q <= '0;
       end else begin
@@ -184,6 +200,8 @@ module dhn_pm_auto #(
   a_no_drain_after_victim: assert property (victim_i |=> clear_o == '0);
   a_window_bound: assert property (window_q <= WindowLast && window_victims_q <= window_q);
   a_short_after_window: assert property (short_q |-> $past(window_end));
+  a_short_after_active: assert property (short_q |-> $past(active, 2));
+  a_window_after_active: assert property (window_q != '0 |-> $past(active, 2));
   a_no_drain_when_short: assert property (short_q |-> clear_o == '0);
   a_clear_above_floor: assert property (clear_o != '0 |-> $countones(want_i) > int'(floor_q));
   a_floor_bound: assert property (floor_q <= CountW'(NumWays));
