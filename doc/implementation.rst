@@ -222,13 +222,13 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +883
      - ``vsel_entries_i`` to ``vsel_way_o`` (18)
    * - ``dhn_pm``
-     - 28,074
-     - 4,591
+     - 28,491
+     - 4,689
      - 0
-     - 3,944
-     - +139
-     - +331
-     - ``apb_req_i`` to ``u_regs.rdata_q`` (24)
+     - 3,999
+     - +216
+     - +428
+     - ``apb_req_i`` to ``u_regs.rdata_q`` (22)
    * - ``dhn_data_buffer``
      - 3,904
      - 108
@@ -999,7 +999,11 @@ compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
 ``make synth-dhn_pm`` on the present RTL (the POC with the region port's own
 source choice and the entry table in ``dhn_poc_store``, the tracker with the
 new victim count, and power and maintenance with the walks). The
-``dhn_pm`` rows predate the victim enable of automatic way control. The
+Full-map ``dhn_pm`` row comes from
+``make synth-dhn_pm SYN_CFGS=DhnFullCfg NUM_CORES=1`` after the victim
+window of automatic way control moved onto registered inputs, and there the
+``pipe_event_i`` inputs have +1,242 ps of slack. The Pointer ``dhn_pm`` row
+predates the victim enable of automatic way control. The
 ``dhn_region_filter`` rows of both builds come from a new
 ``make synth-dhn_region_filter``, which gave the same figures as before.
 The ``dhn_poc`` rows of both builds predate the read hand-off (Whole slice
