@@ -713,8 +713,12 @@ endpoint.
      - ``mem_job_o`` register (42)
 
 The other 384 failing endpoints are inside the POC. The path into ``u_pm``
-is new with the victim count of automatic way control, which adds a 13-bit
-sum and a compare after the pipeline's victim decision.
+came with the victim count of automatic way control, which added a 13-bit
+sum and a compare after the pipeline's victim decision. The count now takes
+the victim flag and the settled state from registers, and the unit's own
+synthesis gives its ``pipe_event_i`` input +1,242 ps. The whole slice has
+not been synthesized again since that change, so the figures here still
+contain that endpoint.
 
 ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnPtrCfg`` was run twice. On the
 RTL before the ``direct_read`` flag it gave -1,317 ps on 8,537 endpoints,
