@@ -334,13 +334,13 @@ Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
      - +871
      - ``vsel_entries_i`` to ``vsel_way_o`` (22)
    * - ``dhn_pm``
-     - 28,296
-     - 4,689
+     - 28,068
+     - 4,691
      - 0
-     - 4,035
-     - +193
-     - +346
-     - ``apb_req_i`` to ``u_regs.rdata_q`` (23)
+     - 4,022
+     - -42
+     - +161
+     - ``apb_req_i`` to ``u_regs.rdata_q`` (27)
    * - ``dhn_data_buffer``
      - 3,778
      - 115
@@ -414,10 +414,16 @@ Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
      - +889
      - ``clock_on_i`` to ``axi_rsp_o`` (10)
 
-Every unit meets timing at synthesis in both builds except the Pointer POC,
-whose path from ``result_i`` to ``mem_job_o`` misses its port budgets by
+Every unit meets timing at synthesis in both builds except two in Pointer.
+The POC's path from ``result_i`` to ``mem_job_o`` misses its port budgets by
 3 ps. That is the path of the F5 memory job, and the whole slice times it
-without budgets (Whole slice). ``dhn_victim_bi`` used
+without budgets (Whole slice). Power and maintenance misses by 42 ps from
+``apb_req_i`` to the register read data, through 27 levels of address
+decode and read multiplexer behind the 348 ps input budget. The same path
+gave +193 ps in the run before the victim count moved onto registered
+inputs, a change that does not touch it, so abc's mapping of the read
+multiplexer varies by that much between runs. In the whole Pointer slice the
+worst path from ``apb_req_i`` has +130 ps. ``dhn_victim_bi`` used
 to miss by 68 ps in Pointer, from ``vsel_entries_i`` to ``rotate_q`` in 30
 logic levels, because it counted the 64 decoded holder bits of every
 candidate. It now counts the pointers of a precise entry in three bits, or
@@ -1150,35 +1156,15 @@ with the RTL.
 What has been run and what has not
 ==================================
 
-``make synth`` has been run on ``DhnFullCfg`` for the units of the first
-table, the I/O port by ``make synth-dhn_io_port``. The
-``dhn_sf_pipe`` rows come from a later ``make synth-dhn_sf_pipe`` in both
-builds, after the write data copies, the folded partial tag, the F4 BI
-compare and the split into ``dhn_sf_lookup`` and ``dhn_sf_resolve``. The
-``dhn_poc``, ``dhn_victim_bi`` and ``dhn_pm`` rows of both builds come from
-``make synth-dhn_poc``, ``make synth-dhn_victim_bi`` and
-``make synth-dhn_pm`` on the present RTL (the POC with the region port's own
-source choice and the entry table in ``dhn_poc_store``, the tracker with the
-new victim count, and power and maintenance with the walks). The
-Full-map ``dhn_pm`` row comes from
-``make synth-dhn_pm SYN_CFGS=DhnFullCfg NUM_CORES=1`` after the victim
-window of automatic way control moved onto registered inputs, and there the
-``pipe_event_i`` inputs have +1,242 ps of slack. The Pointer ``dhn_pm`` row
-predates the victim enable of automatic way control. The
-``dhn_region_filter`` rows of both builds come from a new
-``make synth-dhn_region_filter``, which gave the same figures as before.
-The ``dhn_poc`` rows of both builds predate the read hand-off (Whole slice
-gives the POC's figures with it). The other Full-map rows predate the
-hand-off as well. The other Pointer rows were run with
-``make synth-<unit> SYN_CFGS=DhnPtrCfg`` on the RTL of their time. ``make synth SYN_UNITS=dhn_slice`` has been run on ``DhnFullCfg`` only
-(Whole slice). ``make pnr`` has been run to the end on ``dhn_victim_bi``
-only, before the present victim count, set hash and SDC. The memory master
-has passed global routing with the present SDC, and the other unchanged
-units are queued behind it. ``dhn_poc`` and ``dhn_region_filter`` do not shrink at 512
-sets and stay past 40,000 cells, so they get ``DhnFullPnrReducedCfg``, in
-which neither has been laid out or synthesized yet. ``dhn_ingress``,
-``dhn_sf_pipe`` and ``dhn_pm`` have not been laid out since their last
-changes. ``make gate`` has been run on the present RTL on seeds 1 to 4, and
-both top-level tests and the Icarus reset check pass (Gate-level runs). No
-layout has been checked with KLayout DRC or LVS, and no
-gate-level run has used the ASAP7 netlist or any timing.
+Every row of the two unit tables comes from ``make synth`` on the present
+RTL. The whole slice has
+been synthesized in both builds on the RTL with the ``direct_read`` flag,
+and not again after the victim count of automatic way control moved onto
+registered inputs. ``make pnr`` has been run to the end on the units of the
+layout table whose run is marked as the present RTL. The rows marked as an
+earlier run have not been repeated since the change named there, and the
+units without a routed result are described under Layout. ``make gate``
+has been run on seeds 1 to 4, and both top-level tests and the Icarus reset
+check pass (Gate-level runs), on a tree from before the ``direct_read`` flag
+and the victim count. No layout has been checked with KLayout DRC or LVS,
+and no gate-level run has used the ASAP7 netlist or any timing.
