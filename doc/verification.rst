@@ -1634,7 +1634,9 @@ the table was read from the test's own ``coverage.dat``.
        3,697 lines with every way on, the same 8 drains, 1,934 victims
        outside the drains while the controller gave back two ways, 10 ways
        enabled at the end, and 0 victims in the last 3,700 lines. The test
-       requires no more victims per line than with every way on.
+       requires no more victims per line than with every way on. This run
+       predates the move of the victim count onto registered inputs, which
+       shifts each window by one cycle, and has not been repeated.
    * - Victims bringing a drained way back, and the floor after it
      - ``top_full_auto_victims_enable``, ``top_ptr_auto_victims_enable``,
        and ``test_auto_victim_enable`` of the ``pm_full`` and ``pm_ptr``
