@@ -1059,14 +1059,11 @@ then writes each module's flops that share a clock and reset as one
 Results
 -------
 
-The table gives the results of ``make -o sim-gate_full_small gate`` on the
-present RTL, with ``GATE_SEEDS`` at its default of 1 to 4 and two runs at a
-time. The runs are deterministic, and two earlier passes on the same build
-gave the same counts. Times are wall-clock on a machine shared with other
-builds, at a load of about 19 on 8 cores. The earlier passes took a quarter
-to a half as long. The flat and the hierarchical synthesis took about 510 s each, and the
-Verilator build of the flat netlist took 2,180 s. The whole ``make gate``
-took 482 s on that build.
+The table gives the results of ``make gate`` on the present RTL, with
+``GATE_SEEDS`` at its default of 1 to 4 and two runs at a time. Times are
+wall-clock on a machine shared with layouts and a CI run, and the whole
+``make gate`` took about 37 minutes there, most of it synthesis and the
+Verilator build of the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1079,49 +1076,49 @@ took 482 s on that build.
      - Time
    * - ``gate_full_flows_read``
      - 1
-     - 263 passed, 0 failed
-     - 13,769
-     - 12 s
+     - 261 passed, 0 failed
+     - 13,803
+     - 3 s
    * - ``gate_full_flows_read``
      - 2
-     - 262 passed, 0 failed
-     - 13,737
-     - 12 s
+     - 259 passed, 0 failed
+     - 13,832
+     - 3 s
    * - ``gate_full_flows_read``
      - 3
      - 261 passed, 0 failed
-     - 13,896
-     - 11 s
+     - 13,782
+     - 2 s
    * - ``gate_full_flows_read``
      - 4
      - 259 passed, 0 failed
      - 13,808
-     - 12 s
+     - 3 s
    * - ``gate_full_mix``
      - 1
-     - 102,395 passed, 0 failed
-     - 54,244
-     - 59 s
+     - 104,502 passed, 0 failed
+     - 52,595
+     - 12 s
    * - ``gate_full_mix``
      - 2
-     - 103,563 passed, 0 failed
-     - 54,273
-     - 53 s
+     - 104,082 passed, 0 failed
+     - 52,713
+     - 12 s
    * - ``gate_full_mix``
      - 3
-     - 103,572 passed, 0 failed
-     - 54,909
-     - 59 s
+     - 104,288 passed, 0 failed
+     - 52,429
+     - 13 s
    * - ``gate_full_mix``
      - 4
-     - 103,107 passed, 0 failed
-     - 54,696
-     - 58 s
+     - 103,685 passed, 0 failed
+     - 51,738
+     - 14 s
    * - ``gate_reset``
      - none
      - 201 passed, 0 failed
      - 210
-     - 340 s (296 s of it compiling)
+     - not taken
 
 Each ``gate_full_mix`` run issued 7,200 operations and named its three
 invariant checks as left out. ``gate_reset`` simulates 10 cycles of reset and
@@ -1164,7 +1161,6 @@ registered inputs. ``make pnr`` has been run to the end on the units of the
 layout table whose run is marked as the present RTL. The rows marked as an
 earlier run have not been repeated since the change named there, and the
 units without a routed result are described under Layout. ``make gate``
-has been run on seeds 1 to 4, and both top-level tests and the Icarus reset
-check pass (Gate-level runs), on a tree from before the ``direct_read`` flag
-and the victim count. No layout has been checked with KLayout DRC or LVS,
+has been run on seeds 1 to 4 on the present RTL, and both top-level tests
+and the Icarus reset check pass (Gate-level runs). No layout has been checked with KLayout DRC or LVS,
 and no gate-level run has used the ASAP7 netlist or any timing.
