@@ -805,199 +805,183 @@ Layout
 
 The layout flow uses the same configuration and SDC at 512 sets. The die is
 sized for 40% utilization, macros get a 2 um halo, and hold is repaired after
-clock tree synthesis. Pins are placed one track apart, because a unit has
-thousands of ports on a small die (2,878 on ``dhn_victim_bi``, whose die is
-59 um square). The detailed router then needs extra iterations to clear the
-spacing between neighbouring pins at the die edge.
+clock tree synthesis to 20 ps past zero, because the repair sees estimated
+wires and the ingress's first layout ended 1 ps short of hold at a macro's
+address pin once routed. The data buffer repairs to zero instead
+(``PNR_HOLD_MARGIN_dhn_data_buffer``), because its first layout stopped in
+clock tree synthesis when the repair reached its buffer limit after 1,187
+hold buffers on the write data and mask pins of its eight macros. Pins are
+placed one track apart, because a unit has thousands of ports on a small die
+(2,878 on ``dhn_victim_bi``, whose die is 59 um square). The detailed router
+then needs extra iterations to clear the spacing between neighbouring pins at
+the die edge.
 
 ``pnr_check.tcl`` takes routing from the routed database, the DRC count from
 the router's own metric after its last iteration (``5_2_route.json``), and
 power from OpenSTA with its default activity on inputs and registers, so the
 power figures compare units rather than predict a workload.
 
-Measured by ``make pnr-dhn_victim_bi`` (``DhnFullPnrCfg``, extracted
-parasitics), before the reference pin in the SDC:
+Each row below was measured by ``make pnr-<unit>`` with extracted parasitics.
+Slacks are in picoseconds, WC then BC, and power in milliwatts. A row marked
+as an earlier run comes from the same flow on an earlier tree, for the reason
+given. Every unit that routed met setup and hold at both corners with no DRC
+violation.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 14 14 12 11 10 9 9 21
 
-   * - Figure
-     - Value
-   * - Cells, without fill and tap cells
-     - 12,080, of which 1,904 are repair buffers
-   * - Routing
-     - Every net routed, no DRC violation
-   * - Setup slack, WC
-     - +229 ps, ``vsel_entries_i`` to ``rotate_q``
-   * - Hold slack, WC
-     - +25 ps
-   * - Setup slack, BC
-     - +873 ps
-   * - Hold slack, BC
-     - +16 ps
-   * - Run time
-     - 84 minutes on four cores, most of it in detailed routing
+   * - Unit
+     - Configuration
+     - Cells
+     - Routing, DRC
+     - Setup
+     - Hold
+     - Power
+     - Run
+   * - ``dhn_ingress``
+     - ``DhnFullPnrCfg``
+     - 4,064 and 4 macros
+     - every net, no violation
+     - +619, +895
+     - +45, +18
+     - 14.08, 14.78
+     - earlier run, RTL unchanged since
+   * - ``dhn_region_filter``
+     - ``DhnFullPnrReducedCfg``
+     - 20,412 at synthesis
+     - not routed
+     - none
+     - none
+     - none
+     - not finished, see below
+   * - ``dhn_sf_pipe``
+     - ``DhnFullPnrCfg``
+     - 77,740 at synthesis, 136 of them macros
+     - not routed
+     - none
+     - none
+     - none
+     - stopped in global routing, see below
+   * - ``dhn_victim_bi``
+     - ``DhnFullPnrCfg``
+     - 11,759
+     - every net, no violation
+     - +204, +841
+     - +46, +36
+     - 5.98, 9.54
+     - present RTL
+   * - ``dhn_poc``
+     - ``DhnFullPnrReducedCfg``
+     - 74,091 at synthesis
+     - not routed
+     - none
+     - none
+     - none
+     - stopped in detailed routing, see below
+   * - ``dhn_snoop``
+     - ``DhnFullPnrCfg``
+     - 22,687 at synthesis
+     - not routed
+     - none
+     - none
+     - none
+     - not finished, see below
+   * - ``dhn_mem_master``
+     - ``DhnFullPnrCfg``
+     - 19,816
+     - every net, no violation
+     - +411, +859
+     - +37, +38
+     - 11.18, 17.95
+     - earlier run, before the read hand-off
+   * - ``dhn_atomic_alu``
+     - ``DhnFullPnrCfg``
+     - 8,930
+     - every net, no violation
+     - +579, +867
+     - +38, +32
+     - 4.78, 7.67
+     - present RTL
+   * - ``dhn_io_port``
+     - ``DhnFullPnrCfg``
+     - 15,582
+     - every net, no violation
+     - +307, +800
+     - +20, +27
+     - 4.43, 7.08
+     - earlier run, RTL unchanged since
+   * - ``dhn_data_buffer``
+     - ``DhnFullPnrCfg``
+     - 6,235 and 8 macros
+     - every net, no violation
+     - +607, +864
+     - +35, +21
+     - 26.74, 27.26
+     - present RTL
+   * - ``dhn_dat_egress``
+     - ``DhnFullPnrCfg``
+     - 5,157
+     - every net, no violation
+     - +587, +946
+     - +35, +39
+     - 3.13, 5.03
+     - present RTL
+   * - ``dhn_pm``
+     - ``DhnFullPnrCfg``
+     - 31,434
+     - every net, no violation
+     - +16, +405
+     - +16, +9
+     - 5.79, 9.27
+     - earlier run, before the victim enable
 
-The worst setup path is the same one that synthesis found at the time
-(+295 ps), so the synthesis figures for this unit held up through layout.
-The layout predates the present victim count and the set hash.
+The units that do not depend on the set count (ingress, memory master, ALU,
+I/O port, data buffer and DAT egress) are laid out at their full
+configuration. The filter pipeline has 512 sets in ``DhnFullPnrCfg``, and
+power and maintenance sizes its walk counters from them. The POC and the
+region filter do not shrink with the sets, so they are laid out in
+``DhnFullPnrReducedCfg`` (16 POC entries and 16 region registers), and their
+full configurations have the synthesis slacks of Results (POC +62 ps in
+Full-map and -3 ps in Pointer, region filter +399 ps in both).
 
-Measured by ``make pnr-dhn_mem_master`` (``DhnFullPnrCfg``, the present
-SDC with port delays from a flop's clock pin). The memory master does not
-depend on the set count, so this is its full configuration. The layout
-predates the read hand-off, which added the CompData jobs to this unit.
+The present ``dhn_mem_master`` (41,407 cells at synthesis, twice the size
+of its earlier layout, because the read hand-off added the CompData jobs)
+was laid out twice, and the kernel stopped both runs in detailed routing for
+want of memory, at 13.4 GB and at 10.4 GB, while other layouts and builds ran
+beside it on the machine's 24 GB. The row above is therefore its earlier
+layout.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+``dhn_sf_pipe`` has 77,740 cells at 512 sets, 136 of them
+fakeram7_128x64 macros. Its first layout did not finish, and the second was
+stopped in global routing after about 1 hour 45 minutes, so that the other
+layouts could keep their memory. At 60,000 cells the flow takes about 18 GB,
+so its detailed routing needs the machine to itself. Splitting it along its
+module boundaries (lookup, resolve, banks) with port budgets from the
+whole-slice run has not been done.
 
-   * - Figure
-     - Value
-   * - Cells
-     - 19,816, no macros, 2,818 um2
-   * - Routing
-     - Every net routed, no DRC violation
-   * - Setup slack, WC
-     - +411 ps, ``poc_job_i`` to the read tracker's ``read_home_txn_q``
-   * - Hold slack, WC
-     - +37 ps
-   * - Setup slack, BC
-     - +859 ps
-   * - Hold slack, BC
-     - +38 ps
-   * - Power, WC and BC
-     - 11.18 mW and 17.95 mW
+``dhn_poc`` still has 74,091 cells in ``DhnFullPnrReducedCfg``, because the
+64-slot CompAck table, the request buffers and the atomic operand store do
+not shrink with the entries. Its detailed routing reached 20% of the first
+iteration in about 50 minutes at 15.9 GB, and was stopped for the same
+reason. A smaller configuration or a split has not been run.
 
-Measured by ``make pnr-dhn_dat_egress`` (``DhnFullPnrCfg``, the present SDC
-and the 20 ps hold margin). The DAT egress does not depend on the set count
-either, so this is its full configuration. The layout predates the read
-hand-off, which added the memory master's CompData jobs to this unit.
+``dhn_snoop`` (22,687 cells at synthesis) was laid out twice. The kernel
+stopped the first run in detailed routing for want of memory, and the
+second was stopped at 30% of the first detailed-routing iteration, with
+1,580 violations left, when the time for this layout ran out.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+``dhn_region_filter`` in ``DhnFullPnrReducedCfg`` (20,412 cells at
+synthesis) was stopped twice in detailed routing: once at half of the first
+iteration, to free memory, and once in the second iteration with 5,347
+violations left, when the time for this layout ran out.
 
-   * - Figure
-     - Value
-   * - Cells
-     - 5,002, no macros, 718 um2
-   * - Routing
-     - Every net routed, no DRC violation
-   * - Setup slack, WC
-     - +612 ps, ``buf_rd_data_valid_i`` to the flit queue's storage
-   * - Hold slack, WC
-     - +60 ps
-   * - Setup slack, BC
-     - +1,024 ps
-   * - Hold slack, BC
-     - +42 ps
-   * - Power, WC and BC
-     - 3.09 mW and 4.96 mW
+The present ``dhn_victim_bi`` layout has the set hash and the present
+victim count. Its worst setup path is still the victim choice from
+``vsel_entries_i`` to ``rotate_q``, as in its first layout (+229 ps then)
+and in synthesis.
 
-The first layout of ``dhn_ingress`` (``DhnFullPnrCfg``, 3,722 cells and four
-fakeregfile_128x64 macros for the request queue, 1,588 um2) routed every net
-with no DRC violation and met setup at both corners (+658 ps and +922 ps)
-and hold at WC (+45 ps), but missed hold at BC by 1 ps, from a queue write
-pointer flop to a macro's write address pin. The hold repair after clock tree
-synthesis and global routing works on estimated wires, so the flow now
-repairs hold to 20 ps past zero (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
-The egress above is the first unit laid out with that margin, and the
-ingress's second layout below the second.
-
-Measured by ``make pnr-dhn_ingress`` (``DhnFullPnrCfg``, the present SDC and
-the 20 ps hold margin). The request queue of 128 slots sits in four
-fakeregfile_128x64 macros, and nothing in the ingress depends on the set
-count, so this is its full configuration.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells
-     - 4,064 and four macros, 1,613 um2
-   * - Routing
-     - Every net routed, no DRC violation
-   * - Setup slack, WC
-     - +619 ps, ``req_flit_i`` to the allocation flit register
-   * - Hold slack, WC
-     - +45 ps
-   * - Setup slack, BC
-     - +895 ps
-   * - Hold slack, BC
-     - +18 ps, a queue read pointer flop to a macro's read address pin
-   * - Power, WC and BC
-     - 14.08 mW and 14.78 mW
-
-Measured by ``make pnr-dhn_io_port`` (``DhnFullPnrCfg``, the present SDC and
-the 20 ps hold margin). The I/O port does not depend on the set count, so
-this is its full configuration. It ran on commit ``f490c90``, whose I/O
-port RTL and package fields that the port uses are those of the present
-tree. The run took 108 minutes on three threads
-of a machine at a load average of 15 to 24.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells
-     - 15,582, no macros, 2,148 um2
-   * - Routing
-     - Every net routed, no DRC violation
-   * - Setup slack, WC
-     - +307 ps, ``clock_on_i`` to the burst queue's ``burst_q``
-   * - Hold slack, WC
-     - +20 ps, ``rst_ni`` to the reset pin of ``line_req_valid_o`` in the
-       burst queue
-   * - Setup slack, BC
-     - +800 ps, ``clock_on_i`` to ``axi_rsp_o``
-   * - Hold slack, BC
-     - +27 ps, the same reset pin
-   * - Power, WC and BC
-     - 4.43 mW and 7.08 mW
-
-Measured by ``make pnr-dhn_pm`` (``DhnFullPnrCfg``, the present SDC and the
-20 ps hold margin) on commit ``f490c90``, whose power and maintenance RTL
-predates only the victim enable of automatic way control (VICTIM_WM, the
-victim window count and the floor). The unit's walk counters and registers take their
-widths from the set count, so this is the 512-set configuration. The run took
-110 minutes on three threads of a shared machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells
-     - 31,434, no macros, 4,225 um2
-   * - Routing
-     - Every net routed, no DRC violation
-   * - Setup slack, WC
-     - +16 ps, ``apb_req_i`` to the register read data ``u_regs.rdata_q``
-   * - Hold slack, WC
-     - +16 ps, ``test_en_i`` to the BI clock gate's scan enable
-   * - Setup slack, BC
-     - +405 ps, ``clk_i`` to ``bi_clk_o``
-   * - Hold slack, BC
-     - +9 ps, ``bi_clock_on_q`` to the BI clock gate's enable
-   * - Power, WC and BC
-     - 5.79 mW and 9.27 mW
-
-The APB read path meets setup with little margin, because the 348 ps input
-budget of ``apb_req_i`` leaves the register decode and the read mux 1.4 ns.
-
-The other units have not been laid out with the present RTL and SDC:
-``dhn_data_buffer``, ``dhn_atomic_alu``,
-``dhn_snoop``, ``dhn_victim_bi`` (whose layout above predates the set hash),
-the POC and the pipeline. ``dhn_region_filter`` and ``dhn_poc`` do not fit the flow at
-their full configuration and are to be laid out in ``DhnFullPnrReducedCfg``,
-which has not been run. The whole slice is synthesized and timed but not laid
-out (Whole slice).
+The whole slice is synthesized and timed but not laid out (Whole slice).
 
 Gate-level runs
 ===============
