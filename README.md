@@ -213,7 +213,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | The whole slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice` gives -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints. Most failing paths start at the pipeline's F5 wide register, and on the worst Full-map path `direct_read` leaves the pipeline after about 560 ps while the POC's result handling, output pick and CompAck spare claim and reload take the other 1,480 ps. The others start at the POC's I/O pick and end in the data buffer's reservation counts (-189 and -285 ps). One endpoint was the victim count of automatic way control, a 13-bit sum and a compare after the pipeline's victim decision (-143 and -156 ps). That count now works on registered inputs, which gives its input +1,242 ps in the unit's own synthesis, but the whole slice has not been timed again since. Full-map had three attempts (-1,090 ps, -891 ps and -313 ps), and Pointer gave -1,317 ps before the `direct_read` flag and -285 ps with it (Synthesis and layout, Whole slice). |
-| Layout is not complete | none | Seven units have a routed layout with no DRC violation and positive setup and hold at both corners, five of them on the present RTL. The POC (74,091 cells even in its reduced configuration) and the filter pipeline (77,740 cells at 512 sets) need more memory in detailed routing than the machine's 24 GB left beside the other layouts, and neither has been split along its module boundaries. The present memory master (41,407 cells) was stopped twice by the kernel for memory in detailed routing, so its row is the layout from before the read hand-off. The snoop engine and the reduced region filter were each stopped twice in detailed routing, for memory and then for time. `dhn_pm` was laid out before the victim enable of automatic way control (Synthesis and layout, Layout). |
+| Layout is not complete | none | Eight units have a routed layout with no DRC violation and positive setup and hold at both corners, and six of these layouts hold the present RTL of their unit. The POC (74,091 cells even in its reduced configuration) and the filter pipeline (77,740 cells at 512 sets) need more memory in detailed routing than the machine's 24 GB left beside the other layouts, and neither has been split along its module boundaries. The present memory master (41,407 cells) was stopped twice by the kernel for memory in detailed routing, so its row is the layout from before the read hand-off. The snoop engine and the reduced region filter were each stopped twice in detailed routing, for memory and then for time. `dhn_pm` was laid out before the victim enable of automatic way control (Synthesis and layout, Layout). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free slots, so every new request is retried although the queue holds 0.4 requests on average. RSP-out is then busy on every cycle with RetryAcks, grants and Evict completions, which caps the rate at 0.200 lines a cycle. The targets are Full-map runs, so this is no target miss. Every check of the run passed and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
 | Lint, test and elab take about 19 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
