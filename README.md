@@ -143,17 +143,17 @@ make coverage COVERAGE=1
 
 `make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
 
-Both runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB. The 8-core run had the machine to itself and ran on commit 1655dc7, which has the RTL and tests of the present tree, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a, which has the RTL of the present tree. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
+The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB. The first column is the present tree (commit efc9f0e, whose RTL and tests are those of main), on a machine that ran three layouts at low priority for the first 17 minutes and a gate-level run, and every step passed. The other two are earlier trees, before the `direct_read` flag, the victim enable of automatic way control and the present reference model. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
 
-| Step | 8 cores, `.ci/run` | 2 cores, `taskset -c 0,1 .ci/run` |
-|---|---|---|
-| lint | 22 s (49 CPU s) | 33 s (66 CPU s) |
-| test | 1,054 s (5,952 CPU s) | 3,203 s (6,344 CPU s) |
-| elab | 47 s (108 CPU s) | 51 s (96 CPU s) |
-| mutants | 280 s (2,170 CPU s) | 773 s (1,536 CPU s) |
-| formal | 35 s (102 CPU s) | 40 s (78 CPU s) |
-| coverage | 10 s | 7 s |
-| total | 1,453 s | 4,114 s |
+| Step | Present tree, 8 cores, shared | Earlier tree, 8 cores, idle | Earlier tree, 2 cores |
+|---|---|---|---|
+| lint | 35 s (52 CPU s) | 22 s (49 CPU s) | 33 s (66 CPU s) |
+| test | 1,389 s (4,466 CPU s) | 1,054 s (5,952 CPU s) | 3,203 s (6,344 CPU s) |
+| elab | 39 s (85 CPU s) | 47 s (108 CPU s) | 51 s (96 CPU s) |
+| mutants | 276 s (2,119 CPU s) | 280 s (2,170 CPU s) | 773 s (1,536 CPU s) |
+| formal | 32 s (86 CPU s) | 35 s (102 CPU s) | 40 s (78 CPU s) |
+| coverage | 7 s | 10 s | 7 s |
+| total | 1,782 s | 1,453 s | 4,114 s |
 
 ## Measured results
 
@@ -173,11 +173,11 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
-| Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 550 reachable covergroup bins | `make coverage` in the 8-core CI run |
-| Mutants | 30 one-line faults, at most two waived | 70 rows, every one killed or proved equivalent except m58, which is waived | `make mutants` in the 8-core CI run |
-| Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 8, 10 and 16 | `make formal` in the 8-core CI run |
-| Lint, test and elab time | about 10 minutes | 1,123 s on 8 cores (Known issues) | `.ci/run` |
-| CI time, all six steps | half an hour | 1,453 s on 8 cores, 4,114 s on 2 | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
+| Mutants | 30 one-line faults, at most two waived | 70 rows: 63 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree |
+| Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 8, 10 and 16 | `make formal` in the CI run of the present tree |
+| Lint, test and elab time | about 10 minutes | 1,463 s on 8 cores shared with other work, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
+| CI time, all six steps | half an hour | 1,782 s on 8 cores shared with other work, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18` | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
 | Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass | `make gate` |
@@ -216,7 +216,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Layout is not complete | none | Eight units have a routed layout with no DRC violation and positive setup and hold at both corners, and six of these layouts hold the present RTL of their unit. The POC (74,091 cells even in its reduced configuration) and the filter pipeline (77,740 cells at 512 sets) need more memory in detailed routing than the machine's 24 GB left beside the other layouts, and neither has been split along its module boundaries. The present memory master (41,407 cells) was stopped twice by the kernel for memory in detailed routing, so its row is the layout from before the read hand-off. The snoop engine and the reduced region filter were each stopped twice in detailed routing, for memory and then for time. `dhn_pm` was laid out before the victim enable of automatic way control (Synthesis and layout, Layout). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free slots, so every new request is retried although the queue holds 0.4 requests on average. RSP-out is then busy on every cycle with RetryAcks, grants and Evict completions, which caps the rate at 0.200 lines a cycle. The targets are Full-map runs, so this is no target miss. Every check of the run passed and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
-| Lint, test and elab take about 19 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| Lint, test and elab take about 19 to 24 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine on an earlier tree, and 1,463 s on the present tree on a shared one, against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
 
