@@ -1524,8 +1524,8 @@ Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
 measure`` uses.
 
-The coverage step of the idle 8-core CI run, on commit 1655dc7 with the RTL
-and tests of the present tree, passed with the figures below.
+The coverage step of the CI run of the present tree (commit efc9f0e) passed
+with the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -1545,7 +1545,7 @@ and tests of the present tree, passed with the figures below.
      - all five hit
    * - Covergroup bins
      - every reachable bin
-     - all 550 reachable bins hit, 27 more unreachable
+     - all 553 reachable bins hit, 27 more unreachable
 
 Every excluded point and unreachable bin is listed with its reason in
 ``dv/coverage/exclusions.tsv``.
