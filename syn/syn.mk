@@ -23,6 +23,12 @@ pnr_cfg = $(or $(PNR_CFG_$(1)),$(PNR_CFG))
 PNR_HOLD_MARGIN_dhn_data_buffer ?= 0
 pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
 
+# Detailed routing holds a worker per thread, so the two units past 60,000
+# cells route with two threads to stay inside the machine's memory
+PNR_CORES_dhn_sf_pipe ?= 2
+PNR_CORES_dhn_poc ?= 2
+pnr_cores = $(or $(PNR_CORES_$(1)),$(NUM_CORES))
+
 # Yosys's abc hangs when TERM is unset or dumb, or TMPDIR is long
 FLOW = env TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(NUM_CORES)
@@ -47,14 +53,16 @@ endef
 define pnr_unit
   ( work=$(abspath $(PNR_DIR))/$(1); report=$$work/$(call pnr_cfg,$(1)); \
     flow_args="WORK_HOME=$$work DESIGN_NAME=$(1) DHN_CFG=$(call pnr_cfg,$(1)) \
-      FLOW_VARIANT=$(call pnr_cfg,$(1)) $(call pnr_hold,$(1))"; \
-    mkdir -p $$report; rm -f $$report/summary.txt; \
+      FLOW_VARIANT=$(call pnr_cfg,$(1)) NUM_CORES=$(call pnr_cores,$(1)) $(call pnr_hold,$(1))"; \
+    mkdir -p $$report; rm -f $$report/summary.txt $$report/peak.txt; \
     echo "pnr $(1) $(call pnr_cfg,$(1))"; \
-    if ! $(FLOW) $$flow_args finish > $$report/flow.log 2>&1; then \
+    if ! /usr/bin/time -f "peak_rss_kb %M" -o $$report/peak.txt \
+        $(FLOW) $$flow_args finish > $$report/flow.log 2>&1; then \
       echo "pnr $(1): flow failed, see $$report/flow.log"; exit 1; fi; \
     if ! $(FLOW) $$flow_args RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check \
         STA_REPORT_DIR=$$report run > $$report/check.log 2>&1; then \
       echo "pnr $(1): check failed, see $$report/check.log and $$report/summary.txt"; exit 1; fi; \
+    cat $$report/peak.txt >> $$report/summary.txt; \
     cat $$report/summary.txt )
 endef
 
@@ -106,12 +114,12 @@ pnr: check-flow
 # One line per laid-out unit from its check summary. A unit without a summary
 # or a field, or one that misses a sign-off condition, fails the target.
 PNR_FIELDS := routed drc_errors cells macros area_um2 WC_setup_slack_ps WC_hold_slack_ps \
-  BC_setup_slack_ps BC_hold_slack_ps WC_power_mw BC_power_mw
+  BC_setup_slack_ps BC_hold_slack_ps WC_power_mw BC_power_mw peak_rss_kb
 
 pnr-summary:
 	@failed=0; mkdir -p $(PNR_DIR); \
-	{ printf "%-18s %-22s %6s %4s %7s %6s %8s %8s %7s %8s %7s %6s %6s\n" unit config \
-	    routed drc cells macros area_um2 WC_setup WC_hold BC_setup BC_hold WC_mW BC_mW; \
+	{ printf "%-18s %-22s %6s %4s %7s %6s %8s %8s %7s %8s %7s %6s %6s %9s\n" unit config \
+	    routed drc cells macros area_um2 WC_setup WC_hold BC_setup BC_hold WC_mW BC_mW peak_kB; \
 	  for pair in $(foreach unit,$(PNR_UNITS),$(unit):$(call pnr_cfg,$(unit))); do \
 	    unit=$${pair%%:*}; cfg=$${pair#*:}; \
 	    summary=$(PNR_DIR)/$$unit/$$cfg/summary.txt; \
@@ -124,7 +132,7 @@ pnr-summary:
 	      if [[ -z "$$value" || "$$value" == none ]]; then value=missing; failed=1; fi; \
 	      values+=("$$value"); \
 	    done; \
-	    printf "%-18s %-22s %6s %4s %7s %6s %8s %8s %7s %8s %7s %6s %6s\n" \
+	    printf "%-18s %-22s %6s %4s %7s %6s %8s %8s %7s %8s %7s %6s %6s %9s\n" \
 	      $$unit $$cfg "$${values[@]}"; \
 	    if [[ "$${values[0]}" != yes || "$${values[1]}" != 0 ]]; then failed=1; fi; \
 	    for slack in "$${values[@]:5:4}"; do \
