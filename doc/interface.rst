@@ -1640,7 +1640,7 @@ outside the map get PSLVERR.
    * - 0x000
      - ID
      - RO
-     - 0x44484E01
+     - 0x44484E00
      - Identity and version
    * - 0x004
      - BUILD0
@@ -1795,7 +1795,7 @@ write clears the register).
      - VERSION
      - 7:0
      - RO
-     - 0x01
+     - 0x00 before release 1.0, which will read 0x01
    * - BUILD0
      - AGENTS
      - 7:0

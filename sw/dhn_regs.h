@@ -9,7 +9,7 @@
 
 /* Identity and build */
 #define DHN_ID 0x000u
-#define DHN_ID_VALUE 0x44484E01u
+#define DHN_ID_VALUE 0x44484E00u
 #define DHN_ID_VERSION_SHIFT 0
 #define DHN_ID_VERSION_MASK 0x000000FFu
 #define DHN_ID_IDENT_SHIFT 8

@@ -744,8 +744,8 @@ module dhn_tb_top;
   task automatic apb_first_cycle_read();
     logic [ApbDataW-1:0] data;
     u_apb.read(RegId, data);
-    tb_check(u_apb.last_wait_states == 1 && data == 32'h4448_4E01,
-             $sformatf("ID read from cycle 1: %08h after %0d wait states, expected 44484e01 after 1", data,
+    tb_check(u_apb.last_wait_states == 1 && data == 32'h4448_4E00,
+             $sformatf("ID read from cycle 1: %08h after %0d wait states, expected 44484e00 after 1", data,
                        u_apb.last_wait_states));
     u_apb.read(RegId, data);
     tb_check(u_apb.last_wait_states == 0, $sformatf("ID read after reset took %0d wait states", u_apb.last_wait_states));
@@ -763,7 +763,7 @@ module dhn_tb_top;
     u_apb.expect_slverr(1'b1, 12'h230, 32'hFFFF_FFFF);
     u_apb.expect_slverr(1'b0, 12'hFFC);
     u_apb.write(RegId, 32'h1234_5678);
-    u_apb.read_expect(RegId, 32'h4448_4E01);
+    u_apb.read_expect(RegId, 32'h4448_4E00);
     wait_ready();
     u_apb.read(RegId, data);
   endtask

@@ -803,7 +803,7 @@
       for (int agent = 0; agent < 2; agent++) hold_dat_in[agent] = 1'b0;
       dhn_tb_top.u_mem.fixed_latency = 0;
       apb_read(RegId, data);
-      tb_check(data == 32'h4448_4E01, $sformatf("reset %0d: ID %08h read from cycle 1", round, data));
+      tb_check(data == 32'h4448_4E00, $sformatf("reset %0d: ID %08h read from cycle 1", round, data));
       dhn_tb_top.wait_ready();
       u_invariants.damaged_sets.delete();
 

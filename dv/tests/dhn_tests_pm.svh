@@ -57,7 +57,7 @@
 
   function automatic void register_map(ref reg_spec_t map[$]);
     map.delete();
-    map.push_back('{"ID", 12'h000, AccessRo, 32'h4448_4E01, 32'h0});
+    map.push_back('{"ID", 12'h000, AccessRo, 32'h4448_4E00, 32'h0});
     map.push_back('{"BUILD0", RegBuild0, AccessRo, build0_value(), 32'h0});
     map.push_back('{"BUILD1", RegBuild1, AccessRo, build1_value(), 32'h0});
     map.push_back('{"CTRL", RegCtrl, AccessRw, 32'h0, 32'h6});

@@ -406,7 +406,7 @@
       queue_lines.delete();
       dhn_tb_top.start_traffic(arg_int("ops", 60), line_t'(1) << 28, 2 * CFG.NumSets * CFG.NumWays, 1'b0);
       apb_read(RegId, data);
-      tb_check(dhn_tb_top.u_apb.last_wait_states == 1 && data == 32'h4448_4E01,
+      tb_check(dhn_tb_top.u_apb.last_wait_states == 1 && data == 32'h4448_4E00,
                $sformatf("reset %0d: ID read from cycle 1 after reset: %08h after %0d wait states", round, data,
                          dhn_tb_top.u_apb.last_wait_states));
       dhn_tb_top.wait_ready();

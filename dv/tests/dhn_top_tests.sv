@@ -610,7 +610,7 @@ module dhn_top_tests #(
 
       // Setup phase in cycle 1, so the access completes in cycle 3
       apb_read(RegId, data);
-      tb_check(dhn_tb_top.u_apb.last_wait_states == 1 && data == 32'h4448_4E01,
+      tb_check(dhn_tb_top.u_apb.last_wait_states == 1 && data == 32'h4448_4E00,
                $sformatf("ID read from cycle 1 after reset: %08h after %0d wait states", data,
                          dhn_tb_top.u_apb.last_wait_states));
       apb_read(RegStatus, data);

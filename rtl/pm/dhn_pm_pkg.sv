@@ -31,7 +31,7 @@ package dhn_pm_pkg;
   localparam logic [11:0] RegCounterFirst = 12'h100;
   localparam logic [11:0] RegCounterLast = 12'h264;
 
-  localparam logic [31:0] IdValue = 32'h44484E01;
+  localparam logic [31:0] IdValue = 32'h44484E00;
 
   // Field positions
   localparam int unsigned CtrlFlush = 0;

@@ -12,7 +12,7 @@ module tb_dhn_pm #(
   localparam int unsigned NarrowWordBits = 120;
   localparam int unsigned WideWordBits = Pointer ? 77 : 62;
   localparam int unsigned BaselinePerRequest = Pointer ? 1232 : 992;
-  localparam logic [31:0] IdReset = 32'h44484E01;
+  localparam logic [31:0] IdReset = 32'h44484E00;
   localparam logic [31:0] Build0Value = Pointer ? 32'h01401040 : 32'h00401010;
   localparam logic [31:0] Build1Value = 32'h40401000;
   localparam int unsigned FirstCreditMin = Rows + 1;

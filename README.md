@@ -32,13 +32,16 @@ Every feature is in both builds and runs in `make test`, except where Known issu
 - A 64-line data buffer and a 256-bit AXI4 memory master with 48 reads and 16 writes outstanding.
 - Power and maintenance over APB with init, flush, drain and way-init walks, way power-off and re-enable, automatic way shutdown between two watermarks with a way given back after a window of VICTIM_WM victims, clock gates of the ALU, the I/O ports, the walk engine and the BI tracker, an ECC error log with injection, a memory-error log and 45 event counters.
 
-## Release 1.0
+## Release status
 
-This is release 1.0 of the slice, and the ID register reads 0x44484E01 (VERSION 0x01). It contains the RTL of both builds with its file lists, the ASAP7 wrappers, the unit and top-level testbenches with the reference model, the protocol models, the formal proofs, the mutant table, the synthesis and layout setup, the register header and the specification in `doc/`.
+The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), and release 1.0 will read VERSION 0x01. The tree contains the RTL of both builds with its file lists, the ASAP7 wrappers, the unit and top-level testbenches with the reference model, the protocol models, the formal proofs, the mutant table, the synthesis and layout setup, the register header and the specification in `doc/`.
 
-The release meets the four targets of the requirements in the runs that measure them at the shipped sizes (Measured results), and the Pointer build's read bandwidth at 8 requests per agent falls short of the Full-map figure (Known issues). It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis in both builds, and `make pnr` has not been completed for every unit, so layout of the slice is not signed off (Synthesis and layout, Known issues).
+These release conditions of the requirements are not met yet, and each is in Known issues:
 
-The later work of the requirements is not in this release:
+- The whole slice misses the 575 MHz clock at synthesis in both builds.
+- `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
+
+The later work of the requirements is not part of release 1.0:
 
 - I/O stash into a chosen cluster's L2
 - a remote-socket presence bit with ownership forwarding to a socket bridge
