@@ -137,6 +137,7 @@ help:
 	@echo "make elab   Yosys elaboration with latch, loop and driver checks"
 	@echo "make model  protocol models (rumur), outside CI"
 	@echo "make mutants  planted one-line RTL faults against their unit tests"
+	@echo "make mutant-<row>  one row of the mutant table (mutant-m09)"
 	@echo "make formal  SymbiYosys proofs at small sizes"
 	@echo "make coverage  line, branch and cover-point coverage of the tests"
 	@echo "make measure  target measurements at the shipped sizes"

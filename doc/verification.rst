@@ -629,14 +629,16 @@ Mutation testing
 
 We plant one-line bugs in the RTL to check that the unit tests notice them.
 These are deliberate test bugs. The table ``dv/mutants/mutants.tsv`` holds
-70 mutants across the units, each with its file and line, old and new text,
+73 mutants across the units, each with its file and line, old and new text,
 kind and the test that must catch it. The first draw had 30 rows. Four of
 them left the table when their lines were rewritten (the ingress's refusal
 of atomics, the tied-off I/O admission and a line of the F5 memory bypass),
 and a later draw added two rows each in the atomics ALU, the I/O port and
-the POC. m09, m65 and m66 left the table when the read hand-off rewrote
-their lines. The I/O port has no testbench of its own, so its rows name a
-top-level test (``draw.py --test``). m34 survived ``top_full_io_bursts``
+the POC. m09, m65 and m66 were taken out when the read hand-off rewrote
+their lines, and are back at their present lines with the operators they
+had, because none of the three lines is gone (see below). The I/O port has
+no testbench of its own, so its rows name a top-level test (``draw.py
+--test``). m34 survived ``top_full_io_bursts``
 until the I/O masters held B and R ready low in runs, and is now killed by
 it, and eqy proves m33 equivalent. A mutant is applied
 only to a copy of ``rtl/`` and ``dv/`` under ``build/mutants/``, never to the
@@ -801,22 +803,22 @@ rows alone. The results are below.
      - ``poc_small``
      - killed by assertion ``a_onehot_matches``
    * - m65
-     - ``dhn_data_buffer.sv:148``
+     - ``dhn_data_buffer.sv:163``
      - ``and_to_or``
      - ``buffer_data``
-     - killed by assertion ``a_taken_count``, then removed with its line
+     - killed by assertion ``a_taken_count``
    * - m66
-     - ``dhn_data_buffer.sv:175``
+     - ``dhn_data_buffer.sv:190``
      - ``plus_to_minus``
      - ``buffer_data``
-     - killed by a failed check, then removed with its line
+     - killed by a failed check
    * - m67
-     - ``dhn_data_buffer.sv:177``
+     - ``dhn_data_buffer.sv:192``
      - ``drop_invert``
      - ``buffer_data``
      - killed by assertion ``a_one_place``
    * - m68
-     - ``dhn_data_buffer.sv:264``
+     - ``dhn_data_buffer.sv:295``
      - ``eq_to_ne``
      - ``buffer_data``
      - killed by a failed check
@@ -831,12 +833,12 @@ rows alone. The results are below.
      - ``victim_bi``
      - killed by a failed check
    * - m71
-     - ``dhn_victim_bi.sv:374``
+     - ``dhn_victim_bi.sv:378``
      - ``ne_to_eq``
      - ``victim_bi``
      - killed by a failed check
    * - m72
-     - ``dhn_victim_bi.sv:380``
+     - ``dhn_victim_bi.sv:384``
      - ``and_to_or``
      - ``victim_bi``
      - killed by a failed check
@@ -861,6 +863,51 @@ rows alone. The results are below.
      - ``atomic_alu``
      - killed by a failed check
 
+
+m09 is a row of the first draw, on the BI tracker's full write strobe
+(``strb: '1`` turned into ``'0`` in ``dhn_victim_bi.sv``). The hand-off
+added a field after it, so the line gained a comma, but it is still there on
+line 356. m65 and m66 were drawn on the buffer's low-end stage refill
+and its count of granted lines, and the hand-off put the agent's grant and
+the line picked ahead together as ``agent_low`` on both lines, so each line
+has a direct successor. We put the three rows back on those lines with
+their old operators and their old tests. Each ran alone, with its
+baseline from ``make test`` (seed 1), and each was killed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 14 22 27
+
+   * - Row
+     - Line
+     - Target
+     - Test
+     - Result
+   * - m09
+     - ``dhn_victim_bi.sv:356``
+     - ``make mutant-m09``
+     - ``victim_bi``
+     - killed by its check of the memory job's fields
+   * - m65
+     - ``dhn_data_buffer.sv:163``
+     - ``make mutant-m65``
+     - ``buffer_data``
+     - killed by assertion ``a_taken_count``
+   * - m66
+     - ``dhn_data_buffer.sv:190``
+     - ``make mutant-m66``
+     - ``buffer_data``
+     - killed by its check of ``unreserved_o``
+
+m65 lets the low end refill an I/O stage while the BI tracker takes a line,
+so the stage gets the line that the agent (by its grant or by the line
+picked ahead) takes in the same cycle, or, when one line is left, the BI
+tracker's line. The assertion ``a_taken_count`` then sees one line more
+counted than taken. m66 subtracts I/O port 0's grant from
+the lines granted, so ``unreserved_o`` reads 2 where the testbench expects
+0 once both ports have taken their staged lines. ``make -j2 mutants
+MUTANT_UNITS="bi buffer" MUTANT_JOBS=2`` then ran the 13 rows of the two
+units together, and all 13 were killed.
 
 m77 was added with the round-robin pick of the memory master's CompData
 jobs. It stops the pick's rotation, which makes the pick lowest-first again,
@@ -916,7 +963,8 @@ register, counts as control logic, and half the table is control. Rows are
 only appended, and a row is removed only when its mutant does not build or
 its line is gone.
 
-``make mutants`` runs ``dv/mutants/run.sh`` on the units in ``MUTANT_UNITS``.
+``make mutants`` runs ``dv/mutants/run.sh`` on the units in ``MUTANT_UNITS``,
+and ``make mutant-<row>`` runs one row the same way (``make mutant-m09``).
 Each test must first pass on the unchanged tree, because a test that already
 fails would kill every mutant. A test that passed in ``make test`` on this
 tree counts, provided that its result is newer than every file of ``rtl/``,

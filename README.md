@@ -141,7 +141,7 @@ make coverage COVERAGE=1
 | `make pnr` | ASAP7 layout of each unit at 512 sets | no |
 | `make gate` | Gate-level runs of the small Full-map netlist | no |
 
-`make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
+`make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), a single mutant row as `make mutant-<row>` (`make mutant-m09`), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
 
 The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB. The first column is the present tree (commit efc9f0e, whose RTL and tests are those of main), on a machine that ran three layouts at low priority for the first 17 minutes and a gate-level run, and every step passed. The other two are earlier trees, before the `direct_read` flag, the victim enable of automatic way control and the present reference model. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
 
@@ -174,7 +174,7 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
 | Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
-| Mutants | 30 one-line faults, at most two waived | 70 rows: 63 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree |
+| Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree for 70 rows, and `make mutant-m09`, `make mutant-m65` and `make mutant-m66` for the three rows put back since |
 | Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 8, 10 and 16 | `make formal` in the CI run of the present tree |
 | Lint, test and elab time | about 10 minutes | 1,463 s on 8 cores shared with other work, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
 | CI time, all six steps | half an hour | 1,782 s on 8 cores shared with other work, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
