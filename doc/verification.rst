@@ -903,7 +903,9 @@ m65 lets the low end refill an I/O stage while the BI tracker takes a line,
 so the stage gets the line that the agent (by its grant or by the line
 picked ahead) takes in the same cycle, or, when one line is left, the BI
 tracker's line. The assertion ``a_taken_count`` then sees one line more
-counted than taken. m66 subtracts I/O port 0's grant from
+counted than taken. On a copy without that assertion, the free-list check
+bound into the testbench (``a_one_place``) stopped the same run one cycle
+later. m66 subtracts I/O port 0's grant from
 the lines granted, so ``unreserved_o`` reads 2 where the testbench expects
 0 once both ports have taken their staged lines. ``make -j2 mutants
 MUTANT_UNITS="bi buffer" MUTANT_JOBS=2`` then ran the 13 rows of the two
