@@ -34,6 +34,7 @@ export VERILOG_FILES = $(DHN_COMMON_FILES) \
   $(filter-out $(addprefix %/,$(notdir $(DHN_COMMON_FILES))),$(call dhn_unique,$(DHN_UNIT_FILES)))
 export VERILOG_TOP_PARAMS = CFG dhn_pkg::$(DHN_CFG)
 export SDC_FILE = $(DHN_ROOT)/syn/constraint.sdc
+export DHN_PORT_SPLITS = $(DHN_ROOT)/syn/port_splits.tcl
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang

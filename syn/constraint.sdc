@@ -6,10 +6,28 @@ create_clock -name clk_i -period $clk_period $clk_port
 
 # Port budgets
 #
-# A unit's neighbours are given 20% of the period on their side of every
-# port. The minimum input delay is a flop's clock-to-output time at the fast
-# corner (about 40 ps), and outputs take no credit for the receiver's hold.
+# Every connection between two units shares one period between the sender,
+# the wire and the receiver, and the three shares add up to at most 1. By
+# default an output is registered. Its sender keeps 15% (261 ps), enough for
+# a flop's clock-to-output at the slow corner and a gate or two of fan-out
+# buffering. The wire between two placed units gets 10% (174 ps). The
+# receiver therefore sees its inputs arrive at 25% of the period, and an
+# output must leave by 15%, which puts the output delay at 85%.
 #
+# A connection that is combinational on both sides is listed in
+# port_splits.tcl with a sender and a receiver share, and both units'
+# constraints take their side of it from there. The slice's own ports keep
+# the default.
+set sender_share 0.15
+set wire_share 0.10
+set input_max_delay [expr {($sender_share + $wire_share) * $clk_period}]
+set output_max_delay [expr {(1.0 - $sender_share) * $clk_period}]
+
+# The minimum input delay is a flop's clock-to-output time at the fast corner
+# (about 40 ps), and outputs take no credit for the receiver's hold.
+set input_min_delay 40
+set output_min_delay 0
+
 # The delays count from the clock pin of one of our own flops, not from the
 # clock port. The flop across the port hangs off the same clock tree, so once
 # the tree is built it launches and captures about one insertion delay
@@ -17,10 +35,6 @@ create_clock -name clk_i -period $clk_period $clk_port
 # port, every input would need that much hold padding, several thousand
 # buffers in the memory master. Before clock tree synthesis the clock is
 # ideal and the reference changes nothing.
-set io_max_delay [expr {0.2 * $clk_period}]
-set input_min_delay 40
-set output_min_delay 0
-
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 set reference_args {}
 if {$reference ne ""} {
@@ -28,10 +42,60 @@ if {$reference ne ""} {
 }
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max_delay -clock clk_i {*}$reference_args $data_inputs
+set_input_delay -max $input_max_delay -clock clk_i {*}$reference_args $data_inputs
 set_input_delay -min $input_min_delay -clock clk_i {*}$reference_args $data_inputs
-set_output_delay -max $io_max_delay -clock clk_i {*}$reference_args [all_outputs]
+set_output_delay -max $output_max_delay -clock clk_i {*}$reference_args [all_outputs]
 set_output_delay -min $output_min_delay -clock clk_i {*}$reference_args [all_outputs]
+
+# Explicit splits
+#
+# The flow copies this file before it reads it, so the table is found
+# through DHN_PORT_SPLITS, which syn/config.mk sets.
+source $::env(DHN_PORT_SPLITS)
+
+# A port in several rows takes the largest share of its own side
+set design $::env(DESIGN_NAME)
+set output_shares [dict create]
+set input_shares [dict create]
+foreach split $port_splits {
+  lassign $split sender output receiver input sender_split receiver_split
+  if {$sender_split + $wire_share + $receiver_split > 1.0001} {
+    error "split of $sender $output to $receiver $input leaves the wire less than its share"
+  }
+  if {$sender eq $design} {
+    if {![dict exists $output_shares $output]
+        || $sender_split > [dict get $output_shares $output]} {
+      dict set output_shares $output $sender_split
+    }
+  }
+  if {$receiver eq $design} {
+    if {![dict exists $input_shares $input]
+        || $receiver_split < [dict get $input_shares $input]} {
+      dict set input_shares $input $receiver_split
+    }
+  }
+}
+
+proc split_ports {pattern} {
+  return [get_ports -quiet $pattern]
+}
+
+dict for {output share} $output_shares {
+  set ports [split_ports $output]
+  if {[llength $ports] == 0} {
+    error "no output $output on $design"
+  }
+  set_output_delay -max [expr {(1.0 - $share) * $clk_period}] -clock clk_i \
+    {*}$reference_args $ports
+}
+dict for {input share} $input_shares {
+  set ports [split_ports $input]
+  if {[llength $ports] == 0} {
+    error "no input $input on $design"
+  }
+  set_input_delay -max [expr {(1.0 - $share) * $clk_period}] -clock clk_i \
+    {*}$reference_args $ports
+}
 
 # Drive and load, the load being about four gate inputs in fF
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

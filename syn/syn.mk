@@ -43,6 +43,23 @@ define synth_unit
     cat $$report/summary.txt )
 endef
 
+# Timing alone of a unit ($(1)) already synthesized in a configuration ($(2)),
+# against the present constraints. Synthesis reads only the clock period from
+# the SDC, so a change of port budgets needs no new netlist.
+define sta_unit
+  ( work=$(abspath $(SYN_DIR))/$(1); report=$$work/$(2); \
+    flow_args="WORK_HOME=$$work DESIGN_NAME=$(1) DHN_CFG=$(2) FLOW_VARIANT=$(2)"; \
+    if [[ ! -f $$work/results/asap7/$(1)/$(2)/1_synth.odb ]]; then \
+      echo "sta $(1) $(2): no netlist, run make synth-$(1) first"; exit 1; fi; \
+    rm -f $$report/summary.txt; \
+    echo "sta $(1) $(2)"; \
+    if ! $(FLOW) $$flow_args RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta_slow \
+        STA_REPORT_DIR=$$report run > $$report/sta.log 2>&1; then \
+      rm -f $$report/summary.txt; \
+      echo "sta $(1) $(2): timing failed, see $$report/sta.log"; exit 1; fi; \
+    cat $$report/summary.txt )
+endef
+
 # One unit ($(1)) at 512 sets through the whole flow and the sign-off check
 define pnr_unit
   ( work=$(abspath $(PNR_DIR))/$(1); report=$$work/$(call pnr_cfg,$(1)); \
@@ -58,7 +75,8 @@ define pnr_unit
     cat $$report/summary.txt )
 endef
 
-.PHONY: synth pnr pnr-summary check-flow $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: synth pnr pnr-summary check-flow $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(PNR_UNITS)) \
+  $(addprefix sta-,$(SYN_UNITS))
 
 check-flow:
 	@if [[ -z "$(FLOW_HOME)" || ! -f "$(FLOW_HOME)/Makefile" ]]; then \
@@ -67,6 +85,11 @@ check-flow:
 $(addprefix synth-,$(SYN_UNITS)): synth-%: check-flow
 	@failed=0; \
 	for cfg in $(SYN_CFGS); do $(call synth_unit,$*,$$cfg) || failed=1; done; \
+	exit $$failed
+
+$(addprefix sta-,$(SYN_UNITS)): sta-%: check-flow
+	@failed=0; \
+	for cfg in $(SYN_CFGS); do $(call sta_unit,$*,$$cfg) || failed=1; done; \
 	exit $$failed
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow
