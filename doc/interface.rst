@@ -2203,7 +2203,9 @@ Targets and their measurement
    * - Read bandwidth
      - 0.45 lines a cycle
      - Steady streaming at 8 requests outstanding per agent (aligned and
-       staggered) and at 16 (aligned). Every agent's cache is already full and it reads lines that nobody holds in
+       staggered) and at 16 (aligned), and in the Pointer build, whose
+       agents are single cores, at 2 and 4 per agent (aligned), which keep
+       the same numbers of requests in flight. Every agent's cache is already full and it reads lines that nobody holds in
        order, so every read is followed by the Evict of an older line. The
        agents' buffers are 4 MiB apart (aligned), or that plus 67 lines per
        agent (staggered). The memory answers each read 100 cycles after its

@@ -1192,7 +1192,9 @@ The test is ``bandwidth``. ``make measure`` runs the target at 8 requests
 per agent (``measure_bandwidth_aligned_8`` and ``_staggered_8``) and at 16
 (``_aligned_16``), and beside them 4 per agent (``_aligned_4``,
 ``_staggered_4``), the slice's own credit returns withheld on a random 10%
-of cycles (``_credit_stall``), the fill phase alone (``_fill``) and Pointer
+of cycles (``_credit_stall``) and the fill phase alone (``_fill``). The
+Pointer build runs the target at 2 and 4 requests per agent, aligned
+(``measure_bandwidth_ptr_2`` and ``_ptr_4``), and reports 8 per agent
 (``_ptr``). Each run also gives its own fill phase, before the first Evict.
 The reference model checks every flit of these runs, and none of them
 reported an error.
@@ -1390,58 +1392,130 @@ The fill phase alone (``measure_bandwidth_fill``) gives 0.451 lines a
 cycle, and the short form in ``make test`` (``top_full_bandwidth_short``,
 256-line caches and a 5,000-cycle window) gives 0.452 on the present tree.
 
-The Pointer run (``measure_bandwidth_ptr``) has 64 agents at 8 requests
-each, with 512-line caches so that the agents hold the same 32,768 lines.
-On the present tree it reported no error (528,818 checks) and carries
-0.450 lines a cycle in its fill phase but only 0.200 in steady streaming,
-with half of the REQ flits retried and RSP-out busy on every cycle. The
-table below comes from an earlier run at commit 227884d, before F5 started
-its memory job from ``direct_read``, which gave 0.451 and 0.200 and the
-longest request 671 cycles.
+Pointer's 64 agents are single cores, each with a 512-line cache, so they
+hold the same 32,768 lines as the 16 Full-map agents. At 2 requests per
+agent they keep 128 requests in flight, like Full-map at 8, and at 4 they
+keep 256, like Full-map at 16. The table below comes from
+``measure_bandwidth_ptr_2``, ``_ptr_4`` and ``_ptr`` at commit 10d1b48,
+whose RTL is that of the present tree. All three runs passed and the
+reference model reported no error (336,365, 540,503 and 528,818 checks).
 
-.. list-table:: Steady streaming over 20,000 cycles, Pointer, 64 agents at 8
+.. list-table:: Steady streaming over 20,000 cycles, Pointer, 64 agents
    :header-rows: 1
-   :widths: 60 20
+   :widths: 46 18 18 18
 
    * - Figure
-     - Value
-   * - Lines a cycle
+     - Aligned, 2
+     - Aligned, 4
+     - Aligned, 8
+   * - Lines a cycle (target 0.45 at 2 and 4)
+     - 0.451
+     - 0.452
      - 0.200
    * - Lines a cycle in the fill phase, no Evicts
      - 0.451
-   * - Retried share of agent REQ flits (counter)
-     - 50.0%
-   * - RSP-out flits a cycle (RetryAck 0.400, PCrdGrant 0.400)
-     - 1.000
-   * - Reads at memory, AR to last R (at most 48)
-     - 24.6
+     - 0.451
+     - 0.450
    * - Reads accepted with no AR yet
+     - 57.7
+     - 118.7
      - 5.1
-   * - Evicts accepted with Comp not yet sent
-     - 5.7
+   * - Reads at memory, AR to last R (at most 48)
+     - 46.6
+     - 46.6
+     - 24.6
+   * - Reads with data in and CompData not yet sent
+     - 3.9
+     - 3.9
+     - 2.2
+   * - Reads granted with CompAck owed
+     - 6.2
+     - 6.2
+     - 2.7
    * - CompAck slots in use, ``compack_used`` (of 64)
-     - 30.1
+     - 60.3
+     - 60.2
+     - 30.2
+   * - Grants naming a POC entry in the window
+     - 6
+     - 3
+     - 0
+   * - Evicts accepted with Comp not yet sent
+     - 6.8
+     - 67.5
+     - 5.6
    * - Request queue slots in use, ``queue_used`` (of 128)
+     - 2.4
+     - 121.7
      - 0.4
-   * - Read and Evict round trips at the ports (cycles)
-     - 145.2 and 16.5
+   * - Read round trip at the ports (cycles)
+     - 239.8
+     - 373.8
+     - 145.5
+   * - Evict round trip at the ports (cycles)
+     - 15.0
+     - 148.5
+     - 16.4
+   * - REQ-in flits a cycle
+     - 0.903
+     - 0.973
+     - 0.800
+   * - RSP-out flits a cycle
+     - 0.452
+     - 0.592
+     - 1.000
+   * - RetryAck and PCrdGrant flits a cycle (counters)
+     - 0 and 0
+     - 0.070 and 0.070
+     - 0.400 and 0.401
+   * - DAT-out flits a cycle (counter)
+     - 0.903
+     - 0.903
+     - 0.400
+   * - Retried share of agent REQ flits (counter)
+     - 0
+     - 7.2%
+     - 49.9%
+   * - BI entries (counter)
+     - 0
+     - 0
+     - 0
    * - Most ways used in any set
      - 12
+     - 12
+     - 12
 
-Here the RSP-out link is the limit, not memory. 64 agents at 8 can keep
-512 requests outstanding, far more than the 62 agent entries and 128 queue
-slots hold, so RetryAcks start once the caches are full and the Evicts join
-the stream. From then on more PCrdGrants are owed than there are free
-unreserved slots, and every request sent with ``allow_retry`` = 1 is retried
-although the queue is nearly empty. Every line then costs two RetryAcks, two
-PCrdGrants and the Evict's Comp on RSP-out, and at one flit a cycle that
-gives exactly 0.2 lines a cycle. We read this as the retry rule of the
-interface specification (Retry and credit grants) feeding on itself under
-this load, not as a fault, because the reference model found none. The
-target runs of ``make measure`` are Full-map, and this run is reported
-beside them, well below 0.45.
+At 2 and 4 per agent Pointer meets the target with 0.451 and 0.452 lines a
+cycle, and its occupancy is within a few tenths of Full-map at 8 and 16.
+Memory is the bound in both runs. It holds 46.6 of its 48 reads,
+the CompAck table 60 of its 64 slots, and DAT-out is busy on 90% of cycles.
+At 2 per agent nothing is retried and about 55 reads wait in their POC
+entries for a memory read slot (57.7 accepted without an AR, 2.4 of them in
+the request queue). At 4 per agent the 256 requests exceed the 254 places
+of the slice (62 agent entries, 128 queue slots and 64 CompAck slots), so
+the queue stays nearly full, 7.2% of REQ flits are retried and the extra
+requests only wait longer, as in Full-map at 16.
 
-The agents of the aligned run at 8 hold 32,642 lines at the end of the
+At 8 per agent the 64 agents can keep 512 requests outstanding, about twice
+the 254 places. Once the caches are full and the Evicts join the stream,
+more PCrdGrants are owed than there are free places, and in steady state
+every request is retried once, although the queue holds 0.4 requests on
+average. Each line then costs five RSP-out flits: a RetryAck and a
+PCrdGrant for the read, the same for its Evict, and the Evict's Comp (the
+read's CompData goes on DAT-out). RSP-out carries one flit a cycle, so the
+run cannot pass 0.2 lines a cycle, and it measures 0.200 with RSP-out busy
+on every cycle (RetryAck 0.400, PCrdGrant 0.401 and Comp 0.200 a cycle).
+That ceiling belongs to the retry rule of the interface specification
+(Retry and credit grants) under this load, not to a fault, because the
+reference model found none and the longest request took 670 cycles. The
+run is reported beside the targets.
+
+With 64 aligned streams the agents hold 7.97 lines a set, but the set hash
+spreads them less evenly than 16 streams. In the run at 2 per agent 1,537
+sets hold 12 lines and 1,566 hold 4, and no set holds more than 12, so no
+allocation took a victim with all 16 ways on.
+
+The Full-map agents of the aligned run at 8 hold 32,642 lines at the end of the
 window, 7.97 a set. By the specification's set hash, which the test computes
 itself, no set holds more than 9 of them, and 10 in the staggered run.
 

@@ -429,7 +429,9 @@ and fail when their target is missed.
        occupancy monitor and the per-set occupancy. The monitor follows each
        read and Evict through the ports and reads only ``u_poc.compack_used``
        and ``u_ingress.queue_used`` inside the slice. ``top_full_bandwidth_short``
-       is its short form in ``make test``.
+       (Full-map at 8 per agent) and ``top_ptr_bandwidth_short`` (Pointer at
+       2 per agent) are its short forms in ``make test``, and both fail
+       below 0.45 lines a cycle.
    * - ``io_odd_bursts``, ``coarse_ops``, ``ecc_walks``
      - Directed tests for covergroup bins: reserved burst types, sizes above
        the bus and writes with no strobe, coarse Pointer entries meeting
