@@ -36,7 +36,7 @@ Every feature is in both builds and runs in `make test`, except where Known issu
 
 This is release 1.0 of the slice, and the ID register reads 0x44484E01 (VERSION 0x01). It contains the RTL of both builds with its file lists, the ASAP7 wrappers, the unit and top-level testbenches with the reference model, the protocol models, the formal proofs, the mutant table, the synthesis and layout setup, the register header and the specification in `doc/`.
 
-The release meets the four targets of the requirements in the runs that measure them at the shipped sizes (Measured results), and the Pointer build's read bandwidth at 8 requests per agent falls short of the Full-map figure (Known issues). It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis in both builds, and `make pnr` has not been completed for every unit, so layout of the slice is not signed off (Synthesis and layout, Known issues).
+The release meets the four targets of the requirements in the runs that measure them at the shipped sizes (Measured results), read bandwidth in both builds, and the Pointer build's read bandwidth at 8 requests per agent, which is reported beside the targets, is bounded by retries (Known issues). It does not meet every release condition of the requirements. The whole slice misses the 575 MHz clock at synthesis in both builds, and `make pnr` has not been completed for every unit, so layout of the slice is not signed off (Synthesis and layout, Known issues).
 
 The later work of the requirements is not in this release:
 
@@ -165,8 +165,9 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in the small builds for these and every atomic on I, with the F5 memory job started from the pipeline's `direct_read` flag | as above |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
 | Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above and 0.452 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
-| Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
-| Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8` |
+| Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.452 at 4, aligned, at commit 10d1b48, and 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
+| Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase, at commit 10d1b48 | `make measure`, test `measure_bandwidth_ptr` |
+| Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered, and 12 (mean 7.97) in Pointer with 64 aligned streams (Known issues) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `measure_bandwidth_ptr_2` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages | `make measure`, test `measure_filter_r64` |
 | Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
 | Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads. Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
@@ -214,7 +215,8 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | The whole slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice` gives -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints. Most failing paths start at the pipeline's F5 wide register, and on the worst Full-map path `direct_read` leaves the pipeline after about 560 ps while the POC's result handling, output pick and CompAck spare claim and reload take the other 1,480 ps. The others start at the POC's I/O pick and end in the data buffer's reservation counts (-189 and -285 ps). One endpoint was the victim count of automatic way control, a 13-bit sum and a compare after the pipeline's victim decision (-143 and -156 ps). That count now works on registered inputs, which gives its input +1,242 ps in the unit's own synthesis, but the whole slice has not been timed again since. Full-map had three attempts (-1,090 ps, -891 ps and -313 ps), and Pointer gave -1,317 ps before the `direct_read` flag and -285 ps with it (Synthesis and layout, Whole slice). |
 | Layout is not complete | none | Eight units have a routed layout with no DRC violation and positive setup and hold at both corners, and six of these layouts hold the present RTL of their unit. The POC (74,091 cells even in its reduced configuration) and the filter pipeline (77,740 cells at 512 sets) need more memory in detailed routing than the machine's 24 GB left beside the other layouts, and neither has been split along its module boundaries. The present memory master (41,407 cells) was stopped twice by the kernel for memory in detailed routing, so its row is the layout from before the read hand-off. The snoop engine and the reduced region filter were each stopped twice in detailed routing, for memory and then for time. `dhn_pm` was laid out before the victim enable of automatic way control (Synthesis and layout, Layout). |
-| Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against 62 agent POC entries and 128 queue slots. Once the caches are full, more credit grants are owed than there are free slots, so every new request is retried although the queue holds 0.4 requests on average. RSP-out is then busy on every cycle with RetryAcks, grants and Evict completions, which caps the rate at 0.200 lines a cycle. The targets are Full-map runs, so this is no target miss. Every check of the run passed and the longest request took 671 cycles, so it is neither a hang nor a data fault. |
+| Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
+| 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
 | Lint, test and elab take about 19 to 24 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine on an earlier tree, and 1,463 s on the present tree on a shared one, against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
