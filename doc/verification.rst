@@ -1718,6 +1718,17 @@ measured on an earlier tree than the present one.
      - 138 CPU s, 160 s on 1 job
      - 102 CPU s, 216 s on 1 job
 
+``top_ptr_bandwidth_short`` needs the Pointer build at the shipped size
+(``top_ptr``), which ``make test`` did not compile before, because the
+bandwidth depends on the shipped POC, queue, table and buffer sizes. At
+commit 10d1b48 that build took 879 CPU seconds (1,252 s of wall time under
+``make -j3`` at a load average of about 23), against 751 CPU seconds for
+``top_full`` compiled beside it, and the run itself took 20 CPU seconds
+(30 s), against 11 for ``top_full_bandwidth_short``. The test step
+therefore gains about 900 CPU seconds. How much of that reaches the wall
+time of CI on 8 cores has not been measured, since the build runs beside
+the other top-level builds.
+
 Two later settings cut the small Full-map coverage build from 1,119 to 712
 CPU seconds, each measured with a cold cache on the shared machine at a load
 average of 10 to 30. Verilator's gate optimization spent 210 of the 257 s of

@@ -218,7 +218,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
-| Lint, test and elab take about 19 to 24 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine on an earlier tree, and 1,463 s on the present tree on a shared one, against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| Lint, test and elab take about 19 to 24 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine on an earlier tree, and 1,463 s on the present tree on a shared one, against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. The short Pointer bandwidth form `top_ptr_bandwidth_short` has since added a fifth top-level build, the shipped Pointer one, of about 880 CPU seconds (verification document, Build time), and the whole step has not been timed with it. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
 
