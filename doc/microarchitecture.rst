@@ -1494,7 +1494,9 @@ entries for a memory read slot (57.7 accepted without an AR, 2.4 of them in
 the request queue). At 4 per agent the 256 requests exceed the 254 places
 of the slice (62 agent entries, 128 queue slots and 64 CompAck slots), so
 the queue stays nearly full, 7.2% of REQ flits are retried and the extra
-requests only wait longer, as in Full-map at 16.
+requests only wait longer, as in Full-map at 16. The short form in ``make
+test`` (``top_ptr_bandwidth_short``, 2 per agent with 64-line caches and a
+5,000-cycle window, on the same build) gives 0.452.
 
 At 8 per agent the 64 agents can keep 512 requests outstanding, about twice
 the 254 places. Once the caches are full and the Evicts join the stream,
