@@ -119,7 +119,8 @@ First review
        figures for all three workloads at 16, 32 and 64 registers, and each
        run passed. With the partial tag folded from every tag bit,
        ``measure_filter_r64`` meets the target on private streaming in its
-       three placements, on a tree from before the read hand-off. The
+       three placements, on a tree from before the read hand-off and again
+       at commit 10d1b48, which has it. The
        figures are in the microarchitecture document (Filtering as
        measured). The short forms in ``make test`` (``tags_contiguous``,
        ``tags_apart``, ``tags_pages``) pass.

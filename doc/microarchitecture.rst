@@ -427,11 +427,12 @@ lookup at allocation found no covering register, counted by the testbench.
 
 The table comes from ``measure_filter_r32`` and ``measure_filter_r16`` at
 commit 227884d, which has the RTL of the present tree, and both runs passed.
-The 64-register run (``make measure``, test ``measure_filter_r64``) on the
-present tree passed with 85.2% contiguous, 85.2% apart and 84.3% as pages on
-private streaming and 82.0% on the other two workloads, with region misses
-of 0.1% on private streaming, 5.7% on producer-consumer and 0.9% on the
-table.
+The 64-register run (``make measure``, test ``measure_filter_r64``) at
+commit 10d1b48, whose RTL is that of the present tree and includes the read
+hand-off, passed (4,627,117 checks) with 85.2% contiguous, 85.2% apart and
+84.3% as pages on private streaming and 82.0% on the other two workloads,
+with region misses of 0.07%, 0.09% and 0.06% on private streaming, 5.9% on
+producer-consumer and 0.9% on the table.
 
 Almost every request finds a covering register, so the region filter itself
 saves little on these workloads. The bits avoided come from the narrow

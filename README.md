@@ -168,9 +168,9 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.452 at 4, aligned, at commit 10d1b48, and 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase, at commit 10d1b48 | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered, and 12 (mean 7.97) in Pointer with 64 aligned streams (Known issues) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `measure_bandwidth_ptr_2` |
-| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages | `make measure`, test `measure_filter_r64` |
+| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages, at commit 10d1b48 | `make measure`, test `measure_filter_r64` |
 | Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads. Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads at commit 10d1b48. Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
