@@ -434,6 +434,98 @@ revised rule through way control.
        ``dr21_flush_damaged`` covers a flush over the same entry on both
        builds (passes).
 
+Review of the slice timing
+==========================
+
+The whole slice missed its clock at synthesis on paths from the pipeline's
+F5 registers through the POC's result handling into the memory master,
+while every unit met its own constraints. The plan now has the pipeline
+send the memory read of a lookup-path read itself, gives the memory master
+a credited queue for those reads, and looks the region registers up from
+the ingress's allocation register. One reviewer read the change for
+failures in operation, at limits and at mode changes. The tests below are
+written from the interface specification and pass on the RTL in which the
+POC still sends every memory read, which keeps the same rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-23
+     - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4
+       in the same cycle, copies the same line and slot from context staged
+       during F4, and leaves with them a cycle later.
+     - Data corruption
+     - Nothing is copied at F4. The memory master takes the buffer's
+       picked-ahead line and the CompAck table's slot register for this
+       path, both refilled at the edge after the read is sent, and a read
+       that finds either empty goes through its entry.
+     - Top-level tests ``top_full_dr23_direct_stream`` and
+       ``top_ptr_dr23_direct_stream`` (pass): lookup-path reads on
+       consecutive cycles with the table and the buffer share run out,
+       one CompData per request checked against the shadow memory, and
+       the memory model rejecting an AR whose ID is open.
+   * - DR-24
+     - A region-miss ReadShared issues its memory read in c3, its
+       allocation pass reaches F5 with a miss and a free way, and the
+       pipeline sends a second read. Atomics on a region miss do the same,
+       and an I/O read would land in an agent's buffer line.
+     - Data corruption
+     - The operation carries a send bit, set at F0 only for an entry with
+       no memory read planned, issued or done and no buffer line, and an
+       I/O read carries its port's own line.
+     - Top-level tests ``top_full_dr24_region_miss`` and
+       ``top_ptr_dr24_region_miss`` (pass): region-miss reads and every
+       atomic alone and back to back with one data grant and one memory
+       read per request, I/O reads checked against the shadow memory, and
+       the agents' buffer share unchanged at the end.
+   * - DR-25
+     - 48 reads are out and the read queue is full when F5 sends a direct
+       read. The job is dropped or takes the cycle of a POC job, the entry
+       retires into its slot, and no AR ever carries the line.
+     - Hang
+     - The memory master gives the pipeline registered credits for a queue
+       of its own and takes POC, BI and pipeline jobs in the same cycle. A
+       read without a credit goes through its entry.
+     - Top-level tests ``top_full_dr25_ar_stall`` and
+       ``top_ptr_dr25_ar_stall`` (pass): streaming with ARREADY held low
+       for 200 to 600 cycles at a time, every request within the
+       completion bound. The memory master unit test with all three
+       sources on every cycle belongs to the new memory master and is not
+       written yet.
+   * - DR-26
+     - Read A holds F5 for two cycles for its victim, read B of another
+       agent enters F4 and is staged over A's context, and A's read leaves
+       with B's requester and transaction.
+     - Data corruption and hang
+     - Requester, transaction and line travel with the operation from F0
+       and the granted state comes from the F5 registers. Anything kept in
+       a register holds through both F5 cycles.
+     - Top-level tests ``top_full_dr26_victim_pair`` and
+       ``top_ptr_dr26_victim_pair`` (pass): a full set with two ways left
+       on by software and by automatic way control, and a second agent's
+       read on the cycles around the one that takes the victim, with the
+       requester, transaction and data of every CompData checked.
+   * - DR-27
+     - With every path registered as the one-boundary rule asks,
+       allocation needs four unit crossings in one cycle, and the region
+       miss reaches ARVALID in c7 and the lookup in c9.
+     - Target missed (latency)
+     - The region registers are looked up from the ingress's register and
+       the result is registered in the region filter, a region-miss read
+       takes a line picked ahead, and the ingress admits against a
+       registered free-entry count.
+     - Top-level tests ``top_full_latency``, ``top_ptr_latency``,
+       ``top_full_latency_atomic`` and ``top_ptr_latency_atomic`` (pass):
+       every read type and atomic on both paths in the small builds. The
+       shipped sizes are measured by ``make measure``
+       (``measure_latency_full``, ``measure_latency_ptr``), not run here.
+
 Protocol model findings
 =======================
 

@@ -172,7 +172,7 @@ and fail when their target is missed.
        in the first two cases of the design review.
    * - ``latency_atomic``
      - Accept to ARVALID of every atomic opcode on a region miss (6 cycles at
-       most) and on a lookup with no snoop (9 at most).
+       most) and on a lookup with no snoop (9 at most). Both builds.
    * - ``flows_io``
      - I/O reads, full-line writes (also from eight narrow beats) and partial
        writes in every directory state on both ports. Holders keep their
@@ -224,7 +224,15 @@ and fail when their target is missed.
        on port 0 and a write on port 1 handshaken in the cycle of the first
        REQ credit.
    * - ``latency``
-     - Accept to ARVALID on an idle slice.
+     - Accept to ARVALID on an idle slice of ReadShared and ReadUnique on a
+       region miss (6 cycles at most) and on a lookup with no snoop (9 at
+       most, ReadShared on S and I and ReadUnique on I), and of a
+       CleanUnique that is served as ReadUnique on both paths. The
+       CleanUnique waits in the mesh while another agent takes the line
+       with ReadUnique and evicts it, so it arrives at a line that nobody
+       holds, after a reset for the region miss. MakeUnique reads no
+       memory on either path, and the test checks that no AR follows it.
+       Both builds.
    * - ``measure_io_rate``
      - The line rate of I/O port 0 for 400 back-to-back full-line reads and
        then writes, with the 100-cycle memory, from ``make measure``. It
@@ -485,6 +493,56 @@ and fail when their target is missed.
        register the only one in use, and the owner must still hold the line
        dirty. Another agent then reads the line and gets the owner's data.
        Both builds.
+   * - ``dr23_direct_stream``
+     - Reads of lines that nobody holds from every agent, with
+       SKIP_DISABLE set so that each reads the directory and goes to
+       memory, three lines to a set so that none takes a victim or sends a
+       snoop, and the REQ flits on consecutive cycles. Four rounds repeat
+       twice: no holds, CompAcks held in stretches of 100 to 400 cycles
+       (the table runs full, so grants name entries), every agent's DAT
+       input held with two-flit queues in the mesh (the agents' buffer
+       share of ``BufLines`` - ``AgentBufFloor`` lines fills with read
+       data), and both. Every request must get exactly one CompData, to
+       its own requester and transaction, with data that matches the
+       shadow memory, every line exactly one memory read, and the memory
+       model rejects an AR whose ID is open (design review DR-23). Both
+       builds.
+   * - ``dr24_region_miss``
+     - ReadShared, ReadUnique and every atomic opcode on a region miss,
+       one at a time on an idle slice with the latency test's 6-cycle
+       check, then in batches of ``NumRegions`` requests back to back from
+       one agent and from every agent, some a few cycles apart. Then I/O
+       reads of unheld lines, alone and eight at once beside agent reads,
+       with every byte compared with the shadow memory. Every read and
+       atomic must get exactly one CompData or AtomicData and every line
+       exactly one memory read, and MEM_READS must match the AR handshakes.
+       The specification exposes no free count of the data buffer, so the
+       test measures the lines that hold read data while every DAT input
+       is held, before and after. Both must be ``BufLines`` -
+       ``AgentBufFloor``, and OCCUPANCY must be 0 at the end (design
+       review DR-24). Both builds.
+   * - ``dr25_ar_stall``
+     - Every agent streams 100 lines nobody holds (40 in Pointer) through
+       a 24-line cache, so each read is followed by an Evict, while the
+       memory model holds ARREADY low for 200 to 600 cycles at a time with
+       50 to 300 cycles between. The first half has SKIP_DISABLE set so
+       that every read looks the directory up. More reads than
+       ``MaxReads`` must wait for memory at once, every request must get
+       exactly one CompData with data that matches the shadow memory,
+       every line exactly one memory read, and every request must complete
+       within the completion bound (design review DR-25). Both builds.
+   * - ``dr26_victim_pair``
+     - A set with two ways enabled and both held, so that agent 0's read
+       of a new line of it takes a victim, and agent 1's read of a line in
+       an empty set, in another full set or in the same set, sent from two
+       cycles before to two cycles after. Each case runs as ReadShared or
+       ReadUnique, with region lookups and with SKIP_DISABLE set, first
+       with the other ways switched off through WAY_ENABLE and then with
+       automatic way control draining them on occupancy alone (MIN_WAYS
+       2, VICTIM_WM 0). Both CompData must reach their own requester and
+       transaction with their own line's data, each line must be read from
+       memory once, and a BI snoop must show the victim (design review
+       DR-26). Both builds.
 
 Seed sweep
 ==========

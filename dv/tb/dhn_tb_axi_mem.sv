@@ -33,6 +33,9 @@ module dhn_tb_axi_mem #(
   bit interleave = 1'b1;
   bit full_strobes = LineBursts;
 
+  // ARREADY held low while set, on top of the random stalls
+  bit ar_hold = 1'b0;
+
   // Storage by line address PA[47:6]
   line_data_t lines[line_t];
   resp_err_e error_lines[line_t];
@@ -345,7 +348,7 @@ module dhn_tb_axi_mem #(
       end
 
       // Ready backpressure, on the harness's stall cycles or at our own rate
-      rsp_o.ar_ready <= !stalled();
+      rsp_o.ar_ready <= !stalled() && !ar_hold;
       rsp_o.aw_ready <= !stalled();
       rsp_o.w_ready <= !stalled() && writes_pending.size() != 0;
     end

@@ -858,7 +858,9 @@ module dhn_top_tests #(
     apb_write_reg(RegCtrl, 32'h2);
     measure_latency("lookup without snoop, ReadShared on I", fresh(), 9, ReqReadShared, 0);
     measure_latency("lookup without snoop, ReadUnique on I", fresh(), 9, ReqReadUnique, 1);
+    expect_no_read("lookup without snoop, MakeUnique on I", fresh(), 2 % NumAgents);
     apb_write_reg(RegCtrl, 32'h0);
+    expect_no_read("region miss, MakeUnique", fresh(), 3 % NumAgents);
   endtask
 
   // Tag reads avoided, from the event counters
@@ -1033,6 +1035,7 @@ module dhn_top_tests #(
 `include "dhn_tests_handoff.svh"
 `include "dhn_tests_closure.svh"
 `include "dhn_tests_wb_shared.svh"
+`include "dhn_tests_direct.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1080,6 +1083,7 @@ module dhn_top_tests #(
         if (!known) run_handoff(name, known);
         if (!known) run_closure(name, known);
         if (!known) run_wb_shared(name, known);
+        if (!known) run_direct(name, known);
       end
     endcase
     if (sweep != ReqEvict) begin
