@@ -8,7 +8,8 @@ through it. A second review of the integration plan added five cases that
 the interface specification had to settle, and a third review, after the
 first bandwidth measurements, covered the hashed set index, the request
 queue and the bandwidth budget. A fourth review covered the read hand-off,
-and a later one covered the walks over damaged entries. Every fault below
+a later one covered the walks over damaged entries, and the last covered
+the timing changes of the whole slice. Every fault below
 was fixed in the plan or in the specification. The last column names the
 test or run that covers it and its result, or says what is not yet covered.
 
@@ -482,8 +483,9 @@ POC still sends every memory read, which keeps the same rules.
      - Top-level tests ``top_full_dr24_region_miss`` and
        ``top_ptr_dr24_region_miss`` (pass): region-miss reads and every
        atomic alone and back to back with one data grant and one memory
-       read per request, I/O reads checked against the shadow memory, and
-       the agents' buffer share unchanged at the end.
+       read per request, and I/O reads checked against the shadow memory.
+       The specification exposes no free count of the data buffer, so a
+       lost buffer line is not checked.
    * - DR-25
      - 48 reads are out and the read queue is full when F5 sends a direct
        read. The job is dropped or takes the cycle of a POC job, the entry
@@ -522,9 +524,13 @@ POC still sends every memory read, which keeps the same rules.
        registered free-entry count.
      - Top-level tests ``top_full_latency``, ``top_ptr_latency``,
        ``top_full_latency_atomic`` and ``top_ptr_latency_atomic`` (pass):
-       every read type and atomic on both paths in the small builds. The
-       shipped sizes are measured by ``make measure``
-       (``measure_latency_full``, ``measure_latency_ptr``), not run here.
+       ReadShared, ReadUnique and every atomic on both paths in the small
+       builds, and MakeUnique with no memory read. The new
+       ``top_full_latency_clean_unique`` and ``top_ptr_latency_clean_unique``
+       fail: a CleanUnique served as ReadUnique takes 13 cycles on a lookup
+       of I, against 9 (Known issues). The shipped sizes are measured by
+       ``make measure`` (``measure_latency_full``, ``measure_latency_ptr``),
+       which was not run for this table.
 
 Protocol model findings
 =======================

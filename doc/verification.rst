@@ -226,13 +226,16 @@ and fail when their target is missed.
    * - ``latency``
      - Accept to ARVALID on an idle slice of ReadShared and ReadUnique on a
        region miss (6 cycles at most) and on a lookup with no snoop (9 at
-       most, ReadShared on S and I and ReadUnique on I), and of a
-       CleanUnique that is served as ReadUnique on both paths. The
-       CleanUnique waits in the mesh while another agent takes the line
-       with ReadUnique and evicts it, so it arrives at a line that nobody
-       holds, after a reset for the region miss. MakeUnique reads no
-       memory on either path, and the test checks that no AR follows it.
-       Both builds.
+       most, ReadShared on S and I and ReadUnique on I). MakeUnique reads
+       no memory on either path, and the test checks that no AR follows
+       it. Both builds.
+   * - ``latency_clean_unique``
+     - Accept to ARVALID of a CleanUnique that is served as ReadUnique, on
+       a region miss (6 cycles at most) and on a lookup of I (9 at most).
+       The CleanUnique waits in the mesh while another agent takes the
+       line with ReadUnique and evicts it, so it arrives at a line that
+       nobody holds, after a reset so that its region register has freed.
+       Both builds. The lookup takes 13 cycles in both (Known issues).
    * - ``measure_io_rate``
      - The line rate of I/O port 0 for 400 back-to-back full-line reads and
        then writes, with the 100-cycle memory, from ``make measure``. It
@@ -516,11 +519,13 @@ and fail when their target is missed.
        with every byte compared with the shadow memory. Every read and
        atomic must get exactly one CompData or AtomicData and every line
        exactly one memory read, and MEM_READS must match the AR handshakes.
-       The specification exposes no free count of the data buffer, so the
-       test measures the lines that hold read data while every DAT input
-       is held, before and after. Both must be ``BufLines`` -
-       ``AgentBufFloor``, and OCCUPANCY must be 0 at the end (design
-       review DR-24). Both builds.
+       OCCUPANCY must be 0 at the end. The specification exposes no free
+       count of the data buffer, so a buffer line that never comes back is
+       not checked. The test prints the lines that hold read data while
+       every DAT input is held, before and after, but that figure also
+       depends on the POC entries and slots of delivered reads and varies
+       by a line or two between seeds, so it is not checked (design review
+       DR-24). Both builds.
    * - ``dr25_ar_stall``
      - Every agent streams 100 lines nobody holds (40 in Pointer) through
        a 24-line cache, so each read is followed by an Evict, while the
