@@ -40,7 +40,9 @@ Top-level environment
        returned later, never lost.
    * - ``dv/tb/dhn_tb_axi_mem.sv``
      - Memory with random or fixed latency, reordering across IDs, ready
-       backpressure and SLVERR or DECERR by address.
+       backpressure, ARREADY held low for as long as a test asks, and
+       SLVERR or DECERR by address. An AR or AW whose ID is still open is an
+       error.
    * - ``dv/tb/dhn_tb_io.sv``
      - AXI4 master on each I/O port. INCR, WRAP and FIXED bursts of any size
        and start, exclusive accesses, ready backpressure, and random traffic
