@@ -161,8 +161,8 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in the small builds for these and every atomic | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in the small builds for these and every atomic on I, with the F5 memory job started from the pipeline's `direct_read` flag | as above |
+| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these and every atomic on I, with the F5 memory job started from the pipeline's `direct_read` flag. A CleanUnique served as ReadUnique on I takes 13 in both small builds (Known issues) | as above |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
 | Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above and 0.452 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
