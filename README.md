@@ -38,6 +38,7 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 The tree meets the four targets of the requirements in the runs that measure them at the shipped sizes, read bandwidth in both builds (Measured results). These release conditions of the requirements are not met yet, and each is in Known issues:
 
+- A CleanUnique served as ReadUnique reaches ARVALID 13 cycles after accept on a lookup with no snoop, against the 9 of the latency target.
 - The whole slice misses the 575 MHz clock at synthesis in both builds.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
 
