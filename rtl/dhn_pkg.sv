@@ -671,6 +671,7 @@ package dhn_pkg;
     logic [MaxSetW-1:0]   set;          // set_of(line), kept from allocation
     logic [AgentIdW-1:0]  requester;
     logic                 region_hit;
+    logic                 region_late;  // region_hit is ORed with the filter's lookup at F0
     logic [MaxAgents-1:0] holders;
     logic                 owner_valid;
     logic [AgentIdW-1:0]  owner;

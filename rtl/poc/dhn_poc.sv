@@ -55,8 +55,9 @@ module dhn_poc #(
     input logic [IdxW-1:0] keep_idx_i,
     output logic [dhn_pkg::LineBytes-1:0] keep_mask_o,
 
-    // Region registers
-    output logic [LineW-1:0] region_line_o[2],
+    // Region registers, answered a cycle after the line. Port 0 looks up the
+    // ingress's allocation register, port 1 our own lookup line.
+    output logic [LineW-1:0] region_line_o,
     input  logic             region_hit_i [2],
 
     // Back-invalidation tracker
@@ -205,15 +206,12 @@ module dhn_poc #(
   logic [N-1:0] alloc_onehot;
   logic alloc_awake;
   logic alloc_bi_hit;
-  logic alloc_region_hit;
   logic alloc_read;
-  logic alloc_buf_req;
   logic alloc_io;
   req_op_e alloc_op;
   logic [AgentIdW-1:0] alloc_src;
   logic [TxnW-1:0] alloc_txn;
   logic [BufW-1:0] alloc_io_buf;
-  logic alloc_io_fast;
   logic [N-1:0] result_onehot;
   logic result_proceed;
   logic [IdxW-1:0] result_idx;
@@ -240,6 +238,29 @@ module dhn_poc #(
   assign result_onehot = decode(result_valid_i, result_idx);
   assign result_proceed = result_valid_i && result_i.outcome == OutProceed;
 
+  // BI insertion, a cycle after the tracker reports it. Its CAM cycle then
+  // closes the allocation stage from our own register, so the ingress's ready
+  // never waits on the tracker. A newcomer of the report cycle is found by the
+  // insertion and sleeps behind the BI entry.
+  logic bi_insert_valid_q;
+  logic [BiW-1:0] bi_insert_idx_q;
+  logic [LineW-1:0] bi_insert_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_insert_valid_q <= 1'b0;
+    end else begin
+      bi_insert_valid_q <= bi_new_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bi_new_valid_i) begin
+      bi_insert_idx_q  <= bi_new_idx_i;
+      bi_insert_line_q <= bi_new_line_i;
+    end
+  end
+
   dhn_poc_store #(
       .CFG(CFG)
   ) u_store (
@@ -258,9 +279,9 @@ module dhn_poc #(
       .alloc_behind_slot_i (alloc_behind_slot),
       .bi_valid_i          (bi_valid_i),
       .bi_line_i           (bi_line_i),
-      .bi_new_valid_i      (bi_new_valid_i),
-      .bi_new_idx_i        (bi_new_idx_i),
-      .bi_new_line_i       (bi_new_line_i),
+      .bi_new_valid_i      (bi_insert_valid_q),
+      .bi_new_idx_i        (bi_insert_idx_q),
+      .bi_new_line_i       (bi_insert_line_q),
       .bi_done_valid_i     (bi_done_valid_i),
       .bi_done_idx_i       (bi_done_idx_i),
       .result_record_i     (result_proceed ? result_onehot : '0),
@@ -298,21 +319,16 @@ module dhn_poc #(
       .wait_event_o        (wait_event),
       .wants_lookup_i      (wants_lookup),
       .lookup_apply_o      (lookup_apply),
-      .lookup_line_o       (region_line_o[1]),
+      .lookup_line_o       (region_line_o),
       .lookup_hit_i        (region_hit_i[1]),
       .lookup_hit_o        (lookup_hit),
       .mem_done_idx_i      (IdxW'(mem_done_i.home_txn)),
       .mem_done_line_o     (mem_done_line_o)
   );
 
-  assign alloc_region_hit = region_hit_i[0] || alloc_bi_hit;
   assign alloc_read = is_atomic(
       alloc_op
   ) || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
-  // Only a region-miss read reserves at allocation, because its memory read
-  // leaves at once. A lookup-path read takes its line at F5.
-  assign alloc_buf_req = alloc_fire && alloc_awake && alloc_read && !alloc_region_hit;
-  assign alloc_io_fast = alloc_fire && alloc_io && alloc_awake && alloc_op == ReqIoRead;
 
   // I/O ports and the choice of request for the allocation stage
   logic [N-1:0] strobed;
@@ -330,7 +346,7 @@ module dhn_poc #(
   ) u_io (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .alloc_open_i      (spare_valid && !bi_new_valid_i),
+      .alloc_open_i      (spare_valid && !bi_insert_valid_q),
       .agent_valid_i     (alloc_valid_i),
       .agent_flit_i      (alloc_flit_i),
       .agent_ready_o     (alloc_ready_o),
@@ -344,7 +360,7 @@ module dhn_poc #(
       .alloc_src_o       (alloc_src),
       .alloc_txn_o       (alloc_txn),
       .alloc_buf_line_o  (alloc_io_buf),
-      .region_line_o     (region_line_o[0]),
+      .region_line_o     (),
       .entry_op_i        (entry_op),
       .entry_src_i       (entry_src),
       .entry_txn_i       (entry_txn),
@@ -372,35 +388,63 @@ module dhn_poc #(
   assign io_accept_o[0] = alloc_fire && alloc_io && alloc_op == ReqIoRead;
   assign io_accept_o[1] = alloc_fire && alloc_io && alloc_op != ReqIoRead;
 
-  // The region result of an awake newcomer is registered and applied a cycle
-  // later, to keep the region match off the entry and memory-job logic. It
+  // The region filter registers the lookup of the ingress's allocation
+  // register, so an awake agent newcomer gets its region result a cycle after
+  // allocation, ORed with the BI compare of its allocation cycle. The result
   // cannot go stale in that cycle: a count that reaches zero only leaves a
   // harmless hit, and a line that misses is in no directory entry, so it
-  // cannot become a victim before the result lands.
+  // cannot become a victim before the result lands. I/O requests look the
+  // registers up through the lookup port like a woken sleeper.
   logic region_late_valid_q;
   logic [IdxW-1:0] region_late_idx_q;
-  logic region_late_hit_q;
-  logic region_late_fast_q;
+  logic region_late_bi_q;
+  logic region_late_read_q;
+  logic region_late_hit;
   logic [N-1:0] region_late_onehot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       region_late_valid_q <= 1'b0;
-      region_late_fast_q  <= 1'b0;
     end else begin
-      region_late_valid_q <= alloc_fire && alloc_awake;
-      region_late_fast_q  <= (alloc_buf_req && buf_rsv_gnt_i) || alloc_io_fast;
+      region_late_valid_q <= alloc_fire && alloc_awake && !alloc_io;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
-      region_late_idx_q <= spare_idx;
-      region_late_hit_q <= alloc_region_hit;
+      region_late_idx_q  <= spare_idx;
+      region_late_bi_q   <= alloc_bi_hit;
+      region_late_read_q <= alloc_read;
     end
   end
 
+  assign region_late_hit = region_hit_i[0] || region_late_bi_q;
   assign region_late_onehot = decode(region_late_valid_q, region_late_idx_q);
+
+  // Line held for a region-miss read. It is reserved ahead through the agent
+  // port whenever it is empty and no entry waits for a line, so the read takes
+  // it in the cycle its region result lands and its memory job starts at once.
+  logic held_valid_q;
+  logic [BufW-1:0] held_idx_q;
+  logic held_refill;
+  logic held_take;
+  logic [N-1:0] held_gnt;
+
+  assign held_take = region_late_valid_q && region_late_read_q && !region_late_hit
+      && held_valid_q;
+  assign held_gnt = held_take ? region_late_onehot : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_idx_q   <= '0;
+    end else if (held_refill && buf_rsv_gnt_i) begin
+      held_valid_q <= 1'b1;
+      held_idx_q   <= buf_rsv_idx_i;
+    end else if (held_take) begin
+      held_valid_q <= 1'b0;
+    end
+  end
 
   // Schedulers
 
@@ -414,9 +458,10 @@ module dhn_poc #(
   logic [N-1:0] ahead_gnt;
   logic ahead_take;
 
-  assign bufsel_req = bufsel_valid && wants_buf[bufsel_idx] && !alloc_buf_req;
-  assign bufsel_take = bufsel_valid && !alloc_buf_req && (buf_rsv_gnt_i || !wants_buf[bufsel_idx]);
-  assign buf_rsv_req_o = alloc_buf_req || bufsel_req;
+  assign bufsel_req = bufsel_valid && wants_buf[bufsel_idx];
+  assign bufsel_take = bufsel_valid && (buf_rsv_gnt_i || !wants_buf[bufsel_idx]);
+  assign held_refill = !held_valid_q && !bufsel_req;
+  assign buf_rsv_req_o = bufsel_req || held_refill;
   assign buf_gnt = (bufsel_req && buf_rsv_gnt_i) ? bufsel_onehot : '0;
 
   dhn_poc_sched #(
@@ -528,7 +573,7 @@ module dhn_poc #(
       .mem_slot_waiting_o (mem_slot_waiting),
       .mem_slot_bind_o    (mem_slot_bind),
       .mem_slot_entry_o   (mem_slot_entry),
-      .fast_valid_i       (region_late_fast_q && !region_late_hit_q),
+      .fast_valid_i       (held_take),
       .fast_idx_i         (region_late_idx_q),
       .mem_strb_i         (io_mem_strb),
       .mem_idx_o          (mem_out_idx),
@@ -708,8 +753,9 @@ module dhn_poc #(
       entry_pipe_op[entry].line = entry_line[entry];
       entry_pipe_op[entry].set = dhn_pkg::MaxSetW'(entry_set[entry]);
       entry_pipe_op[entry].requester = entry_src[entry];
-      entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_hit_q
+      entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_bi_q
           : region_hit[entry];
+      entry_pipe_op[entry].region_late = region_late_onehot[entry];
       entry_pipe_op[entry].holders = MaxAgents'(holders[entry]);
       entry_pipe_op[entry].owner_valid = owner_valid[entry];
       entry_pipe_op[entry].owner = owner[entry];
@@ -803,9 +849,10 @@ module dhn_poc #(
         .alloc_awake_i(alloc_awake),
         .alloc_op_i(alloc_op),
         .alloc_region_i(region_late_onehot[entry]),
-        .alloc_region_hit_i(region_late_hit_q),
-        .alloc_buf_i((alloc_buf_req && buf_rsv_gnt_i) || alloc_io),
-        .alloc_buf_idx_i(alloc_io ? alloc_io_buf : buf_rsv_idx_i),
+        .alloc_region_hit_i(region_late_hit),
+        .alloc_lookup_i(alloc_io),
+        .alloc_buf_i(alloc_io),
+        .alloc_buf_idx_i(alloc_io_buf),
         .wake_i(chain_wake[entry]),
         .wait_event_i(wait_event[entry]),
         .has_prev_i(prev_valid[entry] || bi_head_onehot[entry]),
@@ -824,8 +871,9 @@ module dhn_poc #(
         .result_i(result_onehot[entry]),
         .result_data_i(result_i),
         .wants_buf_o(wants_buf[entry]),
-        .buf_gnt_i(buf_gnt[entry] || ahead_gnt[entry]),
-        .buf_gnt_idx_i(ahead_gnt[entry] ? buf_ahead_idx_i : buf_rsv_idx_i),
+        .buf_gnt_i(buf_gnt[entry] || ahead_gnt[entry] || held_gnt[entry]),
+        .buf_gnt_idx_i(ahead_gnt[entry] ? buf_ahead_idx_i : held_gnt[entry] ? held_idx_q
+            : buf_rsv_idx_i),
         .buf_valid_o(buf_valid[entry]),
         .buf_idx_o(buf_idx[entry]),
         .wants_buf_free_o(wants_buf_free[entry]),
@@ -892,8 +940,20 @@ module dhn_poc #(
   // Region result and chains
   a_region_late_awake: assert property (region_late_valid_q |-> awake[region_late_idx_q]
     && !retire_onehot[region_late_idx_q]);
-  a_region_late_no_bi: assert property (region_late_valid_q && !region_late_hit_q
-    |-> !(bi_new_valid_i && bi_new_line_i == entry_line[region_late_idx_q]));
+  a_region_late_no_bi: assert property (region_late_valid_q && !region_late_hit
+    |-> !(bi_insert_valid_q && bi_insert_line_q == entry_line[region_late_idx_q]));
+  a_region_late_agent: assert property (region_late_valid_q
+    |-> !(entry_op[region_late_idx_q] inside {ReqIoRead, ReqIoWriteFull, ReqIoWritePart}));
+
+  // Allocation ready and the held line
+  a_ready_takes: assert property (alloc_valid_i && alloc_ready_o |-> alloc_fire && !alloc_io);
+  a_ready_has_entry: assert property (alloc_ready_o
+    |-> spare_valid && !entry_valid[spare_idx] && !bi_insert_valid_q);
+  a_held_take_miss: assert property (held_take |-> !buf_valid[region_late_idx_q]
+    && !ahead_gnt[region_late_idx_q] && !buf_gnt[region_late_idx_q]);
+  a_held_reserved: assert property (held_refill && buf_rsv_gnt_i |-> !bufsel_req);
+  a_held_ahead_apart: assert property (held_valid_q && buf_ahead_valid_i
+    |-> buf_ahead_idx_i != held_idx_q);
   a_sleeper_has_cause: assert property ((entry_valid & ~awake & ~prev_valid & ~waiting)
     == '0);
 
@@ -919,6 +979,17 @@ module dhn_poc #(
     |-> entry_valid[IdxW'(alu_done_txn_i)]);
   a_alu_sent_entry: assert property (alu_sent_valid_i
     |-> entry_valid[IdxW'(alu_sent_txn_i)]);
+  // verilog_format: on
+
+  // The held line belongs to no entry
+  logic [N-1:0] held_in_entry;
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_held
+    assign held_in_entry[entry] = buf_valid[entry] && buf_idx[entry] == held_idx_q;
+  end
+
+  // verilog_format: off
+  a_held_unshared: assert property (held_valid_q |-> held_in_entry == '0);
   // verilog_format: on
 
   // No snoop or memory job beside a BI entry of its line

@@ -26,6 +26,7 @@ module dhn_poc_entry #(
     input logic                                    alloc_awake_i,
     input logic                                    alloc_region_i,
     input logic                                    alloc_region_hit_i,
+    input logic                                    alloc_lookup_i,
     input logic                                    alloc_buf_i,
     input logic             [dhn_pkg::BufIdxW-1:0] alloc_buf_idx_i,
     input dhn_pkg::req_op_e                        alloc_op_i,
@@ -331,7 +332,7 @@ module dhn_poc_entry #(
     end else if (alloc_i) begin
       awake_q      <= alloc_awake_i;
       waiting_q    <= 1'b0;
-      lookup_q     <= !alloc_awake_i;
+      lookup_q     <= !alloc_awake_i || alloc_lookup_i;
       region_hit_q <= 1'b1;
       pass_q       <= 1'b1;
       rewrite_q    <= 1'b0;
@@ -605,6 +606,8 @@ module dhn_poc_entry #(
   a_wb_data_expected: assert property (wb_data_i |-> wb_wait_q);
   a_snoop_done_expected: assert property (snoop_done_i |-> snoop_wait_q);
   a_mem_done_expected: assert property (mem_done_i |-> mem_wait_q || write_wait_q);
+  a_region_awake: assert property (alloc_region_i |-> awake_q && !lookup_q);
+  a_lookup_asked: assert property (lookup_i |-> lookup_q);
   a_buf_single: assert property (buf_gnt_i |-> !buf_valid_q);
   a_free_owned: assert property (buf_free_i |-> buf_valid_q);
   a_dat_has_line: assert property (dat_take_i |-> buf_valid_q && data_q);

@@ -6,7 +6,8 @@
 // joins through the same CAM at the head of its chain. One finished entry
 // retires a cycle, frees its slot and wakes the next entry of its chain, unless
 // it hands its place in the chain to the CompAck table. An entry that slept
-// reads its line out again for the region lookup.
+// reads its line out again for the region lookup, whose result comes back a
+// cycle later.
 module dhn_poc_store #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned N = CFG.PocEntries,
@@ -380,19 +381,23 @@ module dhn_poc_store #(
     end
   end
 
-  // Region lookup for entries that slept or replayed. A line under BI counts
-  // as a hit.
+  // Region lookup for entries that slept or replayed, and for I/O requests.
+  // The region filter registers its match, so the result is applied a cycle
+  // after the line is sent, together with the BI compare of the lookup cycle.
+  // A line under BI counts as a hit.
   logic lookup_valid;
   logic [IdxW-1:0] lookup_idx;
   logic [N-1:0] lookup_onehot;
   logic lookup_bi_match;
+  logic [N-1:0] pending_onehot_q;
+  logic pending_bi_q;
 
   dhn_poc_sched #(
       .N(N)
   ) u_lookup (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .req_i       (wants_lookup_i),
+      .req_i       (wants_lookup_i & ~pending_onehot_q),
       .take_i      (lookup_valid),
       .load_valid_i(1'b0),
       .load_idx_i  ('0),
@@ -410,8 +415,18 @@ module dhn_poc_store #(
     end
   end
 
-  assign lookup_apply_o = lookup_onehot & wants_lookup_i;
-  assign lookup_hit_o = lookup_hit_i || lookup_bi_match;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_onehot_q <= '0;
+      pending_bi_q     <= 1'b0;
+    end else begin
+      pending_onehot_q <= lookup_valid ? (lookup_onehot & wants_lookup_i) : '0;
+      pending_bi_q     <= lookup_bi_match;
+    end
+  end
+
+  assign lookup_apply_o = pending_onehot_q & wants_lookup_i;
+  assign lookup_hit_o = lookup_hit_i || pending_bi_q;
   assign mem_done_line_o = entry_line_q[mem_done_idx_i];
 
   // Outputs
@@ -446,6 +461,7 @@ module dhn_poc_store #(
   a_retire_valid: assert property (retire_fire |-> entry_valid_q[retire_idx]);
   a_free_consistent: assert property ((free_q & entry_valid_q) == '0);
   a_handoff_retires: assert property (handoff_i |-> retire_fire && allocates(entry_op_q[retire_idx]));
+  a_lookup_one_pending: assert property ($onehot0(pending_onehot_q));
   a_handoff_tail_alone: assert property (alloc_fire_i |-> !(alloc_behind_slot_i
     && (alloc_behind_entry || alloc_behind_bi)));
   // verilog_format: on

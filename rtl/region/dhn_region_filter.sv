@@ -5,6 +5,7 @@
 // A new entry takes the lowest covering register, else a free one, else the
 // register that widens least. The choice is built alongside F1 to F4 and
 // committed at F5, where it is checked against the registers as they are now.
+// A lookup answers a cycle after its line is presented.
 // The counting scheme follows "Counting Stream Registers: An Efficient and
 // Effective Snoop Filter Architecture", section Counting Stream Registers.
 module dhn_region_filter #(
@@ -107,13 +108,25 @@ module dhn_region_filter #(
   logic [LineW-1:0] mask_q[NumRegions];
   logic [CountW-1:0] count_q[NumRegions];
 
-  // Lookup
+  // Lookup. The match is registered here, so the line comes straight from a
+  // register of the asking unit and the result is read from ours.
+  logic lookup_hit_q[LookupPorts];
+
   for (genvar p = 0; p < LookupPorts; p++) begin : g_lookup
     logic [NumRegions-1:0] covers;
     for (genvar i = 0; i < NumRegions; i++) begin : g_reg
       assign covers[i] = valid_q[i] && (((lookup_line_i[p] ^ base_q[i]) & mask_q[i]) == '0);
     end
-    assign lookup_hit_o[p] = skip_disable_i || (covers != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lookup_hit_q[p] <= 1'b1;
+      end else begin
+        lookup_hit_q[p] <= skip_disable_i || (covers != '0);
+      end
+    end
+
+    assign lookup_hit_o[p] = lookup_hit_q[p];
   end
 
   // F1 widening exposure, split in halves for the popcount
@@ -383,7 +396,23 @@ module dhn_region_filter #(
   a_first_free_onehot: assert property ($onehot0(first_free));
   a_choice_exists: assert property (f4_valid_q |-> choice_o.kind != dhn_pkg::RegNone);
   a_choice_range: assert property (f4_valid_q |-> int'(choice_o.index) < NumRegions);
-  a_skip_hits: assert property (skip_disable_i |-> lookup_hit_o[0] && lookup_hit_o[1]);
+  a_skip_hits: assert property (skip_disable_i |=> lookup_hit_o[0] && lookup_hit_o[1]);
+  for (genvar p = 0; p < LookupPorts; p++) begin : g_lookup_checks
+    logic ran_q;
+    logic hit_seen_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ran_q <= 1'b0;
+        hit_seen_q <= 1'b1;
+      end else begin
+        ran_q <= 1'b1;
+        hit_seen_q <= skip_disable_i || (g_lookup[p].covers != '0);
+      end
+    end
+
+    a_lookup_registered: assert property (ran_q |-> lookup_hit_o[p] == hit_seen_q);
+  end
   // verilog_format: on
 `endif
 

@@ -25,6 +25,7 @@ module dhn_sf_pipe #(
     input  logic                op_valid_i,
     input  op_t                 op_i,
     output logic                op_ready_o,
+    input  logic                region_late_hit_i,
     output logic [NumBanks-1:0] bank_ready_o,
 
     // Set interlock
@@ -296,6 +297,13 @@ module dhn_sf_pipe #(
     end
   end
 
+  // An operation allocated in the previous cycle carries only its BI compare,
+  // and the region filter's registered lookup is read here rather than
+  // through the POC.
+  logic op_region_hit;
+
+  assign op_region_hit = op_i.region_hit || (op_i.region_late && region_late_hit_i);
+
   stage_t f0_stage;
 
   always_comb begin
@@ -303,9 +311,10 @@ module dhn_sf_pipe #(
     if (op_fire) begin
       f0_stage.valid = 1'b1;
       f0_stage.op = op_i;
+      f0_stage.op.region_hit = op_region_hit;
       f0_stage.set = op_set;
       f0_stage.may_allocate = dhn_sf_pkg::may_allocate(op_i.op, op_i.pass);
-      f0_stage.narrow_read = op_i.region_hit || f0_stage.may_allocate;
+      f0_stage.narrow_read = op_region_hit || f0_stage.may_allocate;
     end else if (walk_fire && !walk_writes_only) begin
       f0_stage.valid = 1'b1;
       f0_stage.walk = 1'b1;

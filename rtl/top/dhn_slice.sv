@@ -196,6 +196,9 @@ module dhn_slice #(
   logic                            bi_dec_valid;
   logic           [RegionIdxW-1:0] bi_dec_index;
 
+  // Allocation looks up straight from the ingress's allocation register
+  assign region_line[0] = alloc_flit.addr[PaW-1:PaW-LineW];
+
   assign dec_valid[0] = pipe_dec_valid;
   assign dec_index[0] = pipe_dec_index;
   assign dec_valid[1] = bi_dec_valid;
@@ -342,6 +345,7 @@ module dhn_slice #(
       .op_valid_i           (op_valid),
       .op_i                 (op),
       .op_ready_o           (op_ready),
+      .region_late_hit_i    (region_hit[0]),
       .bank_ready_o         (bank_ready),
       .lock_valid_o         (lock_valid),
       .lock_set_o           (lock_set),
@@ -795,7 +799,7 @@ module dhn_slice #(
       .io_strb_i            (io_strb),
       .keep_idx_i           (snp_query_txn[EntryIdxW-1:0]),
       .keep_mask_o          (snp_query_keep),
-      .region_line_o        (region_line),
+      .region_line_o        (region_line[1]),
       .region_hit_i         (region_hit),
       .bi_valid_i           (bi_valid),
       .bi_line_i            (bi_line),

@@ -245,7 +245,7 @@ module tb_dhn_poc #(
       .keep_idx_i        ('0),
       .keep_mask_o       (),
       .mem_done_line_o   (),
-      .region_line_o     (region_line),
+      .region_line_o     (region_line[1]),
       .region_hit_i      (region_hit),
       .bi_valid_i        (bi_valid),
       .bi_line_i         (bi_line),
@@ -366,6 +366,9 @@ module tb_dhn_poc #(
   bi_t bis[BiN];
   int bi_new_q[$];
 
+  // Owner of each buffer line: a transaction, -1 when free, or the POC's line
+  // held for a region-miss read
+  localparam int HeldOwner = -2;
   int buf_owner[BufN];
   line_t buf_content[BufN];
   bit buf_filled[BufN];
@@ -1107,9 +1110,16 @@ module tb_dhn_poc #(
 
   // verilator lint_off BLKSEQ
   always @(posedge clk) begin
+    bit region_next[2];
+    region_next[0] = covered(region_line[0]);
+    region_next[1] = covered(region_line[1]);
     if (!rst_n) begin
       cycle <= 0;
+      region_hit[0] <= 1'b1;
+      region_hit[1] <= 1'b1;
     end else begin
+      region_hit[0] <= region_next[0];
+      region_hit[1] <= region_next[1];
       observe();
       drive();
       cycle <= cycle + 1;
@@ -1295,7 +1305,7 @@ module tb_dhn_poc #(
           walk: 1'b0,
           set: set_of(op.line),
           issued: cycle,
-          region_hit: op.region_hit,
+          region_hit: op.region_hit || (op.region_late && region_hit[0]),
           pass: op.pass
       };
       pipe_q.push_back(p);
@@ -1325,22 +1335,33 @@ module tb_dhn_poc #(
     // Buffer reservations and releases
     if (buf_rsv_req && buf_rsv_gnt) begin
       int line_idx = int'(buf_rsv_idx);
-      int e = u_poc.alloc_buf_req ? int'(u_poc.u_store.spare_idx_q) : int'(u_poc.bufsel_idx);
-      int t = entry_txn[e];
-      if (u_poc.alloc_buf_req) t = busy_txn_by_tag(int'(alloc_flit.src), int'(alloc_flit.txn));
       check(buf_owner[line_idx] == -1, "reservation of a line in use");
-      check(t >= 0 && head_of_line(t) && !txns[t].bi_sleep && !(u_poc.alloc_buf_req && bi_visible(
-            txns[t].line)), $sformatf(
-            "buffer line reserved by txn %0d, which is not awake (head %0d bi %0d alloc %0d)",
-            t,
-            head_of_line(
-                t
-            ),
-            txns[t].bi_sleep,
-            u_poc.alloc_buf_req
-            ));
-      buf_owner[line_idx]  = t;
-      buf_filled[line_idx] = 1'b0;
+      if (u_poc.held_refill) begin
+        check(!u_poc.held_valid_q, "held line refilled while one is held");
+        buf_owner[line_idx]  = HeldOwner;
+        buf_filled[line_idx] = 1'b0;
+      end else begin
+        int e = int'(u_poc.bufsel_idx);
+        int t = entry_txn[e];
+        check(t >= 0 && head_of_line(t) && !txns[t].bi_sleep, $sformatf(
+              "buffer line reserved by txn %0d, which is not awake", t));
+        buf_owner[line_idx]  = t;
+        buf_filled[line_idx] = 1'b0;
+        if (t >= 0) txn_buf[t] = line_idx;
+      end
+    end
+
+    // The held line goes to a region-miss read a cycle after its allocation
+    if (u_poc.held_take) begin
+      int line_idx = int'(u_poc.held_idx_q);
+      int t = entry_txn[int'(u_poc.region_late_idx_q)];
+      check(buf_owner[line_idx] == HeldOwner, "held line taken but not held");
+      check(t >= 0 && head_of_line(t) && !txns[t].bi_sleep && !covered(txns[t].line), $sformatf(
+            "held line taken by txn %0d, which is not an awake region miss", t));
+      check(t >= 0 && !txn_buf.exists(t), $sformatf("txn %0d took a second buffer line", t));
+      check(t >= 0 && (is_read(txns[t].op) || is_atomic(txns[t].op)), $sformatf(
+            "held line taken by txn %0d, which does not read", t));
+      buf_owner[line_idx] = t;
       if (t >= 0) txn_buf[t] = line_idx;
     end
     if (buf_ahead_take) begin
@@ -1942,13 +1963,11 @@ module tb_dhn_poc #(
     end
   endtask
 
-  // Region lookups answer in the same cycle
+  // Region lookups answer a cycle after the line, from a register, and port 0
+  // looks up the ingress's allocation register
   logic buf_room;
   assign buf_rsv_gnt = buf_rsv_req && buf_room;
-  always_comb begin
-    region_hit[0] = covered(region_line[0]);
-    region_hit[1] = covered(region_line[1]);
-  end
+  assign region_line[0] = alloc_flit.addr[PaW-1:PaW-LineW];
 
   assign io_req_valid = '0;
   assign io_req = '0;
@@ -1977,8 +1996,12 @@ module tb_dhn_poc #(
 
   task automatic check_quiet(string what);
     int held_lines = 0;
-    for (int i = 0; i < BufN; i++) if (buf_owner[i] != -1) held_lines++;
+    for (int i = 0; i < BufN; i++) if (buf_owner[i] >= 0) held_lines++;
     check(held_lines == 0, $sformatf("%s: %0d buffer lines still held", what, held_lines));
+    for (int i = 0; i < BufN; i++) begin
+      check(buf_owner[i] != HeldOwner || (u_poc.held_valid_q && int'(u_poc.held_idx_q) == i),
+            $sformatf("%s: line %0d is held for region misses but not by the POC", what, i));
+    end
     check(u_poc.u_store.entry_valid_q == '0, $sformatf("%s: entries still valid", what));
     check(int'(u_ingress.avail_q) == QueueDepth && u_ingress.queue_used == '0, $sformatf(
           "%s: request queue counts %0d free and %0d used", what, u_ingress.avail_q,

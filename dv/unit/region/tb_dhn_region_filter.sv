@@ -103,6 +103,13 @@ module region_checker #(
   int unsigned ev_saturated = 0;
   int unsigned ev_resets = 0;
   int unsigned ev_lookup_hits = 0;
+  int unsigned lookup_checks = 0;
+  int tb_cycle = 0;
+  int lookup_want_cycle = -1;
+  bit lookup_want[2];
+  line_t lookup_want_line[2];
+
+  always @(posedge clk) tb_cycle <= tb_cycle + 1;
   int unsigned ev_lookup_misses = 0;
 
   function automatic void check(bit ok, string what);
@@ -182,6 +189,7 @@ module region_checker #(
   endfunction
 
   function automatic void model_reset();
+    lookup_want_cycle = -1;
     for (int unsigned i = 0; i < N; i++) begin
       m_valid[i] = 1'b0;
       m_base[i] = '0;
@@ -299,15 +307,22 @@ module region_checker #(
     skip_disable = s.skip;
     #1;
 
-    // Combinational outputs
+    // Lookups answer from a register, for the line of the cycle before
     for (int p = 0; p < 2; p++) begin
       bit want_hit;
+      if (lookup_want_cycle >= 0 && tb_cycle == lookup_want_cycle + 1) begin
+        check(lookup_hit[p] == lookup_want[p], $sformatf(
+              "lookup %0d line %h hit %b want %b", p, lookup_want_line[p], lookup_hit[p],
+              lookup_want[p]));
+        lookup_checks++;
+      end
       want_hit = s.skip || model_hit(s.lookup[p]);
-      check(lookup_hit[p] == want_hit, $sformatf(
-            "lookup %0d line %h hit %b want %b", p, s.lookup[p], lookup_hit[p], want_hit));
+      lookup_want[p] = want_hit;
+      lookup_want_line[p] = s.lookup[p];
       if (!s.skip && want_hit) ev_lookup_hits++;
       if (!s.skip && !want_hit) ev_lookup_misses++;
     end
+    lookup_want_cycle = tb_cycle;
     want_choice = f4.valid ? model_choice(f4) : '{kind: RegNone, index: '0};
     if (f4.valid) begin
       check(choice == want_choice, $sformatf(
@@ -649,6 +664,7 @@ module region_checker #(
     check(ev_double_dec > 0, "no double decrement");
     check(!Saturate || ev_saturated > 0, "no register saturated");
     check(ev_lookup_hits > 0 && ev_lookup_misses > 0, "lookups did not both hit and miss");
+    check(lookup_checks > 1000, $sformatf("only %0d lookups were checked", lookup_checks));
     $display("N=%0d: free corrected %0d, target freed %0d, widen %0d, zero+widen %0d, %s %0d", N,
              ev_free_corrected, ev_target_freed, ev_widen, ev_zero_with_widen,
              "zero in the increment's register", ev_zero_same_register);

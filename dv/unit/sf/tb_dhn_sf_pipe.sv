@@ -112,6 +112,7 @@ module tb_dhn_sf_pipe #(
       .op_valid_i           (op_valid),
       .op_i                 (op),
       .op_ready_o           (op_ready),
+      .region_late_hit_i    (1'b0),
       .bank_ready_o         (bank_ready),
       .lock_valid_o         (lock_valid),
       .lock_set_o           (lock_set),
