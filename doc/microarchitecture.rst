@@ -86,23 +86,41 @@ Life of a request
 
 Take a ReadShared from agent 3 for a line nobody holds. In cycle c0 the flit
 leaves the REQ link FIFO and the ingress takes it into the request queue.
-The queue is empty, so the flit goes straight into the register that feeds
-the POC. In c1 the POC
-writes the entry and, in the same cycle, compares the line with every active
-POC entry (the CAM), with every BI entry, and with the region registers. No
-region register covers the line, so the entry also takes a buffer line in
-c1. The region and BI result is registered at the
-end of c1 and reaches the entry in c2, so that the region match never shares
-a cycle with the entry and memory-job logic. Nothing matches, so the entry
-is awake, has a buffer line, and
-learns in c2 that the line is unheld. It sends its memory read job at once
-(AR request in c3, ARVALID in c4). It still goes through the pipeline once,
-to allocate its directory entry. An entry picked by F0 in c2 takes the
-registered result directly. Once F5 has decided, the entry hands its line
-to a slot of the CompAck table while the read is still out, and the entry is
-free for the next request. The memory master sends the CompData from the
-buffer line when the data is in, and the slot keeps the line ordered until
-agent 3's CompAck arrives.
+The queue is empty, so the flit goes straight into the allocation register
+that feeds the POC. In c1 the POC writes the entry and compares the line
+with every active POC entry (the CAM) and with every BI entry. In the same
+cycle the region filter matches the line straight from the ingress's
+allocation register and registers the result itself, so no path runs from
+the ingress through the POC into the filter and back. Nothing matches in the
+CAM, so the entry is awake. In c2 the POC reads the filter's registered
+result and ORs in the BI compare that it registered in c1. No register
+covers the line, so the entry takes the buffer line that the POC holds for
+region misses and starts its memory read job at once (AR request in c3,
+ARVALID in c4). It still goes through the pipeline once, to allocate
+its directory entry. An entry picked by F0 in c2 carries only its BI compare
+and a ``region_late`` flag in the operation, and the pipeline ORs in the
+filter's registered result itself. Once F5 has decided, the entry hands its
+line to a slot of the CompAck table while the read is still out, and the
+entry is free for the next request. The memory master sends the CompData
+from the buffer line when the data is in, and the slot keeps the line
+ordered until agent 3's CompAck arrives.
+
+The held line is one agent reservation made ahead. Whenever the POC's
+register is empty and no entry waits in the reservation scheduler, it asks
+the buffer's agent reservation port for a line, so the region miss never
+waits on the buffer's answer in its own cycle. When the register is empty in
+c2, the read waits for a line from the scheduler like any other read and
+sends its memory job a few cycles later. Note that the held line counts
+against the agents' floor like the line that the buffer picks ahead for F5.
+
+The ingress's ready comes from POC registers only: the spare entry, the
+agents' pool count in ``dhn_poc_io``, the source chosen a cycle ahead, and
+a BI insertion. The POC takes a new BI entry into its chains a cycle after
+the tracker reports it, so the cycle that closes the allocation stage for
+the insertion is known from a register. A request allocated in the report
+cycle is found by the insertion and sleeps behind the BI entry, just as a
+request allocated a cycle earlier would. The ingress never sees a ready that
+depends on its own valid or on another unit.
 
 Most reads of a stream are not region misses, because a widened register
 covers the lines just ahead of it. Such a read takes no buffer line at
@@ -117,10 +135,14 @@ entry or a buffer line for a read that is still waiting for F0.
 Had the line matched an active entry, the new entry would have gone to sleep
 at the tail of that line's chain. A chain is a linked list through the POC
 entries, and only its head is awake. When the head completes it wakes the
-next entry, which then reads the region registers again when it is issued,
+next entry, which then reads the region registers again before it is issued,
 because the region state may have changed while it slept. A region result is
 kept only by an entry that is awake at allocation, since no other request for
-its line can then be in flight.
+its line can then be in flight. Woken sleepers, replays and I/O requests,
+which have no latency budget, use the filter's second port. The POC sends
+the line from a registered pick, registers the BI compare beside it, and
+applies the filter's registered result to the entry a cycle later, two
+cycles before the entry can issue.
 
 Every region lookup is made together with a compare against the BI addresses,
 and a match counts as a region hit. A line under back-invalidation is still
@@ -130,9 +152,9 @@ The cycle between the allocation lookup and its use cannot make the result
 wrong. A count that reaches zero in that cycle only leaves a hit that is no
 longer needed, which costs a filter read and nothing else. A miss means that
 no directory entry holds the line, so no victim choice can pick it before the
-result lands, and a BI entry created in c1 holds the allocation off for that
-cycle. A register that widens over the line in that cycle does so for another
-line, which does not make ours held. An entry that sleeps at allocation
+result lands, and a BI entry reported in c1 is inserted in c2 and finds the
+new entry there. A register that widens over the line in that cycle does so
+for another line, which does not make ours held. An entry that sleeps at allocation
 ignores the result and looks the registers up again when it wakes.
 
 Filter pipeline
@@ -488,8 +510,9 @@ return data is sent.
    * - Holder
      - Rule
    * - Agent read-type request (ReadShared, ReadUnique, CleanUnique, atomic)
-     - A region miss that is awake at allocation reserves there, since its
-       memory read leaves at once. A read that F5 sends straight to memory
+     - A region miss that is awake at allocation takes the line that the POC
+       holds, in the cycle its region result lands, since its memory read
+       leaves at once. A read that F5 sends straight to memory
        (``direct_read``) takes the line picked ahead. Every other read,
        including one whose snoop can return data, keeps its decision and
        waits for a line from the reservation scheduler, which costs no
@@ -574,7 +597,8 @@ Grants take the RSP register ahead of RetryAcks, so a stream of retries
 cannot hold them off.
 
 The queue never looks at the line. The CAM, the region lookup and the BI
-compare stay at POC allocation, so a request that waits in the queue has its
+compare are made when the request is in the allocation register and the POC
+takes it, so a request that waits in the queue has its
 place in the line order from the cycle it was accepted, but is looked up
 against the state it finds when it leaves. The testbench reads
 ``u_ingress.queue_used`` to report the queue's occupancy.
@@ -717,8 +741,8 @@ Far atomics
 ===========
 
 An atomic is an ordinary POC entry that happens to end in the ALU instead of
-in a grant. It is accepted like a read, reserves a buffer line at allocation,
-and on a region miss sends its memory read as soon as the registered region
+in a grant. It is accepted like a read, and on a region miss takes the POC's
+held buffer line and sends its memory read as soon as the registered region
 result lands, a cycle after allocation, so it meets the same latency budgets
 as ReadShared. The test ``top_full_latency_atomic`` of ``make test`` checks
 them. Its
@@ -832,18 +856,19 @@ while that count is at ``IoBufMax``.
 In the POC an I/O line request is an entry like any other, with the port in
 its ``src`` field and the slot in ``txn``. ``dhn_poc_io`` picks the request
 for the single allocation stage round-robin among the ingress and the two
-ports. The allocation stage feeds the CAM and the region lookup, whose path
-has no room for an arbiter, so the choice is made a cycle ahead into a
-register. Only a request that is already waiting can be chosen, which means
+ports. The allocation stage feeds the CAM, whose path has no room for an
+arbiter, so the choice is made a cycle ahead into a register. Only a request that is already waiting can be chosen, which means
 a port gets the stage at most every other cycle, and the ingress keeps it
 whenever no port is chosen. A port's first entry in use is its reserved one,
 and it takes further entries from the agents' pool by the rule of `Buffer and
 entry reservations`_, so a port never takes the last entry from the request
 queue and an agent never starves a port.
 
-The entry already holds the port's buffer line, so a read that is awake and
-misses the region registers sends its memory read when the registered region
-result lands, as an agent read does. Otherwise F5 plans ``GrantIo``: a SnpOnce to the
+The entry already holds the port's buffer line. The allocation lookup reads
+the ingress's register, so an I/O request looks the region registers up
+through the second port, as a woken sleeper does, and is issued two or three
+cycles after allocation. A read that misses goes to memory from F5. On a hit
+F5 plans ``GrantIo``: a SnpOnce to the
 owner, and a memory read unless the owner returned its data. The read
 completes when the data is in the buffer, and its retirement tells the port
 the slot and the memory error. The line stays with the port, which frees it
@@ -1152,9 +1177,10 @@ Budgets
    * - Path
      - Budget
    * - Accept to ARVALID, region miss
-     - 6 cycles: accept (c0), allocation with CAM, region and BI compare and
-       buffer reservation (c1), registered region result (c2), AR request
-       (c3), ARVALID (c4), one cycle of margin for arbitration.
+     - 6 cycles: accept (c0), allocation with CAM and BI compare while the
+       region filter matches the allocation register (c1), registered region
+       result and the held buffer line (c2), AR request (c3), ARVALID (c4),
+       one cycle of margin for arbitration.
    * - Accept to ARVALID, lookup with no snoop
      - 9 cycles: accept (c0), allocation (c1), F0 pick (c2), F1 to F5 (c3 to
        c7), the line picked ahead taken at F5 on ``direct_read``, ARVALID

@@ -881,7 +881,7 @@ module dhn_top_tests #(
   always @(posedge dhn_tb_top.clk) begin
     if (count_lookups && dhn_tb_top.rst_n && dhn_tb_top.u_dut.u_poc.region_late_valid_q) begin
       region_lookups++;
-      if (!dhn_tb_top.u_dut.u_poc.region_late_hit_q) region_misses++;
+      if (!dhn_tb_top.u_dut.u_poc.region_late_hit) region_misses++;
     end
   end
 `endif

@@ -778,7 +778,8 @@ module tb_dhn_sf_pipe #(
   endfunction
 
   // Drive at the falling edge. An operation is looked up in the region
-  // registers one cycle before it is offered, as the POC does at allocation.
+  // registers one cycle before it is offered, as the POC does at allocation,
+  // and the filter's registered result is read when it is offered.
   bit issue_enable = 1'b1;
   int presenting = -1;
   int looking = -1;
@@ -803,7 +804,7 @@ module tb_dhn_sf_pipe #(
       if (presenting >= 0 && ops[presenting].status != OpQueued) presenting = -1;
       if (presenting < 0 && issuable(looking)) begin
         presenting = looking;
-        presenting_hit = looked_hit;
+        presenting_hit = looked_hit || lookup_hit[0];
       end
       looking = pick_op(presenting);
     end
@@ -827,7 +828,7 @@ module tb_dhn_sf_pipe #(
   end
 
   always @(posedge clk) begin
-    looked_hit <= (looking >= 0) && (lookup_hit[0] || line_in_bi(ops[looking].line));
+    looked_hit <= (looking >= 0) && line_in_bi(ops[looking].line);
   end
 
   //--------------------------------------------------------------------------
@@ -1827,7 +1828,8 @@ module tb_dhn_sf_pipe #(
     foreach (dir[line]) begin
       check_lookup_line = LineW'(line);
       #1;
-      check(lookup_hit[1], $sformatf("line %0h with an entry is covered", line));
+      check(u_region.skip_disable_i || u_region.g_lookup[1].covers != '0, $sformatf(
+            "line %0h with an entry is covered", line));
     end
     auto_bi = keep_auto;
   endtask
