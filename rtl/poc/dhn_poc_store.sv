@@ -460,6 +460,8 @@ module dhn_poc_store #(
   // Retirement
   a_retire_valid: assert property (retire_fire |-> entry_valid_q[retire_idx]);
   a_free_consistent: assert property ((free_q & entry_valid_q) == '0);
+  a_free_count: assert property (32'($countones(free_q)) + 32'($countones(entry_valid_q))
+    + 32'(spare_valid_q) == N);
   a_handoff_retires: assert property (handoff_i |-> retire_fire && allocates(entry_op_q[retire_idx]));
   a_lookup_one_pending: assert property ($onehot0(pending_onehot_q));
   a_handoff_tail_alone: assert property (alloc_fire_i |-> !(alloc_behind_slot_i
