@@ -78,22 +78,23 @@ module dhn_buffer_formal #(
   dhn_buffer_check #(
       .Lines(Lines)
   ) u_check (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_nq),
-      .agent_rsv_gnt_o(agent_gnt),
-      .agent_rsv_idx_o(agent_idx),
-      .bi_rsv_gnt_o   (bi_gnt),
-      .bi_rsv_idx_o   (bi_idx),
-      .io_rsv_gnt_o   (io_gnt),
-      .io_rsv_idx_o   (io_idx),
-      .ahead_refill   (u_buffer.ahead_refill),
-      .lowest_idx     (u_buffer.lowest_idx),
-      .unreserved_o   (unreserved),
-      .free_valid_i   (free_valid_i),
-      .free_idx_i     (free_idx_i),
-      .free_q         (u_buffer.free_q),
-      .stage_valid_q  (u_buffer.stage_valid_q),
-      .stage_idx_q    (u_buffer.stage_idx_q)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_nq),
+      .agent_offer_i(agent_gnt),
+      .agent_take_i (agent_gnt && agent_rsv_req_i),
+      .agent_idx_i  (agent_idx),
+      .ahead_load_i (u_buffer.ahead_load),
+      .ahead_idx_i  (u_buffer.second_idx),
+      .bi_take_i    (bi_gnt),
+      .bi_idx_i     (bi_idx),
+      .io_offer_i   (io_gnt),
+      .io_take_i    (io_gnt & io_rsv_req_i),
+      .io_idx_i     (io_idx),
+      .unreserved_o (unreserved),
+      .free_valid_i (free_valid_i),
+      .free_idx_i   (free_idx_i),
+      .free_now_i   (u_buffer.free_now),
+      .stage_valid_i(u_buffer.stage_now)
   );
 
   // Environment: only held lines are freed, each on one port

@@ -1,11 +1,11 @@
 // Shared data buffer: BufLines lines of two 256-bit flits with byte enables.
 //
 // Each flit bank is a 1R1W array that arbitrates its write and read ports
-// round-robin, and a port that loses holds its request. Lines are handed out
-// from a free vector. The agent takes the lowest free line and the
-// back-invalidation tracker the highest, both found from flops, while each I/O
-// port keeps one line staged for itself and gets a new one after taking it.
-// One more agent line is picked ahead for F5, which cannot wait for a pick.
+// round-robin, and a port that loses holds its request. Lines are offered
+// from flops of a free vector: the agent port gets the lowest free line, the
+// line picked ahead for F5 the second lowest, the back-invalidation tracker
+// the highest, and each I/O port keeps one line staged for itself. A take is
+// only registered in its cycle and leaves the free vector at the next edge.
 module dhn_data_buffer #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter int unsigned NumWritePorts = 2,
@@ -61,6 +61,10 @@ module dhn_data_buffer #(
   localparam int unsigned ArrayIdxW = (Lines > 1) ? $clog2(Lines) : 1;
   localparam int unsigned WritePortW = (NumWritePorts > 1) ? $clog2(NumWritePorts) : 1;
   localparam int unsigned ReadPortW = (NumReadPorts > 1) ? $clog2(NumReadPorts) : 1;
+  // Count flags. The free vector holds up to two settling lines and the
+  // unreserved count four, and the offers look two lines past them.
+  localparam int unsigned FreeFlags = 5;
+  localparam int unsigned RoomFlags = 6;
 
   // Bit i is the OR of the bits below i
   function automatic logic [Lines-1:0] prefix_below(logic [Lines-1:0] bits);
@@ -70,6 +74,19 @@ module dhn_data_buffer #(
       span = span | (span << distance);
     end
     return span << 1;
+  endfunction
+
+  // Bit i is set when at least two bits below i are set
+  function automatic logic [Lines-1:0] two_below(logic [Lines-1:0] bits);
+    logic [Lines-1:0] one;
+    logic [Lines-1:0] two;
+    one = bits;
+    two = '0;
+    for (int unsigned distance = 1; distance < Lines; distance *= 2) begin
+      two = two | (two << distance) | (one & (one << distance));
+      one = one | (one << distance);
+    end
+    return two << 1;
   endfunction
 
   // Bit i is the OR of the bits above i
@@ -106,44 +123,71 @@ module dhn_data_buffer #(
   logic [CountW-1:0] vector_count_d;
   logic [CountW-1:0] unreserved_q;
   logic [CountW-1:0] unreserved_d;
-  logic any_free_q;
-  logic two_free_q;
-  logic agent_room_q;
+  logic [FreeFlags-1:0] free_at_least_q;
+  logic [RoomFlags-1:0] agent_room_q;
   logic [NumIo-1:0] stage_valid_q;
   logic [NumIo-1:0][IdxW-1:0] stage_idx_q;
   logic refill_turn_q;
   logic ahead_valid_q;
   logic [IdxW-1:0] ahead_idx_q;
 
-  logic [Lines-1:0] lowest_onehot;
-  logic [Lines-1:0] highest_onehot;
-  logic [IdxW-1:0] lowest_idx;
-  logic [IdxW-1:0] highest_idx;
+  // Takes of the last cycle. A requester's take only reaches these flops, and
+  // its line leaves the free vector and the counts at the next edge, so no
+  // count or flag waits on a request from another unit. Until then the line
+  // is masked out of the free vector and the flags are read shifted by the
+  // number of lines still settling.
+  logic agent_settle_q;
+  logic [Lines-1:0] agent_settle_line_q;
+  logic ahead_settle_q;
+  logic [Lines-1:0] ahead_settle_line_q;
+  logic [NumIo-1:0] io_settle_q;
 
-  assign lowest_onehot = free_q & ~prefix_below(free_q);
-  assign highest_onehot = free_q & ~prefix_above(free_q);
+  logic [Lines-1:0] settling;
+  logic [Lines-1:0] free_now;
+  logic [NumIo-1:0] stage_now;
+  logic [1:0] vector_settle;
+  logic [2:0] unreserved_settle;
+  logic [FreeFlags-1:0] free_at_least;
+  logic [RoomFlags-1:0] room;
+
+  assign settling = (agent_settle_q ? agent_settle_line_q : '0)
+      | (ahead_settle_q ? ahead_settle_line_q : '0);
+  assign free_now = free_q & ~settling;
+  assign stage_now = stage_valid_q & ~io_settle_q;
+  assign vector_settle = 2'(agent_settle_q) + 2'(ahead_settle_q);
+  assign unreserved_settle = 3'(vector_settle) + 3'(io_settle_q[0]) + 3'(io_settle_q[1]);
+  assign free_at_least = free_at_least_q >> vector_settle;
+  assign room = agent_room_q >> unreserved_settle;
+
+  logic [Lines-1:0] lowest_onehot;
+  logic [Lines-1:0] second_onehot;
+  logic [Lines-1:0] highest_onehot;
+  logic [ IdxW-1:0] lowest_idx;
+  logic [ IdxW-1:0] second_idx;
+  logic [ IdxW-1:0] highest_idx;
+
+  assign lowest_onehot = free_now & ~prefix_below(free_now);
+  assign second_onehot = free_now & prefix_below(free_now) & ~two_below(free_now);
+  assign highest_onehot = free_now & ~prefix_above(free_now);
   assign lowest_idx = encode(lowest_onehot);
+  assign second_idx = encode(second_onehot);
   assign highest_idx = encode(highest_onehot);
 
-  // Grants
+  // Offers. The agent port is offered the lowest free line whether or not it
+  // asks, and one line is always left beside it for the BI tracker, which
+  // takes the highest. The line picked ahead is refilled with the second
+  // lowest, and only while the floor has room for the agent's line as well.
   logic bi_gnt;
-  logic agent_gnt;
-  logic [NumIo-1:0] io_gnt;
+  logic agent_offer;
+  logic ahead_ok;
+  logic ahead_load;
 
-  assign bi_gnt = bi_rsv_req_i && any_free_q;
-  assign agent_gnt = agent_rsv_req_i && agent_room_q && (bi_gnt ? two_free_q : any_free_q);
-  assign io_gnt = io_rsv_req_i & stage_valid_q;
+  assign bi_gnt = bi_rsv_req_i && free_at_least[0];
+  assign agent_offer = room[0] && free_at_least[1];
+  assign ahead_ok = room[1] && free_at_least[2];
+  assign ahead_load = ahead_ok && (!ahead_valid_q || ahead_take_i);
 
-  // The line picked ahead is an agent reservation made early, so it counts
-  // against the floor when it is picked. The agent port goes first.
-  logic ahead_refill;
-  logic agent_low;
-
-  assign ahead_refill = (!ahead_valid_q || ahead_take_i) && !agent_rsv_req_i && agent_room_q
-      && (bi_gnt ? two_free_q : any_free_q);
-  assign agent_low = agent_gnt || ahead_refill;
-
-  // Stage refill, one port a cycle, from whichever end the grants left alone
+  // Stage refill, one port a cycle, from a line that no offer can take
   logic refill_port;
   logic refill_want;
   logic refill_from_high;
@@ -153,14 +197,14 @@ module dhn_data_buffer #(
 
   always_comb begin
     refill_port = refill_turn_q;
-    if (stage_valid_q[refill_turn_q]) begin
+    if (stage_now[refill_turn_q]) begin
       refill_port = !refill_turn_q;
     end
   end
 
-  assign refill_want = !(&stage_valid_q);
-  assign refill_from_high = !bi_gnt && (agent_low ? two_free_q : any_free_q);
-  assign refill_from_low = bi_gnt && !agent_low && two_free_q;
+  assign refill_want = !(&stage_now);
+  assign refill_from_high = !bi_gnt && free_at_least[32'(agent_offer)+32'(ahead_ok)];
+  assign refill_from_low = bi_gnt && !agent_offer && free_at_least[1];
   assign refill = refill_want && (refill_from_high || refill_from_low);
   assign refill_idx = refill_from_high ? highest_idx : lowest_idx;
 
@@ -172,9 +216,8 @@ module dhn_data_buffer #(
   logic [CountW-1:0] released_count;
 
   always_comb begin
-    taken = '0;
+    taken = settling;
     if (bi_gnt) taken = taken | highest_onehot;
-    if (agent_low) taken = taken | lowest_onehot;
     if (refill) taken = taken | (refill_from_high ? highest_onehot : lowest_onehot);
 
     released = '0;
@@ -186,8 +229,8 @@ module dhn_data_buffer #(
       end
     end
 
-    taken_count = CountW'(bi_gnt) + CountW'(agent_low) + CountW'(refill);
-    granted_count = CountW'(bi_gnt) + CountW'(agent_low) + CountW'(io_gnt[0]) + CountW'(io_gnt[1]);
+    taken_count = CountW'(vector_settle) + CountW'(bi_gnt) + CountW'(refill);
+    granted_count = CountW'(unreserved_settle) + CountW'(bi_gnt);
 
     free_d = (free_q & ~taken) | released;
     vector_count_d = vector_count_q + released_count - taken_count;
@@ -199,17 +242,41 @@ module dhn_data_buffer #(
       free_q <= '1;
       vector_count_q <= CountW'(Lines);
       unreserved_q <= CountW'(Lines);
-      any_free_q <= Lines > 0;
-      two_free_q <= Lines > 1;
-      agent_room_q <= Lines > CFG.AgentBufFloor;
+      for (int unsigned flag = 0; flag < FreeFlags; flag++) begin
+        free_at_least_q[flag] <= Lines > flag;
+      end
+      for (int unsigned flag = 0; flag < RoomFlags; flag++) begin
+        agent_room_q[flag] <= Lines > CFG.AgentBufFloor + flag;
+      end
     end else begin
       free_q <= free_d;
       vector_count_q <= vector_count_d;
       unreserved_q <= unreserved_d;
-      any_free_q <= vector_count_d != '0;
-      two_free_q <= vector_count_d > CountW'(1);
-      agent_room_q <= unreserved_d > CountW'(CFG.AgentBufFloor);
+      for (int unsigned flag = 0; flag < FreeFlags; flag++) begin
+        free_at_least_q[flag] <= 32'(vector_count_d) > flag;
+      end
+      for (int unsigned flag = 0; flag < RoomFlags; flag++) begin
+        agent_room_q[flag] <= 32'(unreserved_d) > CFG.AgentBufFloor + flag;
+      end
     end
+  end
+
+  // Takes, settled at the next edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_settle_q <= 1'b0;
+      ahead_settle_q <= 1'b0;
+      io_settle_q <= '0;
+    end else begin
+      agent_settle_q <= agent_rsv_req_i && agent_offer;
+      ahead_settle_q <= ahead_load;
+      io_settle_q <= io_rsv_req_i & stage_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    agent_settle_line_q <= lowest_onehot;
+    ahead_settle_line_q <= second_onehot;
   end
 
   // Line picked ahead
@@ -217,9 +284,9 @@ module dhn_data_buffer #(
     if (!rst_ni) begin
       ahead_valid_q <= 1'b0;
       ahead_idx_q   <= '0;
-    end else if (ahead_refill) begin
+    end else if (ahead_load) begin
       ahead_valid_q <= 1'b1;
-      ahead_idx_q   <= lowest_idx;
+      ahead_idx_q   <= second_idx;
     end else if (ahead_take_i) begin
       ahead_valid_q <= 1'b0;
     end
@@ -241,7 +308,7 @@ module dhn_data_buffer #(
         if (refill && refill_port == 1'(port)) begin
           stage_valid_q[port] <= 1'b1;
           stage_idx_q[port]   <= refill_idx;
-        end else if (io_gnt[port]) begin
+        end else if (io_settle_q[port]) begin
           stage_valid_q[port] <= 1'b0;
         end
       end
@@ -251,13 +318,13 @@ module dhn_data_buffer #(
     end
   end
 
-  assign agent_rsv_gnt_o = agent_gnt;
+  assign agent_rsv_gnt_o = agent_offer;
   assign agent_rsv_idx_o = lowest_idx;
   assign bi_rsv_gnt_o = bi_gnt;
   assign bi_rsv_idx_o = highest_idx;
-  assign io_rsv_gnt_o = io_gnt;
+  assign io_rsv_gnt_o = stage_now;
   assign io_rsv_idx_o = stage_idx_q;
-  assign unreserved_o = unreserved_q;
+  assign unreserved_o = unreserved_q - CountW'(unreserved_settle);
 
   // Flit banks
 
@@ -357,35 +424,47 @@ module dhn_data_buffer #(
   always_comb begin
     staged = '0;
     for (int unsigned port = 0; port < NumIo; port++) begin
-      if (stage_valid_q[port]) staged = staged | decode(ArrayIdxW'(stage_idx_q[port]));
+      if (stage_now[port]) staged = staged | decode(ArrayIdxW'(stage_idx_q[port]));
     end
-    reserved = ~free_q & ~staged;
+    reserved = ~free_now & ~staged;
   end
 
-  // Counts and flags
+  // Counts and flags, the settling lines still counted
   a_vector_count: assert property (32'(vector_count_q) == $countones(free_q));
   a_unreserved_count: assert property (
     32'(unreserved_q) == $countones(free_q) + $countones(stage_valid_q));
-  a_any_free_flag: assert property (any_free_q == (free_q != '0));
-  a_two_free_flag: assert property (two_free_q == ($countones(free_q) > 1));
-  a_agent_room_flag: assert property (
-    agent_room_q == (32'(unreserved_q) > CFG.AgentBufFloor));
+  for (genvar flag = 0; flag < FreeFlags; flag++) begin : g_free_flags
+    a_free_flag: assert property (free_at_least_q[flag] == (32'(vector_count_q) > flag));
+  end
+  for (genvar flag = 0; flag < RoomFlags; flag++) begin : g_room_flags
+    a_room_flag: assert property (
+      agent_room_q[flag] == (32'(unreserved_q) > CFG.AgentBufFloor + flag));
+  end
+  a_settling_free: assert property ((settling & ~free_q) == '0);
+  a_settling_distinct: assert property (
+    agent_settle_q && ahead_settle_q |-> (agent_settle_line_q & ahead_settle_line_q) == '0);
+  a_agent_settle_onehot: assert property (agent_settle_q |-> $onehot(agent_settle_line_q));
+  a_ahead_settle_onehot: assert property (ahead_settle_q |-> $onehot(ahead_settle_line_q));
   a_stage_not_free: assert property ((staged & free_q) == '0);
   a_stages_distinct: assert property (
     &stage_valid_q |-> stage_idx_q[0] != stage_idx_q[1]);
 
-  // Reservation never hands out a line twice
-  a_bi_line_free: assert property (bi_rsv_gnt_o |-> free_q[ArrayIdxW'(bi_rsv_idx_o)]);
-  a_agent_line_free: assert property (agent_rsv_gnt_o |-> free_q[ArrayIdxW'(agent_rsv_idx_o)]);
+  // Offers never hand out a line twice
+  a_bi_line_free: assert property (bi_rsv_gnt_o |-> free_now[ArrayIdxW'(bi_rsv_idx_o)]);
+  a_agent_line_free: assert property (agent_rsv_gnt_o |-> free_now[ArrayIdxW'(agent_rsv_idx_o)]);
   a_agent_bi_distinct: assert property (
     agent_rsv_gnt_o && bi_rsv_gnt_o |-> agent_rsv_idx_o != bi_rsv_idx_o);
   a_agent_floor: assert property (
-    agent_rsv_gnt_o |-> 32'(unreserved_q) > CFG.AgentBufFloor);
-  a_ahead_floor: assert property (ahead_refill |-> 32'(unreserved_q) > CFG.AgentBufFloor);
+    agent_rsv_gnt_o |-> 32'(unreserved_o) > CFG.AgentBufFloor);
+  a_ahead_floor: assert property (ahead_ok |-> 32'(unreserved_o) > CFG.AgentBufFloor + 1);
+  a_ahead_line_free: assert property (ahead_ok |-> free_now[ArrayIdxW'(second_idx)]
+    && agent_offer && second_idx != lowest_idx && !(bi_gnt && second_idx == highest_idx));
+  a_refill_line_free: assert property (refill |-> free_now[ArrayIdxW'(refill_idx)]
+    && !(agent_offer && refill_idx == lowest_idx) && !(ahead_ok && refill_idx == second_idx)
+    && !(bi_gnt && refill_idx == highest_idx));
   a_ahead_take_valid: assert property (ahead_take_i |-> ahead_valid_q);
-  a_ahead_not_free: assert property (ahead_valid_q |-> !free_q[ArrayIdxW'(ahead_idx_q)]
+  a_ahead_not_free: assert property (ahead_valid_q |-> !free_now[ArrayIdxW'(ahead_idx_q)]
     && !(staged[ArrayIdxW'(ahead_idx_q)]));
-  a_ahead_agent_distinct: assert property (!(agent_gnt && ahead_refill));
   a_taken_count: assert property (32'(taken_count) == $countones(taken));
 
   // Release only reserved lines, each once

@@ -108,6 +108,10 @@ module tb_dhn_data_buffer;
   int unsigned agent_grants = 0;
   int ahead_model = -1;
   int unsigned ahead_takes = 0;
+  int unsigned agent_back_to_back = 0;
+  int unsigned ahead_back_to_back = 0;
+  bit agent_took_last = 0;
+  bit ahead_took_last = 0;
   int unsigned floor_denials = 0;
   int unsigned bank_conflicts = 0;
   int unsigned partial_writes = 0;
@@ -151,29 +155,33 @@ module tb_dhn_data_buffer;
     if (!ahead_valid) ahead_model = -1;
     check(32'(unreserved) == Lines - reserved_count, $sformatf(
           "unreserved %0d want %0d", unreserved, Lines - reserved_count));
-    // Every staged I/O line and the two free-vector picks are free lines
-    if (agent_req) begin
-      check(agent_gnt == (Lines - reserved_count > Floor), $sformatf(
-            "agent grant %b with %0d unreserved", agent_gnt, Lines - reserved_count));
-      if (!agent_gnt) floor_denials++;
-    end else begin
-      check(!agent_gnt, "agent grant without a request");
-    end
+    // Offers come whether or not the port asks, and a take is an offer asked for
+    check(agent_gnt == (Lines - reserved_count > Floor), $sformatf(
+          "agent offer %b with %0d unreserved", agent_gnt, Lines - reserved_count));
+    if (agent_gnt) check(!reserved[agent_idx], $sformatf("agent offered held line %0d", agent_idx));
+    if (agent_req && !agent_gnt) floor_denials++;
     if (ahead_take) begin
       check(ahead_valid, "line picked ahead taken while none is offered");
       ahead_model = -1;
       ahead_takes++;
+      if (ahead_took_last) ahead_back_to_back++;
     end
+    ahead_took_last = ahead_take;
     if (bi_req && Lines - reserved_count > 2) check(bi_gnt, "BI refused with free lines");
     if (!bi_req) check(!bi_gnt, "BI grant without a request");
     if (bi_gnt) take(bi_idx, "BI");
-    if (agent_gnt) begin
+    if (agent_req && agent_gnt) begin
       take(agent_idx, "agent");
       agent_grants++;
+      if (agent_took_last) agent_back_to_back++;
     end
+    agent_took_last = agent_req && agent_gnt;
     for (int unsigned port = 0; port < 2; port++) begin
-      if (io_gnt[port]) take(io_idx[port], $sformatf("I/O %0d", port));
-      if (!io_req[port]) check(!io_gnt[port], "I/O grant without a request");
+      if (io_gnt[port]) begin
+        check(!reserved[io_idx[port]], $sformatf("I/O %0d offered held line %0d", port,
+                                                 io_idx[port]));
+      end
+      if (io_req[port] && io_gnt[port]) take(io_idx[port], $sformatf("I/O %0d", port));
     end
     for (int unsigned port = 0; port < NumFree; port++) begin
       if (free_valid[port]) begin
@@ -331,7 +339,7 @@ module tb_dhn_data_buffer;
     io_req = 2'b11;
     repeat (4) begin
       #4;
-      io_grants += $countones(io_gnt);
+      io_grants += $countones(io_gnt & io_req);
       observe_reservations();
       observe_data();
       @(negedge clk);
@@ -373,6 +381,10 @@ module tb_dhn_data_buffer;
 
     check(floor_denials > 100, $sformatf("floor reached %0d times", floor_denials));
     check(ahead_takes > 1000, $sformatf("lines taken ahead %0d", ahead_takes));
+    check(agent_back_to_back > 100, $sformatf("agent takes in consecutive cycles %0d",
+                                              agent_back_to_back));
+    check(ahead_back_to_back > 100, $sformatf("ahead takes in consecutive cycles %0d",
+                                              ahead_back_to_back));
     check(bank_conflicts > 100, $sformatf("bank conflicts %0d", bank_conflicts));
     check(partial_writes > 1000, $sformatf("partial writes %0d", partial_writes));
     check(reads_checked > 1000, $sformatf("reads checked %0d", reads_checked));
