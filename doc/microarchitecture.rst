@@ -512,20 +512,59 @@ for about 115 cycles from the memory read to the last DAT flit, which leaves
 room for the floor and nothing more, so with memory the bound the buffer
 sits at its floor and some reads wait at F5 for a line.
 
-The line picked ahead is an agent reservation made early. The buffer takes
-the lowest free line into a register whenever the register is empty or
-being taken, and the agents' reservation port has not asked in that cycle,
-and counts it against the floor then. F5 only has to take the registered
-index, so the lookup keeps its 9-cycle budget. Note that one agent line is
-therefore always reserved while the buffer is above its floor. F5 leaves the
-picked line alone while the reservation scheduler has the same entry
-selected, whether or not the buffer grants that request in the cycle. Testing
-the grant itself would put the allocation CAM and the buffer's answer in
-front of the memory job and the CompAck claim.
-``buffer_data`` checks the picked line, its count against the floor and the
-floor itself against a model of the reservations, and
-``measure_latency_full`` still gives 9 cycles from accept to ARVALID for a
-lookup with no snoop at the shipped Full-map size.
+The buffer offers its lines from flops, and a requester takes an offered line
+by asking for it in the same cycle. The buffer only registers the take, and
+the line leaves the free vector and the counts at the next edge. In the cycle
+between, the line is masked out of the free vector and the count flags are
+read shifted by the number of lines still settling, so the next offer is
+already another line. A request from another unit therefore ends in the
+buffer at a flop, and no offer, count or flag waits on it. This matters most
+for the allocation stage, whose request comes after the POC's I/O pick, CAM
+and region compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Requester
+     - Offer
+     - Take
+   * - Agent port of the POC
+     - The lowest free line, while more than ``AgentBufFloor`` lines are
+       unreserved and at least two are free
+     - ``agent_rsv_req_i`` while ``agent_rsv_gnt_o`` is high. The offer does
+       not depend on the request.
+   * - Line picked ahead
+     - The second lowest free line, loaded when the register is empty or
+       being taken, while more than ``AgentBufFloor`` + 1 lines are
+       unreserved and at least three are free
+     - ``ahead_take_i``, which loads the next line at the same edge
+   * - BI tracker
+     - The highest free line, granted only while it asks
+     - ``bi_rsv_req_i`` while ``bi_rsv_gnt_o`` is high
+   * - I/O port
+     - Its staged line, refilled one port a cycle from a line no other offer
+       holds
+     - ``io_rsv_req_i`` while ``io_rsv_gnt_o`` is high. The stage is refilled
+       in the next cycle, so a port takes at most one line every other cycle.
+
+The agent offer always leaves one free line beside it for the BI tracker, and
+the line picked ahead is an agent reservation made early, counted against the
+floor when it is loaded. F5 only has to take the registered index, so the
+lookup keeps its 9-cycle budget. Note that one agent line is therefore
+always reserved while the buffer is more than one line above its floor. The
+BI grant is the one grant that answers its request in the same cycle,
+because the tracker requires that it never sees a grant it did not ask for.
+Its request comes from the tracker's state flops through a few gates.
+
+F5 leaves the picked line alone while the reservation scheduler has the same
+entry selected, whether or not the buffer grants that request in the cycle.
+Testing the grant itself would put the allocation CAM and the buffer's answer
+in front of the memory job and the CompAck claim.
+``buffer_data`` checks every offer and take, takes in consecutive cycles, the
+picked line and the floor against a model of the reservations, and
+``make formal-buffer`` proves the free list with the settling lines at four
+lines.
 
 The rule that only awake entries hold lines matters. If sleeping entries
 reserved at allocation, a burst of same-line requests could hold every agent

@@ -147,8 +147,8 @@ module dhn_data_buffer #(
   logic [NumIo-1:0] stage_now;
   logic [1:0] vector_settle;
   logic [2:0] unreserved_settle;
-  logic [FreeFlags-1:0] free_at_least;
-  logic [RoomFlags-1:0] room;
+  logic [2:0] free_at_least;
+  logic [1:0] room;
 
   assign settling = (agent_settle_q ? agent_settle_line_q : '0)
       | (ahead_settle_q ? ahead_settle_line_q : '0);
@@ -156,8 +156,8 @@ module dhn_data_buffer #(
   assign stage_now = stage_valid_q & ~io_settle_q;
   assign vector_settle = 2'(agent_settle_q) + 2'(ahead_settle_q);
   assign unreserved_settle = 3'(vector_settle) + 3'(io_settle_q[0]) + 3'(io_settle_q[1]);
-  assign free_at_least = free_at_least_q >> vector_settle;
-  assign room = agent_room_q >> unreserved_settle;
+  assign free_at_least = 3'(free_at_least_q >> vector_settle);
+  assign room = 2'(agent_room_q >> unreserved_settle);
 
   logic [Lines-1:0] lowest_onehot;
   logic [Lines-1:0] second_onehot;
