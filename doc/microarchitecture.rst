@@ -564,7 +564,10 @@ in front of the memory job and the CompAck claim.
 ``buffer_data`` checks every offer and take, takes in consecutive cycles, the
 picked line and the floor against a model of the reservations, and
 ``make formal-buffer`` proves the free list with the settling lines at four
-lines.
+lines. With the takes registered, ``measure_latency_full`` still gives 5
+cycles from accept to ARVALID for a region miss and 9 for a lookup with no
+snoop at the shipped Full-map size, ``top_full_bandwidth_short`` gives 0.451
+lines a cycle, and ``measure_io_rate`` gives the port rates below unchanged.
 
 The rule that only awake entries hold lines matters. If sleeping entries
 reserved at allocation, a burst of same-line requests could hold every agent
