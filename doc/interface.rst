@@ -1475,9 +1475,9 @@ starts as follows.
    * - Port
      - First transfer
    * - APB
-     - ``ready`` is low in cycles 1 and 2. An access phase in cycle 3 or later
-       completes with no wait state. An access whose setup phase is in cycle
-       1 completes in cycle 3 with one wait state.
+     - ``ready`` is low in cycles 1 and 2. An access whose setup phase is in
+       cycle 1 completes in cycle 3, with the one wait state that every
+       access takes (Registers).
    * - RSP in, DAT in
      - The first credit pulse is in cycle 3 and the rest of the initial
        credits follow on consecutive cycles.
@@ -1627,6 +1627,13 @@ The registers sit on the APB4 port, 32 bits wide at word addresses within a
 write writes the whole register. Reserved bits read 0 and ignore writes.
 Writes to read-only registers are ignored without an error. Only addresses
 outside the map get PSLVERR.
+
+Every access takes exactly one wait state: ``ready`` is low in the first
+cycle of the access phase and high in the second. A read returns the
+register as it was in the first cycle of the access phase, and a write takes
+effect at the edge that ends the access phase. For example, a read whose
+setup phase is in cycle 10 samples the register in cycle 11 and completes
+in cycle 12.
 
 .. list-table:: Register map
    :header-rows: 1

@@ -739,8 +739,8 @@ module dhn_tb_top;
   localparam int unsigned CounterWideBits = 29;
   localparam int unsigned CounterBaselineBits = 30;
 
-  // An ID read whose setup phase is in cycle 1 must finish in cycle 3 with
-  // one wait state, and the next one with none
+  // An ID read whose setup phase is in cycle 1 must finish in cycle 3, and
+  // it and every later access take one wait state
   task automatic apb_first_cycle_read();
     logic [ApbDataW-1:0] data;
     u_apb.read(RegId, data);
@@ -748,7 +748,7 @@ module dhn_tb_top;
              $sformatf("ID read from cycle 1: %08h after %0d wait states, expected 44484e01 after 1", data,
                        u_apb.last_wait_states));
     u_apb.read(RegId, data);
-    tb_check(u_apb.last_wait_states == 0, $sformatf("ID read after reset took %0d wait states", u_apb.last_wait_states));
+    tb_check(u_apb.last_wait_states == 1, $sformatf("ID read after reset took %0d wait states", u_apb.last_wait_states));
   endtask
 
   task automatic test_apb_basic();

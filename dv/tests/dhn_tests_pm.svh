@@ -1163,8 +1163,9 @@
              $sformatf("reset during the %s walk: STATUS %08h in cycle 3 after %0d wait states", walk, data,
                        dhn_tb_top.u_apb.last_wait_states));
     apb_read(RegWayEnable, data);
-    tb_check(dhn_tb_top.u_apb.last_wait_states == 0 && data == AllWays,
-             $sformatf("reset during the %s walk: WAY_ENABLE %08h", walk, data));
+    tb_check(dhn_tb_top.u_apb.last_wait_states == 1 && data == AllWays,
+             $sformatf("reset during the %s walk: WAY_ENABLE %08h after %0d wait states", walk, data,
+                       dhn_tb_top.u_apb.last_wait_states));
     dhn_tb_top.wait_ready();
     cycles(4);
     tb_check(dhn_tb_top.first_req_flit == dhn_tb_top.first_req_credit + 1,

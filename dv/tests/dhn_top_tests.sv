@@ -614,7 +614,9 @@ module dhn_top_tests #(
                $sformatf("ID read from cycle 1 after reset: %08h after %0d wait states", data,
                          dhn_tb_top.u_apb.last_wait_states));
       apb_read(RegStatus, data);
-      tb_check(dhn_tb_top.u_apb.last_wait_states == 0, "second APB access after reset waited");
+      tb_check(dhn_tb_top.u_apb.last_wait_states == 1,
+               $sformatf("second APB access after reset took %0d wait states",
+                         dhn_tb_top.u_apb.last_wait_states));
       dhn_tb_top.wait_ready();
       cycles(4);
       tb_check(dhn_tb_top.first_req_flit == dhn_tb_top.first_req_credit + 1,

@@ -1,8 +1,9 @@
-// APB4 register block of power and maintenance. Read data and PSLVERR are
-// decoded in the setup phase and registered, so the access phase completes
-// with no wait state from straight flop outputs. PREADY is low until the
-// first edge after reset and high from then on. The filter ECC log, the
-// memory error log and the interrupt causes are kept here.
+// APB4 register block of power and maintenance. The address is registered
+// in the setup phase, and read data and PSLVERR are decoded from it in the
+// first access cycle and registered, so every access takes one wait state and
+// completes from straight flop outputs. Writes take effect at the edge that
+// ends the access phase. The filter ECC log, the memory error log and the
+// interrupt causes are kept here.
 module dhn_pm_regs #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type apb_req_t = dhn_pkg::apb_req_t,
@@ -100,19 +101,31 @@ module dhn_pm_regs #(
   // APB phases
 
   logic [AddrW-1:0] reg_addr;
+  logic [AddrW-1:0] addr_q;
   logic ready_q;
   logic capture;
   logic write_fire;
 
-  assign reg_addr = {apb_req_i.addr[AddrW-1:2], 2'b00};
-  assign capture = apb_req_i.sel && !(apb_req_i.enable && ready_q);
+  // The wait state keeps the decode and the read multiplexer off the APB
+  // inputs, which arrive late from the system side.
+  assign reg_addr = {addr_q[AddrW-1:2], 2'b00};
+  assign capture = apb_req_i.sel && apb_req_i.enable && !ready_q;
   assign write_fire = apb_req_i.sel && apb_req_i.enable && ready_q && apb_req_i.write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= capture;
+    end
+  end
+
+  // The address register has no reset, because the setup phase of an access
+  // in the first cycle after reset comes while the synchronized reset of
+  // this block is still asserted. It is read only in the access phase.
+  always_ff @(posedge clk_i) begin
+    if (apb_req_i.sel && !apb_req_i.enable) begin
+      addr_q <= apb_req_i.addr;
     end
   end
 
@@ -485,7 +498,7 @@ module dhn_pm_regs #(
   assign inject_double_o = inject_double_q;
 
   //--------------------------------------------------------------------------
-  // Read decode, in the setup phase
+  // Read decode, in the first access cycle
 
   logic [DataW-1:0] read_data;
   logic mapped;
@@ -589,7 +602,7 @@ module dhn_pm_regs #(
       $stable(apb_req_i.addr) && $stable(apb_req_i.write) && $stable(apb_req_i.wdata));
 
   // Own behaviour
-  a_ready_stays: assert property (ready_q |=> ready_q);
+  a_ready_in_access: assert property (ready_q |-> apb_req_i.sel && apb_req_i.enable);
   a_slverr_in_access: assert property (slverr_q |-> apb_req_i.sel && apb_req_i.enable);
   a_inject_pulse: assert property (inject_valid_o |=> !inject_valid_o || $past(inject_arm_write));
   a_inject_armed: assert property (inject_valid_o |-> inject_arm_q);

@@ -254,10 +254,41 @@ module dhn_pm_ways #(
   // A way that its drain could not empty asks for its WAY_ENABLE bit back
   assign way_restore_o = held;
 
-  // Readable ways are looked up, and draining ones take no allocations
-  assign way_enable_o = is_on | drain_queued | draining | held;
-  assign way_draining_o = drain_queued | draining | held;
-  assign way_power_off_o = off;
+  // Readable ways are looked up, and draining ones take no allocations. The
+  // three outputs leave from flops loaded with the next state's decode, so
+  // they keep their cycle and the pipeline and the power switches see no
+  // decode logic.
+  logic started_d;
+  logic [NumWays-1:0] way_enable_q;
+  logic [NumWays-1:0] way_draining_q;
+  logic [NumWays-1:0] way_power_off_q;
+  way_state_e state_next[NumWays];
+
+  assign started_d = started_q || init_done_i;
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_next
+    assign state_next[w] = started_d ? state_d[w] : state_q[w];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_enable_q <= '0;
+      way_draining_q <= '0;
+      way_power_off_q <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        way_enable_q[w] <= started_d && state_next[w] inside {WayOn, WayDrainQueued, WayDraining,
+            WayHeld};
+        way_draining_q[w] <= started_d && state_next[w] inside {WayDrainQueued, WayDraining,
+            WayHeld};
+        way_power_off_q[w] <= started_d && state_next[w] == WayOff;
+      end
+    end
+  end
+
+  assign way_enable_o = way_enable_q;
+  assign way_draining_o = way_draining_q;
+  assign way_power_off_o = way_power_off_q;
   assign pass_ways_o = flush_running_q ? way_enable_o : draining;
 
   assign status_enabled_o = is_on;
@@ -323,6 +354,9 @@ module dhn_pm_ways #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
+  a_enable_decoded: assert property (way_enable_o == (is_on | drain_queued | draining | held));
+  a_draining_decoded: assert property (way_draining_o == (drain_queued | draining | held));
+  a_power_off_decoded: assert property (way_power_off_o == off);
   a_no_way_before_init: assert property (!started_q
       |-> way_enable_o == '0 && way_power_off_o == '0);
   a_init_ways_dark: assert property (start_valid_o && start_kind_o == dhn_pkg::WalkWayInit

@@ -616,7 +616,8 @@ module tb_dhn_pm #(
       end
     end
     check(consistent, "STATUS.INIT_DONE set in the cycle of the first REQ credit");
-    check(polls > 300, "STATUS polled through the walk");
+    // A read takes four cycles, setup, two access cycles and one idle
+    check(polls >= Rows / 4, "STATUS polled through the walk");
     check(first_credit_cycle >= FirstCreditMin && first_credit_cycle <= FirstCreditMax, $sformatf(
           "first REQ credit in cycle %0d, allowed %0d to %0d",
           first_credit_cycle,
