@@ -116,3 +116,10 @@ set power_good [get_ports -quiet way_power_good_i*]
 if {[llength $power_good] > 0} {
   set_false_path -from $power_good
 }
+
+# bi_clk_o is the back-invalidation tracker's gated clock, not data. Its
+# delay from clk_i is insertion delay, which the slice's clock tree balances.
+set gated_clock [get_ports -quiet bi_clk_o]
+if {[llength $gated_clock] > 0} {
+  set_false_path -to $gated_clock
+}
