@@ -101,14 +101,14 @@ module dhn_pm_regs #(
   // APB phases
 
   logic [AddrW-1:0] reg_addr;
-  logic [AddrW-1:0] addr_q;
+  logic [AddrW-1:2] addr_q;
   logic ready_q;
   logic capture;
   logic write_fire;
 
   // The wait state keeps the decode and the read multiplexer off the APB
   // inputs, which arrive late from the system side.
-  assign reg_addr = {addr_q[AddrW-1:2], 2'b00};
+  assign reg_addr = {addr_q, 2'b00};
   assign capture = apb_req_i.sel && apb_req_i.enable && !ready_q;
   assign write_fire = apb_req_i.sel && apb_req_i.enable && ready_q && apb_req_i.write;
 
@@ -125,7 +125,7 @@ module dhn_pm_regs #(
   // this block is still asserted. It is read only in the access phase.
   always_ff @(posedge clk_i) begin
     if (apb_req_i.sel && !apb_req_i.enable) begin
-      addr_q <= apb_req_i.addr;
+      addr_q <= apb_req_i.addr[AddrW-1:2];
     end
   end
 
