@@ -670,6 +670,8 @@ package dhn_pkg;
     logic [LineW-1:0]     line;
     logic [MaxSetW-1:0]   set;          // set_of(line), kept from allocation
     logic [AgentIdW-1:0]  requester;
+    logic [TxnW-1:0]      txn;
+    logic                 direct;       // F5 may send the memory read itself
     logic                 region_hit;
     logic [MaxAgents-1:0] holders;
     logic                 owner_valid;
@@ -708,7 +710,6 @@ package dhn_pkg;
     logic                 dir_hit;
     logic                 entry_freed;
     logic [WayIdxW-1:0]   way;
-    logic                 direct_read;
   } pipe_result_t;
 
   // Victim moved into the back-invalidation tracker at F5

@@ -1,6 +1,9 @@
 // AXI4 memory master for whole-line reads and writes through the data buffer.
 //
-// Jobs from the POC and the back-invalidation tracker are taken round-robin.
+// Jobs from the POC and the back-invalidation tracker are taken round-robin,
+// and a read that the filter pipeline sends from F5 is taken beside them into
+// a queue of its own, with the buffer line picked ahead and the CompAck slot
+// kept for that path.
 // The AXI id of a transfer is its buffer line, and since read data may return
 // in any order and interleaved, we track the beat and the worst response per
 // id. Read beats go straight into the buffer, write beats are read out of it,
@@ -15,6 +18,7 @@ module dhn_mem_master #(
     parameter type mem_rsp_t = dhn_pkg::mem_axi_rsp_t,
     parameter type dat_job_t = dhn_pkg::dat_job_t,
     localparam int unsigned IdxW = dhn_pkg::BufIdxW,
+    localparam int unsigned AckSlotW = dhn_pkg::clog2_min1(CFG.CompAckSlots),
     localparam int unsigned BeatW = dhn_pkg::FlitW,
     localparam int unsigned MaskW = dhn_pkg::FlitBytes
 ) (
@@ -35,6 +39,18 @@ module dhn_mem_master #(
     output done_t poc_done_o,
     output logic  bi_done_valid_o,
     output done_t bi_done_o,
+
+    // Reads sent from F5. The line and the slot are registers of the data
+    // buffer and the CompAck table, refilled after pipe_sent_o.
+    input  logic                pipe_job_valid_i,
+    input  job_t                pipe_job_i,
+    input  logic                pipe_line_valid_i,
+    input  logic [    IdxW-1:0] pipe_line_i,
+    input  logic                pipe_slot_valid_i,
+    input  logic [AckSlotW-1:0] pipe_slot_i,
+    output logic                pipe_sent_o,
+    output logic                pipe_sent_handoff_o,
+    output logic [    IdxW-1:0] pipe_sent_line_o,
 
     // CompData of handed-off reads, and their memory errors for the log
     output logic                                    dat_job_valid_o,
@@ -73,6 +89,7 @@ module dhn_mem_master #(
   localparam int unsigned WriteQueueDepth = 4;
   localparam int unsigned WBeatDepth = 4;
   localparam int unsigned RespDepth = 2;
+  localparam int unsigned PipeQueueDepth = 4;
   localparam int unsigned NumChannels = 2;
   localparam int unsigned ChRead = 0;
   localparam int unsigned ChWrite = 1;
@@ -179,8 +196,99 @@ module dhn_mem_master #(
   assign job_take[ChRead] = job_any && !job.write;
   assign job_take[ChWrite] = job_any && job.write;
 
+  // Reads from F5. The pipeline cannot hold a read, so one is taken only with
+  // a registered place in the pipe queue, a line and, for a hand-off, a slot,
+  // and otherwise its entry reads through the POC. The line and the slot stay
+  // in their registers for a cycle after the take, so we skip that cycle.
+  logic pipe_room_q;
+  logic pipe_sent_q;
+  logic pipe_sent_handoff_q;
+  logic [IdxW-1:0] pipe_sent_line_q;
+  logic pipe_take;
+  logic [SlotW-1:0] pipe_slot;
+  logic [HomeTxnW-1:0] pipe_home_txn;
+  addr_entry_t pipe_entry;
+  addr_entry_t pipe_head;
+  logic pipe_head_valid;
+  logic pipe_push;
+  logic pipe_pop;
+  logic pipe_push_ready;
+  logic [$clog2(PipeQueueDepth+1)-1:0] pipe_fill;
+  logic load_pipe_head;
+  logic load_pipe_job;
+
+  assign pipe_take = running_q && pipe_job_valid_i && pipe_room_q && pipe_line_valid_i
+      && !pipe_sent_q && (!pipe_job_i.handoff || pipe_slot_valid_i);
+  assign pipe_slot = SlotW'(pipe_line_i);
+  assign pipe_home_txn = pipe_job_i.handoff ? HomeTxnW'(CompAckTxnBase + 32'(pipe_slot_i))
+      : pipe_job_i.home_txn;
+  assign pipe_entry = '{idx: pipe_line_i, line: pipe_job_i.line};
+  assign pipe_push = pipe_take && !load_pipe_job;
+
+  dhn_fifo #(
+      .T    (addr_entry_t),
+      .Depth(PipeQueueDepth)
+  ) u_pipe_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(pipe_push),
+      .push_ready_o(pipe_push_ready),
+      .push_data_i (pipe_entry),
+      .pop_valid_o (pipe_head_valid),
+      .pop_ready_i (pipe_pop),
+      .pop_data_o  (pipe_head),
+      .count_o     (pipe_fill)
+  );
+
+  assign pipe_pop = load_pipe_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_room_q <= 1'b0;
+      pipe_sent_q <= 1'b0;
+      pipe_sent_handoff_q <= 1'b0;
+      pipe_sent_line_q <= '0;
+    end else begin
+      pipe_room_q <= 32'(pipe_fill) + 32'(pipe_push) - 32'(pipe_pop) < PipeQueueDepth;
+      pipe_sent_q <= pipe_take;
+      pipe_sent_handoff_q <= pipe_take && pipe_job_i.handoff;
+      if (pipe_take) begin
+        pipe_sent_line_q <= pipe_line_i;
+      end
+    end
+  end
+
+  assign pipe_sent_o = pipe_sent_q;
+  assign pipe_sent_handoff_o = pipe_sent_handoff_q;
+  assign pipe_sent_line_o = pipe_sent_line_q;
+
+  // The tracker takes a sent read a cycle later, which is before its first
+  // beat can return, to keep F5 off the tracker
+  logic pipe_new_valid_q;
+  logic [SlotW-1:0] pipe_new_slot_q;
+  job_t pipe_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_new_valid_q <= 1'b0;
+    end else begin
+      pipe_new_valid_q <= pipe_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_take) begin
+      pipe_new_slot_q <= pipe_slot;
+      pipe_new_q <= pipe_job_i;
+      pipe_new_q.home_txn <= pipe_home_txn;
+      pipe_new_q.buf_line <= pipe_line_i;
+    end
+  end
+
   // Address channels, each an output register fed by a queue that an idle
-  // channel bypasses, so a job reaches the bus in the next cycle
+  // channel bypasses, so a job reaches the bus in the next cycle. On the read
+  // channel the pipe queue goes first, and it bypasses too.
   logic [NumChannels-1:0] ax_valid_q;
   mem_ax_t [NumChannels-1:0] ax_q;
   logic [NumChannels-1:0] ax_ready;
@@ -198,6 +306,8 @@ module dhn_mem_master #(
     logic slot_free;
     logic load_head;
     logic load_job;
+    logic pipe_first;
+    logic load_pipe;
     logic push;
     logic [OutW-1:0] outstanding_q;
     logic [OutW-1:0] outstanding_d;
@@ -209,8 +319,9 @@ module dhn_mem_master #(
 
     assign job_entry = '{idx: job.buf_line, line: job.line};
     assign slot_free = (!ax_valid_q[ch] || ax_ready[ch]) && room_q;
-    assign load_head = slot_free && head_valid;
-    assign load_job = slot_free && !head_valid && job_take[ch];
+    assign pipe_first = (ch == ChRead) && (pipe_head_valid || pipe_take);
+    assign load_head = slot_free && head_valid && !pipe_first;
+    assign load_job = slot_free && !head_valid && !pipe_first && job_take[ch];
     assign push = job_take[ch] && !load_job;
 
     dhn_fifo #(
@@ -229,11 +340,13 @@ module dhn_mem_master #(
         .count_o     (fill)
     );
 
+    assign load_pipe = slot_free && pipe_first;
+
     // Output register
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ax_valid_q[ch] <= 1'b0;
-      end else if (load_head || load_job) begin
+      end else if (load_head || load_job || load_pipe) begin
         ax_valid_q[ch] <= 1'b1;
       end else if (ax_ready[ch]) begin
         ax_valid_q[ch] <= 1'b0;
@@ -241,7 +354,9 @@ module dhn_mem_master #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (load_head) begin
+      if (load_pipe) begin
+        ax_q[ch] <= make_ax(pipe_head_valid ? pipe_head : pipe_entry, slice_id_i);
+      end else if (load_head) begin
         ax_q[ch] <= make_ax(head, slice_id_i);
       end else if (load_job) begin
         ax_q[ch] <= make_ax(job_entry, slice_id_i);
@@ -249,11 +364,14 @@ module dhn_mem_master #(
     end
 
     // Outstanding limit, counted from the output register to the completion
+    logic load_any;
+    assign load_any = load_head || load_job || load_pipe;
+
     always_comb begin
       outstanding_d = outstanding_q;
-      if ((load_head || load_job) && !complete[ch]) begin
+      if (load_any && !complete[ch]) begin
         outstanding_d = outstanding_q + 1'b1;
-      end else if (complete[ch] && !(load_head || load_job)) begin
+      end else if (complete[ch] && !load_any) begin
         outstanding_d = outstanding_q - 1'b1;
       end
     end
@@ -269,6 +387,9 @@ module dhn_mem_master #(
     end
 
   end
+
+  assign load_pipe_head = g_addr[ChRead].load_pipe && pipe_head_valid;
+  assign load_pipe_job  = g_addr[ChRead].load_pipe && !pipe_head_valid;
 
   // Per-id read state, updated as beats arrive
   logic [HomeTxnW-1:0] read_home_txn_q[Lines];
@@ -294,6 +415,13 @@ module dhn_mem_master #(
       handed_txn_q[job_slot] <= job.txn;
       handed_state_q[job_slot] <= job.state;
       read_line_q[job_slot] <= job.line;
+    end
+    if (pipe_new_valid_q) begin
+      read_home_txn_q[pipe_new_slot_q] <= pipe_new_q.home_txn;
+      handed_tgt_q[pipe_new_slot_q] <= pipe_new_q.tgt;
+      handed_txn_q[pipe_new_slot_q] <= pipe_new_q.txn;
+      handed_state_q[pipe_new_slot_q] <= pipe_new_q.state;
+      read_line_q[pipe_new_slot_q] <= pipe_new_q.line;
     end
     if (late_valid_i) begin
       read_home_txn_q[late_slot] <= late_i.home_txn;
@@ -506,6 +634,9 @@ module dhn_mem_master #(
       if (handed_set) begin
         handed_q[job_slot] <= 1'b1;
       end
+      if (pipe_new_valid_q && pipe_new_q.handoff) begin
+        handed_q[pipe_new_slot_q] <= 1'b1;
+      end
       if (late_valid_i && !(r_done && late_slot == r_head_slot)) begin
         handed_q[late_slot] <= 1'b1;
       end
@@ -640,8 +771,9 @@ module dhn_mem_master #(
   // id already has
   logic unused_fills;
 
-  assign unused_fills = ^{r_fill, b_fill, write_fill, late_i.write, late_i.line, late_i.strb,
-      ready_onehot};
+  assign unused_fills = ^{r_fill, b_fill, write_fill, pipe_fill, pipe_push_ready, late_i.write,
+      late_i.line, late_i.strb, ready_onehot, pipe_job_i.write, pipe_job_i.buf_line,
+      pipe_job_i.strb, pipe_new_q.write, pipe_new_q.buf_line, pipe_new_q.strb};
 
   // Bus outputs
   always_comb begin
@@ -670,11 +802,43 @@ module dhn_mem_master #(
       write_busy_q <= '0;
     end else begin
       if (job_take[ChRead]) read_busy_q[job_slot] <= 1'b1;
+      if (pipe_take) read_busy_q[pipe_slot] <= 1'b1;
       if (r_done) read_busy_q[r_head_slot] <= 1'b0;
       if (job_take[ChWrite]) write_busy_q[job_slot] <= 1'b1;
       if (b_done) write_busy_q[b_slot] <= 1'b0;
     end
   end
+
+  // home_txn of every read in flight, kept apart from the tracker, which
+  // takes a read from F5 a cycle late
+  logic [HomeTxnW-1:0] busy_txn_q[Lines];
+  always_ff @(posedge clk_i) begin
+    if (job_take[ChRead]) busy_txn_q[job_slot] <= job.home_txn;
+    if (pipe_take) busy_txn_q[pipe_slot] <= pipe_home_txn;
+    if (late_valid_i) busy_txn_q[late_slot] <= late_i.home_txn;
+  end
+
+  function automatic logic txn_busy(logic [HomeTxnW-1:0] txn);
+    logic busy;
+    busy = 1'b0;
+    for (int unsigned id = 0; id < Lines; id++) begin
+      busy |= read_busy_q[id] && busy_txn_q[id] == txn;
+    end
+    return busy;
+  endfunction
+
+  // No AXI id or home_txn is issued twice while busy
+  a_read_txn_free: assert property (job_take[ChRead] |-> !txn_busy(job.home_txn));
+  a_pipe_id_free: assert property (pipe_take |-> !read_busy_q[pipe_slot]
+    && !(job_take[ChRead] && job_slot == pipe_slot) && !ready_q[pipe_slot]
+    && !(dat_valid_q && dat_job_q.buf_line == pipe_line_i));
+  a_pipe_txn_free: assert property (pipe_take |-> !txn_busy(pipe_home_txn)
+    && !(job_take[ChRead] && job.home_txn == pipe_home_txn));
+  a_late_txn_free: assert property (late_valid_i |-> !txn_busy(late_i.home_txn));
+  a_pipe_room: assert property (pipe_push |-> pipe_push_ready);
+  a_pipe_txn_range: assert property (pipe_take |-> 32'(pipe_home_txn) < BiTxnBase
+    || (pipe_job_i.handoff && 32'(pipe_home_txn) >= CompAckTxnBase));
+  a_pipe_line_range: assert property (pipe_take |-> 32'(pipe_line_i) < Lines);
 
   // Job inputs
   a_poc_job_stable: assert property (poc_job_valid_i && !poc_job_ready_o

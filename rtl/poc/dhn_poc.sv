@@ -7,7 +7,9 @@
 // finished entry retires, one a cycle, and wakes the next entry of its chain.
 // An entry that waits only for a CompAck retires into the CompAck table, which
 // keeps its line's hazard until the CompAck arrives, and a read served from
-// memory gets there as soon as its memory read leaves with its CompData.
+// memory gets there as soon as its memory read leaves with its CompData. The
+// F5 result is taken a cycle late from a register, together with the word of
+// the memory master on whether it sent the read itself.
 module dhn_poc #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type req_flit_t = dhn_pkg::req_flit_t,
@@ -30,7 +32,8 @@ module dhn_poc #(
     localparam int unsigned BiW = dhn_pkg::BiIdxW,
     localparam int unsigned LineW = dhn_pkg::LineW,
     localparam int unsigned BufW = dhn_pkg::BufIdxW,
-    localparam int unsigned HomeTxnW = dhn_pkg::HomeTxnW
+    localparam int unsigned HomeTxnW = dhn_pkg::HomeTxnW,
+    localparam int unsigned AckSlotW = dhn_pkg::clog2_min1(CFG.CompAckSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -72,9 +75,6 @@ module dhn_poc #(
     output logic            buf_rsv_req_o,
     input  logic            buf_rsv_gnt_i,
     input  logic [BufW-1:0] buf_rsv_idx_i,
-    input  logic            buf_ahead_valid_i,
-    input  logic [BufW-1:0] buf_ahead_idx_i,
-    output logic            buf_ahead_take_o,
     output logic            buf_free_valid_o,
     output logic [BufW-1:0] buf_free_idx_o,
 
@@ -105,6 +105,13 @@ module dhn_poc #(
     output mem_job_t  late_handoff_o,
     input  logic      mem_done_valid_i,
     input  mem_done_t mem_done_i,
+
+    // Reads sent from F5, a cycle after F5, and the CompAck spare kept for them
+    input  logic                direct_sent_i,
+    input  logic                direct_sent_handoff_i,
+    input  logic [    BufW-1:0] direct_sent_line_i,
+    output logic                direct_slot_valid_o,
+    output logic [AckSlotW-1:0] direct_slot_o,
 
     // Responses to agents
     output logic      dat_job_valid_o,
@@ -180,7 +187,7 @@ module dhn_poc #(
   logic [N-1:0] ack_slot_valid;
   logic [N-1:0][SlotW-1:0] ack_slot;
   logic [N-1:0] mem_write;
-  logic [N-1:0] bypass_ok;
+  logic [N-1:0] direct_ok;
   logic [N-1:0] buf_valid;
   logic [N-1:0][BufW-1:0] buf_idx;
   pipe_pass_e [N-1:0] pass;
@@ -235,10 +242,28 @@ module dhn_poc #(
   logic slot_freed_valid;
   logic [SetW-1:0] slot_freed_set;
 
+  // F5 result, a cycle late
+  logic result_valid_q;
+  pipe_result_t result_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= result_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_valid_i) begin
+      result_q <= result_i;
+    end
+  end
+
   assign alloc_set = SetW'(dhn_pkg::set_of(CFG, alloc_line));
-  assign result_idx = IdxW'(result_i.poc_idx);
-  assign result_onehot = decode(result_valid_i, result_idx);
-  assign result_proceed = result_valid_i && result_i.outcome == OutProceed;
+  assign result_idx = IdxW'(result_q.poc_idx);
+  assign result_onehot = decode(result_valid_q, result_idx);
+  assign result_proceed = result_valid_q && result_q.outcome == OutProceed;
 
   dhn_poc_store #(
       .CFG(CFG)
@@ -264,10 +289,10 @@ module dhn_poc #(
       .bi_done_valid_i     (bi_done_valid_i),
       .bi_done_idx_i       (bi_done_idx_i),
       .result_record_i     (result_proceed ? result_onehot : '0),
-      .result_entry_freed_i(result_i.entry_freed),
-      .result_broadcast_i  (result_i.broadcast),
-      .result_dir_hit_i    (result_i.dir_hit),
-      .result_way_i        (result_i.way),
+      .result_entry_freed_i(result_q.entry_freed),
+      .result_broadcast_i  (result_q.broadcast),
+      .result_dir_hit_i    (result_q.dir_hit),
+      .result_way_i        (result_q.way),
       .done_i              (done),
       .retire_fire_o       (retire_fire),
       .retire_idx_o        (retire_idx),
@@ -411,8 +436,6 @@ module dhn_poc #(
   logic bufsel_req;
   logic bufsel_take;
   logic [N-1:0] buf_gnt;
-  logic [N-1:0] ahead_gnt;
-  logic ahead_take;
 
   assign bufsel_req = bufsel_valid && wants_buf[bufsel_idx] && !alloc_buf_req;
   assign bufsel_take = bufsel_valid && !alloc_buf_req && (buf_rsv_gnt_i || !wants_buf[bufsel_idx]);
@@ -433,26 +456,10 @@ module dhn_poc #(
       .onehot_o    (bufsel_onehot)
   );
 
-  // Line picked ahead for a read that F5 sends to memory. Every other read
-  // waits in its entry for the scheduler above. Only the pipeline's
-  // direct_read flag may start the memory job and the CompAck claim at F5,
-  // because the rest of the result arrives too late for them.
-  logic result_direct;
-  logic result_read;
-  logic bufsel_result;
+  // Read sent from F5 for the entry of the registered result
+  logic [N-1:0] direct_onehot;
 
-  assign result_direct = result_valid_i && result_i.direct_read;
-  assign result_read = result_direct && (is_atomic(
-      entry_op[result_idx]
-  ) || entry_op[result_idx] inside {ReqReadShared, ReqReadUnique});
-  // The ahead line is refused while the reservation scheduler holds the
-  // same entry, granted or not. Testing its grant instead would put the
-  // allocation CAM and the data buffer's answer in front of the memory job
-  // and the CompAck claim, a path of about 65 levels.
-  assign bufsel_result = bufsel_valid && bufsel_idx == result_idx && wants_buf[result_idx];
-  assign ahead_take = result_read && !buf_valid[result_idx] && !bufsel_result && buf_ahead_valid_i;
-  assign ahead_gnt = ahead_take ? result_onehot : '0;
-  assign buf_ahead_take_o = ahead_take;
+  assign direct_onehot = decode(direct_sent_i, result_idx);
 
   // Spare CompAck slots of the grant and memory jobs
   logic dat_slot_want;
@@ -476,7 +483,6 @@ module dhn_poc #(
   logic [IdxW-1:0] mem_slot_entry;
   logic [N-1:0] handoff_ok;
   logic [N-1:0] late_handoff_ok;
-  logic bypass_handoff;
   logic late_valid;
   logic [IdxW-1:0] late_idx;
   logic [N-1:0] late_onehot;
@@ -490,73 +496,62 @@ module dhn_poc #(
   logic [N-1:0] snoop_take;
   logic [N-1:0] rsp_take;
 
-  // A read decided at F5 without snoops can leave with its CompData, so its
-  // entry frees as soon as the memory job is taken
-  assign bypass_handoff = result_direct && allocates(entry_op[result_idx]);
-
   dhn_poc_out #(
       .CFG        (CFG),
       .rsp_flit_t (rsp_flit_t),
       .snoop_job_t(snoop_job_t),
       .mem_job_t  (mem_job_t)
   ) u_out (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .entry_line_i       (entry_line),
-      .entry_src_i        (entry_src),
-      .entry_txn_i        (entry_txn),
-      .snoop_op_i         (snoop_op),
-      .holders_i          (holders),
-      .buf_valid_i        (buf_valid),
-      .buf_idx_i          (buf_idx),
-      .rsp_op_i           (rsp_op),
-      .grant_state_i      (grant_state),
-      .err_i              (err),
-      .wants_mem_i        (wants_mem),
-      .mem_write_i        (mem_write),
-      .bypass_ok_i        (bypass_ok),
-      .bypass_valid_i     (result_direct),
-      .bypass_idx_i       (result_idx),
-      .bypass_line_valid_i(ahead_take),
-      .bypass_line_i      (buf_ahead_idx_i),
-      .bypass_handoff_i   (bypass_handoff),
-      .bypass_state_i     (result_i.grant_state),
-      .handoff_ok_i       (handoff_ok),
-      .mem_slot_want_o    (mem_slot_want),
-      .mem_slot_valid_i   (mem_slot_valid),
-      .mem_slot_i         (mem_slot),
-      .mem_slot_waiting_o (mem_slot_waiting),
-      .mem_slot_bind_o    (mem_slot_bind),
-      .mem_slot_entry_o   (mem_slot_entry),
-      .fast_valid_i       (region_late_fast_q && !region_late_hit_q),
-      .fast_idx_i         (region_late_idx_q),
-      .mem_strb_i         (io_mem_strb),
-      .mem_idx_o          (mem_out_idx),
-      .mem_take_o         (mem_take),
-      .mem_job_valid_o    (mem_job_valid_o),
-      .mem_job_o          (mem_job_o),
-      .mem_job_ready_i    (mem_job_ready_i),
-      .wants_buf_free_i   (wants_buf_free),
-      .buf_free_apply_o   (buf_free_apply),
-      .buf_free_valid_o   (buf_free_valid_o),
-      .buf_free_idx_o     (buf_free_idx_o),
-      .wants_snoop_i      (wants_snoop),
-      .snoop_take_o       (snoop_take),
-      .snoop_job_valid_o  (snoop_job_valid_o),
-      .snoop_job_o        (snoop_job_o),
-      .snoop_job_ready_i  (snoop_job_ready_i),
-      .wants_rsp_i        (wants_rsp),
-      .rsp_take_o         (rsp_take),
-      .rsp_valid_o        (rsp_valid_o),
-      .rsp_flit_o         (rsp_flit_o),
-      .rsp_ready_i        (rsp_ready_i),
-      .ack_pending_i      (ack_pending),
-      .slot_want_o        (rsp_slot_want),
-      .slot_valid_i       (rsp_slot_valid),
-      .slot_i             (rsp_slot),
-      .slot_waiting_o     (rsp_slot_waiting),
-      .slot_bind_o        (rsp_slot_bind),
-      .slot_bind_entry_o  (rsp_slot_entry)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .entry_line_i      (entry_line),
+      .entry_src_i       (entry_src),
+      .entry_txn_i       (entry_txn),
+      .snoop_op_i        (snoop_op),
+      .holders_i         (holders),
+      .buf_valid_i       (buf_valid),
+      .buf_idx_i         (buf_idx),
+      .rsp_op_i          (rsp_op),
+      .grant_state_i     (grant_state),
+      .err_i             (err),
+      .wants_mem_i       (wants_mem),
+      .mem_write_i       (mem_write),
+      .handoff_ok_i      (handoff_ok),
+      .mem_slot_want_o   (mem_slot_want),
+      .mem_slot_valid_i  (mem_slot_valid),
+      .mem_slot_i        (mem_slot),
+      .mem_slot_waiting_o(mem_slot_waiting),
+      .mem_slot_bind_o   (mem_slot_bind),
+      .mem_slot_entry_o  (mem_slot_entry),
+      .fast_valid_i      (region_late_fast_q && !region_late_hit_q),
+      .fast_idx_i        (region_late_idx_q),
+      .mem_strb_i        (io_mem_strb),
+      .mem_idx_o         (mem_out_idx),
+      .mem_take_o        (mem_take),
+      .mem_job_valid_o   (mem_job_valid_o),
+      .mem_job_o         (mem_job_o),
+      .mem_job_ready_i   (mem_job_ready_i),
+      .wants_buf_free_i  (wants_buf_free),
+      .buf_free_apply_o  (buf_free_apply),
+      .buf_free_valid_o  (buf_free_valid_o),
+      .buf_free_idx_o    (buf_free_idx_o),
+      .wants_snoop_i     (wants_snoop),
+      .snoop_take_o      (snoop_take),
+      .snoop_job_valid_o (snoop_job_valid_o),
+      .snoop_job_o       (snoop_job_o),
+      .snoop_job_ready_i (snoop_job_ready_i),
+      .wants_rsp_i       (wants_rsp),
+      .rsp_take_o        (rsp_take),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_flit_o        (rsp_flit_o),
+      .rsp_ready_i       (rsp_ready_i),
+      .ack_pending_i     (ack_pending),
+      .slot_want_o       (rsp_slot_want),
+      .slot_valid_i      (rsp_slot_valid),
+      .slot_i            (rsp_slot),
+      .slot_waiting_o    (rsp_slot_waiting),
+      .slot_bind_o       (rsp_slot_bind),
+      .slot_bind_entry_o (rsp_slot_entry)
   );
 
   // Hand-off of a read whose memory read is already in flight. It uses the
@@ -665,6 +660,10 @@ module dhn_poc #(
       .mem_waiting_i       (mem_slot_waiting),
       .mem_bind_i          (mem_bind),
       .mem_bind_entry_i    (mem_bind_entry),
+      .direct_spare_valid_o(direct_slot_valid_o),
+      .direct_spare_o      (direct_slot_o),
+      .direct_bind_i       (direct_sent_i && direct_sent_handoff_i),
+      .direct_bind_entry_i (result_idx),
       .handoff_i           (handoff),
       .handoff_slot_i      (ack_slot[retire_idx]),
       .handoff_line_i      (retire_line),
@@ -708,8 +707,11 @@ module dhn_poc #(
       entry_pipe_op[entry].line = entry_line[entry];
       entry_pipe_op[entry].set = dhn_pkg::MaxSetW'(entry_set[entry]);
       entry_pipe_op[entry].requester = entry_src[entry];
+      entry_pipe_op[entry].txn = entry_txn[entry];
       entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_hit_q
           : region_hit[entry];
+      // A region miss plans its own read at allocation, so it never goes direct
+      entry_pipe_op[entry].direct = direct_ok[entry] && entry_pipe_op[entry].region_hit;
       entry_pipe_op[entry].holders = MaxAgents'(holders[entry]);
       entry_pipe_op[entry].owner_valid = owner_valid[entry];
       entry_pipe_op[entry].owner = owner[entry];
@@ -822,10 +824,10 @@ module dhn_poc #(
         .owner_valid_o(owner_valid[entry]),
         .owner_o(owner[entry]),
         .result_i(result_onehot[entry]),
-        .result_data_i(result_i),
+        .result_data_i(result_q),
         .wants_buf_o(wants_buf[entry]),
-        .buf_gnt_i(buf_gnt[entry] || ahead_gnt[entry]),
-        .buf_gnt_idx_i(ahead_gnt[entry] ? buf_ahead_idx_i : buf_rsv_idx_i),
+        .buf_gnt_i(buf_gnt[entry]),
+        .buf_gnt_idx_i(buf_rsv_idx_i),
         .buf_valid_o(buf_valid[entry]),
         .buf_idx_o(buf_idx[entry]),
         .wants_buf_free_o(wants_buf_free[entry]),
@@ -837,7 +839,10 @@ module dhn_poc #(
         .snoop_done_data_i(snoop_done_i),
         .wants_mem_o(wants_mem[entry]),
         .mem_write_o(mem_write[entry]),
-        .bypass_ok_o(bypass_ok[entry]),
+        .direct_ok_o(direct_ok[entry]),
+        .direct_sent_i(direct_onehot[entry]),
+        .direct_line_i(direct_sent_line_i),
+        .direct_slot_i(direct_slot_o),
         .mem_take_i(mem_take[entry]),
         .mem_done_i(mem_done_onehot[entry]),
         .handoff_ok_o(handoff_ok[entry]),
@@ -898,7 +903,7 @@ module dhn_poc #(
     == '0);
 
   // Handshakes
-  a_result_valid_entry: assert property (result_valid_i |-> entry_valid[result_idx]);
+  a_result_valid_entry: assert property (result_valid_q |-> entry_valid[result_idx]);
   a_compack_valid_entry: assert property (compack_valid_i && !compack_to_slot
     |-> entry_valid[IdxW'(compack_home_txn_i)]);
   a_compack_in_range: assert property (compack_valid_i |-> 32'(compack_home_txn_i) < N
@@ -907,8 +912,10 @@ module dhn_poc #(
   a_slot_ack_entry: assert property (slot_ack_valid |-> entry_valid[slot_ack_idx]
     && ack_slot_valid[slot_ack_idx]);
   a_no_bi_beside_slot: assert property (alloc_fire |-> !(alloc_slot_match && alloc_bi_hit));
-  a_direct_proceeds: assert property (result_direct |-> result_proceed && !result_i.snoop_valid);
-  a_ahead_free: assert property (ahead_take |-> !buf_gnt[result_idx] && entry_valid[result_idx]);
+  a_direct_proceeds: assert property (direct_sent_i |-> result_proceed && !result_q.snoop_valid
+    && !buf_valid[result_idx]);
+  a_direct_handoff: assert property (direct_sent_i |-> direct_sent_handoff_i
+    == allocates(entry_op[result_idx]));
   a_handoff_mem_take: assert property (mem_slot_bind |-> mem_take[mem_slot_entry]);
   a_late_alone: assert property (late_fire |-> !mem_slot_bind && !mem_done_onehot[late_idx]);
   a_mem_done_not_handed: assert property (mem_done_valid_i && !mem_done_i.write

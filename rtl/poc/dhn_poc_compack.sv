@@ -2,7 +2,9 @@
 //
 // Two spare slots are shared by the DAT, RSP and memory-read jobs. A job whose
 // grant needs a CompAck claims a spare while it is presented and binds it as
-// it leaves, and home_txn is then CompAckTxnBase + slot. Once the entry has
+// it leaves, and home_txn is then CompAckTxnBase + slot. A third spare is kept
+// for reads that the filter pipeline sends from F5, and is bound a cycle after
+// the memory master takes such a read. Once the entry has
 // nothing left but the CompAck it retires into its slot, which then holds the
 // line, its recorded way and the entry's place in the line's chain. The
 // CompAck frees the slot and wakes the next entry of the chain, or goes on to
@@ -41,6 +43,12 @@ module dhn_poc_compack #(
     input  logic             mem_waiting_i,
     input  logic             mem_bind_i,
     input  logic [ IdxW-1:0] mem_bind_entry_i,
+
+    // Spare of the reads sent from F5
+    output logic             direct_spare_valid_o,
+    output logic [SlotW-1:0] direct_spare_o,
+    input  logic             direct_bind_i,
+    input  logic [ IdxW-1:0] direct_bind_entry_i,
 
     // Entry retiring into its slot
     input logic             handoff_i,
@@ -86,6 +94,15 @@ module dhn_poc_compack #(
       below = below | (below << distance);
     end
     return bits & ~(below << 1);
+  endfunction
+
+  function automatic logic [Slots-1:0] last_set(logic [Slots-1:0] bits);
+    logic [Slots-1:0] above;
+    above = bits;
+    for (int unsigned distance = 1; distance < Slots; distance *= 2) begin
+      above = above | (above >> distance);
+    end
+    return bits & ~(above >> 1);
   endfunction
 
   function automatic logic [SlotW-1:0] encode(logic [Slots-1:0] onehot);
@@ -171,15 +188,35 @@ module dhn_poc_compack #(
     end
   end
 
-  // Both candidates come from free_q alone, so a late bind only steers muxes
+  // Both candidates come from free_q alone, so a late bind only steers muxes.
+  // The F5 spare takes the highest free slot, and only a slot that a spare
+  // takes in the same cycle is masked off at the end. It fills only while
+  // both grant spares are loaded, and when one runs empty it gives its slot
+  // back, so a full table can still name every slot. The memory master may
+  // have taken the slot in the cycle it is withdrawn, so it goes back to
+  // free_q a cycle later unless that take binds it.
   logic [Slots-1:0] first_free;
   logic [Slots-1:0] second_free;
+  logic [Slots-1:0] last_free;
+  logic direct_spare_valid_q;
+  logic [SlotW-1:0] direct_spare_q;
+  logic direct_release_q;
+  logic direct_reload;
+  logic direct_drop;
+  logic [Slots-1:0] direct_pick;
+  logic [Slots-1:0] direct_back;
 
   assign first_free = first_set(free_q);
   assign second_free = first_set(free_q & ~first_free);
+  assign last_free = last_set(free_q);
   assign reload = bind_spare | ~spare_valid_q;
   assign pick[0] = reload[0] ? first_free : '0;
   assign pick[1] = !reload[1] ? '0 : reload[0] ? second_free : first_free;
+  assign direct_reload = (direct_bind_i || !direct_spare_valid_q) && !direct_release_q
+      && (&spare_valid_q);
+  assign direct_drop = direct_spare_valid_q && !direct_bind_i && !(&spare_valid_q);
+  assign direct_pick = direct_reload ? (last_free & ~pick[0] & ~pick[1]) : '0;
+  assign direct_back = decode(direct_release_q && !direct_bind_i, direct_spare_q);
 
   // CompAck
   logic [Slots-1:0] ack_onehot;
@@ -210,23 +247,35 @@ module dhn_poc_compack #(
   logic [Slots-1:0] dat_bind_onehot;
   logic [Slots-1:0] rsp_bind_onehot;
   logic [Slots-1:0] mem_bind_onehot;
+  logic [Slots-1:0] direct_bind_onehot;
 
-  assign handoff_onehot  = decode(handoff_i, handoff_slot_i);
+  assign handoff_onehot = decode(handoff_i, handoff_slot_i);
   assign dat_bind_onehot = decode(dat_bind_i, dat_spare_o);
   assign rsp_bind_onehot = decode(rsp_bind_i, rsp_spare_o);
   assign mem_bind_onehot = decode(mem_bind_i, mem_spare_o);
+  assign direct_bind_onehot = decode(direct_bind_i, direct_spare_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
       spare_valid_q <= '0;
       spare_q <= '0;
+      direct_spare_valid_q <= 1'b0;
+      direct_spare_q <= '0;
+      direct_release_q <= 1'b0;
       held_q <= '0;
       held_valid_q <= '0;
       held_sel_q <= '0;
       used_q <= '0;
     end else begin
-      free_q <= (free_q & ~pick[0] & ~pick[1]) | ack_onehot;
+      free_q <= (free_q & ~pick[0] & ~pick[1] & ~direct_pick) | ack_onehot | direct_back;
+      direct_release_q <= direct_drop;
+      if (direct_reload) begin
+        direct_spare_valid_q <= direct_pick != '0;
+        direct_spare_q <= encode(last_free);
+      end else if (direct_bind_i || direct_drop) begin
+        direct_spare_valid_q <= 1'b0;
+      end
       for (int unsigned spare = 0; spare < NumSpares; spare++) begin
         if (reload[spare]) begin
           spare_valid_q[spare] <= pick[spare] != '0;
@@ -237,7 +286,7 @@ module dhn_poc_compack #(
       held_valid_q <= claim_valid;
       held_sel_q <= claim_sel;
       used_q <= used_q + UsedW'(dat_bind_i) + UsedW'(rsp_bind_i) + UsedW'(mem_bind_i)
-          - UsedW'(compack_valid_i);
+          + UsedW'(direct_bind_i) - UsedW'(compack_valid_i);
     end
   end
 
@@ -255,7 +304,8 @@ module dhn_poc_compack #(
         way_valid_q[slot] <= 1'b0;
         next_valid_q[slot] <= 1'b0;
         tail_q[slot] <= 1'b0;
-      end else if (dat_bind_onehot[slot] || rsp_bind_onehot[slot] || mem_bind_onehot[slot]) begin
+      end else if (dat_bind_onehot[slot] || rsp_bind_onehot[slot] || mem_bind_onehot[slot]
+          || direct_bind_onehot[slot]) begin
         bound_q[slot] <= 1'b1;
       end else if (handoff_onehot[slot]) begin
         active_q[slot] <= 1'b1;
@@ -275,6 +325,8 @@ module dhn_poc_compack #(
         entry_q[slot] <= rsp_bind_entry_i;
       end else if (mem_bind_onehot[slot]) begin
         entry_q[slot] <= mem_bind_entry_i;
+      end else if (direct_bind_onehot[slot]) begin
+        entry_q[slot] <= direct_bind_entry_i;
       end
       if (handoff_onehot[slot]) begin
         line_q[slot] <= handoff_line_i;
@@ -293,6 +345,8 @@ module dhn_poc_compack #(
   assign rsp_spare_o = spare_q[claim_sel[1]];
   assign mem_spare_valid_o = claim_valid[2];
   assign mem_spare_o = spare_q[claim_sel[2]];
+  assign direct_spare_valid_o = direct_spare_valid_q;
+  assign direct_spare_o = direct_spare_q;
   assign used_o = used_q;
 
   // Ways held by active slots of the queried set, answered a cycle later
@@ -335,7 +389,9 @@ module dhn_poc_compack #(
   default disable iff (!rst_ni);
 
   logic [Slots-1:0] spares;
+  logic [Slots-1:0] direct_spare;
   assign spares = decode(spare_valid_q[0], spare_q[0]) | decode(spare_valid_q[1], spare_q[1]);
+  assign direct_spare = decode(direct_spare_valid_q, direct_spare_q);
 
   // A slot is never taken twice, and a waiting job keeps its claim
   a_spares_differ: assert property (&spare_valid_q |-> spare_q[0] != spare_q[1]);
@@ -346,16 +402,19 @@ module dhn_poc_compack #(
   a_claim_valid_spare_rsp: assert property (claim_valid[1] |-> spare_valid_q[claim_sel[1]]);
   a_claim_valid_spare_mem: assert property (claim_valid[2] |-> spare_valid_q[claim_sel[2]]);
   a_bind_claimed: assert property ((binds & ~claim_valid) == '0);
-  a_bind_unbound: assert property (((dat_bind_onehot | rsp_bind_onehot | mem_bind_onehot)
-    & (bound_q | free_q)) == '0);
+  a_bind_unbound: assert property (((dat_bind_onehot | rsp_bind_onehot | mem_bind_onehot
+    | direct_bind_onehot) & (bound_q | free_q)) == '0);
   a_dat_claim_stable: assert property (dat_waiting_i |=> dat_spare_valid_o == $past(dat_spare_valid_o)
     && (!dat_spare_valid_o || dat_spare_o == $past(dat_spare_o)));
   a_rsp_claim_stable: assert property (rsp_waiting_i |=> rsp_spare_valid_o == $past(rsp_spare_valid_o)
     && (!rsp_spare_valid_o || rsp_spare_o == $past(rsp_spare_o)));
   a_mem_claim_stable: assert property (mem_waiting_i |=> mem_spare_valid_o == $past(mem_spare_valid_o)
     && (!mem_spare_valid_o || mem_spare_o == $past(mem_spare_o)));
-  a_states_disjoint: assert property ((free_q & (spares | bound_q)) == '0
-    && (spares & bound_q) == '0);
+  a_states_disjoint: assert property ((free_q & (spares | direct_spare | bound_q)) == '0
+    && (spares & bound_q) == '0 && (direct_spare & (spares | bound_q)) == '0);
+  a_direct_bind_spare: assert property (direct_bind_i |-> direct_spare_valid_q || direct_release_q);
+  a_direct_release: assert property (direct_release_q |-> !direct_spare_valid_q
+    && !free_q[direct_spare_q] && !bound_q[direct_spare_q] && (spares & decode(1'b1, direct_spare_q)) == '0);
   a_active_bound: assert property ((active_q & ~bound_q) == '0);
   a_used_count: assert property (32'(used_q) == 32'($countones(bound_q)));
   a_compack_bound: assert property (compack_valid_i |-> bound_q[compack_slot_i]);

@@ -8,7 +8,8 @@
 // and its buffer line has been handed back. An entry whose grant took a
 // CompAck slot retires without waiting for the CompAck. A read served from
 // memory can hand its CompData and its buffer line to the memory read itself,
-// and then retires before the data is back.
+// and then retires before the data is back. The pipeline may also send that
+// read from F5, and then the entry learns of it with its registered result.
 module dhn_poc_entry #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type pipe_result_t = dhn_pkg::pipe_result_t,
@@ -70,16 +71,19 @@ module dhn_poc_entry #(
     input  snoop_done_t      snoop_done_data_i,
 
     // Memory job
-    output logic                           wants_mem_o,
-    output logic                           mem_write_o,
-    output logic                           bypass_ok_o,
-    input  logic                           mem_take_i,
-    input  logic                           mem_done_i,
-    output logic                           handoff_ok_o,
-    output logic                           late_handoff_ok_o,
-    input  logic                           handoff_take_i,
-    input  logic               [SlotW-1:0] handoff_slot_i,
-    input  dhn_pkg::resp_err_e             mem_err_i,
+    output logic                                      wants_mem_o,
+    output logic                                      mem_write_o,
+    output logic                                      direct_ok_o,
+    input  logic                                      direct_sent_i,
+    input  logic               [dhn_pkg::BufIdxW-1:0] direct_line_i,
+    input  logic               [           SlotW-1:0] direct_slot_i,
+    input  logic                                      mem_take_i,
+    input  logic                                      mem_done_i,
+    output logic                                      handoff_ok_o,
+    output logic                                      late_handoff_ok_o,
+    input  logic                                      handoff_take_i,
+    input  logic               [           SlotW-1:0] handoff_slot_i,
+    input  dhn_pkg::resp_err_e                        mem_err_i,
 
     // Responses to the requester
     output logic                             wants_dat_o,
@@ -530,6 +534,20 @@ module dhn_poc_entry #(
         slot_valid_q <= 1'b1;
         slot_q       <= handoff_slot_i;
       end
+
+      // Read sent from F5 with this result. A hand-off keeps only its slot,
+      // and an atomic waits for the data as if the POC had issued the read.
+      if (direct_sent_i) begin
+        mem_read_q  <= 1'b0;
+        mem_wait_q  <= !acked;
+        buf_valid_q <= !acked;
+        buf_idx_q   <= direct_line_i;
+        if (acked) begin
+          dat_q        <= 1'b0;
+          slot_valid_q <= 1'b1;
+          slot_q       <= direct_slot_i;
+        end
+      end
     end
   end
 
@@ -560,7 +578,9 @@ module dhn_poc_entry #(
 
   assign wants_mem_o = buf_valid_q && (mem_read_q || mem_write_q);
   assign mem_write_o = mem_write_q;
-  assign bypass_ok_o = buf_valid_q && !data_q && !mem_read_q && !mem_wait_q;
+  assign direct_ok_o = (op_i inside {ReqReadShared, ReqReadUnique} || is_atomic(
+      op_i
+  )) && !buf_valid_q && !data_q && !mem_read_q && !mem_wait_q;
   assign handoff_ok_o = acked && decided_q && !pass_q && !in_pipe_q && dat_q && mem_read_q
       && !snoop_q && !snoop_wait_q && !slot_valid_q && grant_q == GrantCompData;
 
@@ -617,6 +637,21 @@ module dhn_poc_entry #(
   a_handoff_read: assert property (handoff_take_i |-> (mem_take_i || late_handoff_ok_o) && acked
     && !slot_valid_q);
   a_handoff_retires: assert property (handoff_take_i |=> !buf_valid_q && !dat_q && !mem_wait_q);
+  a_direct_planned: assert property (direct_sent_i |-> proceed && plan_now && plan_read
+    && !buf_valid_q && !mem_take_i && !handoff_take_i && !buf_gnt_i);
+
+  // At most one memory read in an entry's life, so at most one per pass
+  logic read_issued_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_issued_q <= 1'b0;
+    end else if (retire_i || alloc_i) begin
+      read_issued_q <= 1'b0;
+    end else if (direct_sent_i || (mem_take_i && !mem_write_q)) begin
+      read_issued_q <= 1'b1;
+    end
+  end
+  a_one_read: assert property (read_issued_q |-> !direct_sent_i && !(mem_take_i && !mem_write_q));
   // verilog_format: on
 `endif
 

@@ -27,31 +27,24 @@ module dhn_poc_out #(
     input dhn_pkg::line_state_e [N-1:0]                        grant_state_i,
     input dhn_pkg::resp_err_e   [N-1:0]                        err_i,
 
-    // Memory master, with the F5 bypass and the allocation fast path
-    input  logic                 [                 N-1:0] wants_mem_i,
-    input  logic                 [                 N-1:0] mem_write_i,
-    input  logic                 [                 N-1:0] bypass_ok_i,
-    input  logic                                          bypass_valid_i,
-    input  logic                 [              IdxW-1:0] bypass_idx_i,
-    input  logic                                          bypass_line_valid_i,
-    input  logic                 [  dhn_pkg::BufIdxW-1:0] bypass_line_i,
-    input  logic                                          bypass_handoff_i,
-    input  dhn_pkg::line_state_e                          bypass_state_i,
-    input  logic                 [                 N-1:0] handoff_ok_i,
-    output logic                                          mem_slot_want_o,
-    input  logic                                          mem_slot_valid_i,
-    input  logic                 [             SlotW-1:0] mem_slot_i,
-    output logic                                          mem_slot_waiting_o,
-    output logic                                          mem_slot_bind_o,
-    output logic                 [              IdxW-1:0] mem_slot_entry_o,
-    input  logic                                          fast_valid_i,
-    input  logic                 [              IdxW-1:0] fast_idx_i,
-    input  logic                 [dhn_pkg::LineBytes-1:0] mem_strb_i,
-    output logic                 [              IdxW-1:0] mem_idx_o,
-    output logic                 [                 N-1:0] mem_take_o,
-    output logic                                          mem_job_valid_o,
-    output mem_job_t                                      mem_job_o,
-    input  logic                                          mem_job_ready_i,
+    // Memory master, with the allocation fast path
+    input  logic     [                 N-1:0] wants_mem_i,
+    input  logic     [                 N-1:0] mem_write_i,
+    input  logic     [                 N-1:0] handoff_ok_i,
+    output logic                              mem_slot_want_o,
+    input  logic                              mem_slot_valid_i,
+    input  logic     [             SlotW-1:0] mem_slot_i,
+    output logic                              mem_slot_waiting_o,
+    output logic                              mem_slot_bind_o,
+    output logic     [              IdxW-1:0] mem_slot_entry_o,
+    input  logic                              fast_valid_i,
+    input  logic     [              IdxW-1:0] fast_idx_i,
+    input  logic     [dhn_pkg::LineBytes-1:0] mem_strb_i,
+    output logic     [              IdxW-1:0] mem_idx_o,
+    output logic     [                 N-1:0] mem_take_o,
+    output logic                              mem_job_valid_o,
+    output mem_job_t                          mem_job_o,
+    input  logic                              mem_job_ready_i,
 
     // Data buffer release
     input  logic [               N-1:0] wants_buf_free_i,
@@ -83,21 +76,11 @@ module dhn_poc_out #(
 
   import dhn_pkg::*;
 
-  // Memory jobs. The F5 bypass drives the output only while the scheduler
-  // presents nothing, and a bypass that is not taken is held in the
-  // scheduler's register. The allocation fast path loads that register too.
+  // Memory jobs. The allocation fast path loads the scheduler's register.
   logic memsel_valid;
   logic [IdxW-1:0] memsel_idx;
   logic [N-1:0] memsel_onehot;
   logic memsel_free;
-  logic mem_bypass;
-  logic mem_load;
-  logic [IdxW-1:0] mem_load_idx;
-
-  assign mem_bypass = !memsel_valid && bypass_valid_i
-      && (bypass_ok_i[bypass_idx_i] || bypass_line_valid_i);
-  assign mem_load = (mem_bypass && !mem_job_ready_i) || (fast_valid_i && memsel_free);
-  assign mem_load_idx = (mem_bypass && !mem_job_ready_i) ? bypass_idx_i : fast_idx_i;
 
   dhn_poc_sched #(
       .N(N)
@@ -106,27 +89,24 @@ module dhn_poc_out #(
       .rst_ni      (rst_ni),
       .req_i       (wants_mem_i),
       .take_i      (memsel_valid && mem_job_ready_i),
-      .load_valid_i(mem_load),
-      .load_idx_i  (mem_load_idx),
+      .load_valid_i(fast_valid_i && memsel_free),
+      .load_idx_i  (fast_idx_i),
       .valid_o     (memsel_valid),
       .idx_o       (memsel_idx),
       .onehot_o    (memsel_onehot)
   );
 
   assign memsel_free = !memsel_valid || mem_job_ready_i;
-  assign mem_idx_o = memsel_valid ? memsel_idx : bypass_idx_i;
-  assign mem_job_valid_o = memsel_valid || mem_bypass;
-
-  assign mem_take_o = !mem_job_ready_i ? '0 : memsel_valid ? memsel_onehot
-      : mem_bypass ? N'(1) << bypass_idx_i : '0;
+  assign mem_idx_o = memsel_idx;
+  assign mem_job_valid_o = memsel_valid;
+  assign mem_take_o = mem_job_ready_i ? memsel_onehot : '0;
 
   // Hand-off of a read with its memory job. The table answers the want with
   // a claim that it holds while the job waits, so a read that was presented
   // before its F5 decision stays without a slot until it is taken.
   logic mem_handoff;
 
-  assign mem_slot_want_o = mem_job_valid_o
-      && (memsel_valid ? handoff_ok_i[memsel_idx] : bypass_handoff_i);
+  assign mem_slot_want_o = memsel_valid && handoff_ok_i[memsel_idx];
   assign mem_handoff = mem_job_valid_o && mem_slot_valid_i;
   assign mem_slot_waiting_o = mem_job_valid_o && !mem_job_ready_i;
 
@@ -137,16 +117,15 @@ module dhn_poc_out #(
     mem_job_o = '0;
     mem_job_o.home_txn = mem_handoff ? HomeTxnW'(CompAckTxnBase + 32'(mem_slot_i))
         : HomeTxnW'(mem_idx_o);
-    mem_job_o.write = memsel_valid && mem_write_i[memsel_idx];
+    mem_job_o.write = mem_write_i[mem_idx_o];
     mem_job_o.line = entry_line_i[mem_idx_o];
-    mem_job_o.buf_line = (!memsel_valid && bypass_line_valid_i) ? bypass_line_i
-        : buf_idx_i[mem_idx_o];
+    mem_job_o.buf_line = buf_idx_i[mem_idx_o];
     mem_job_o.strb = mem_strb_i;
     mem_job_o.handoff = mem_handoff;
     if (mem_handoff) begin
       mem_job_o.tgt   = entry_src_i[mem_idx_o];
       mem_job_o.txn   = entry_txn_i[mem_idx_o];
-      mem_job_o.state = memsel_valid ? grant_state_i[memsel_idx] : bypass_state_i;
+      mem_job_o.state = grant_state_i[mem_idx_o];
     end
   end
 
@@ -257,8 +236,7 @@ module dhn_poc_out #(
     |=> mem_job_valid_o && $stable(mem_job_o));
   a_mem_still_wanted: assert property (memsel_valid |-> wants_mem_i[memsel_idx]);
   a_handoff_read: assert property (mem_job_valid_o && mem_job_o.handoff |-> !mem_job_o.write);
-  a_handoff_eligible: assert property (mem_slot_bind_o |-> (memsel_valid ? handoff_ok_i[memsel_idx]
-    : bypass_handoff_i));
+  a_handoff_eligible: assert property (mem_slot_bind_o |-> handoff_ok_i[memsel_idx]);
   a_handoff_stable: assert property (mem_job_valid_o && !mem_job_ready_i
     |=> mem_handoff == $past(mem_handoff));
   a_snoop_stable: assert property (snoop_job_valid_o && !snoop_job_ready_i

@@ -8,6 +8,7 @@ module dhn_sf_pipe #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type op_t = dhn_pkg::pipe_op_t,
     parameter type result_t = dhn_pkg::pipe_result_t,
+    parameter type mem_job_t = dhn_pkg::mem_job_t,
     localparam int unsigned NumWays = CFG.NumWays,
     localparam int unsigned NumBanks = CFG.NumBanks,
     localparam int unsigned BiEntries = CFG.BiEntries,
@@ -34,6 +35,10 @@ module dhn_sf_pipe #(
     // Results
     output logic    result_valid_o,
     output result_t result_o,
+
+    // Memory read sent from F5, taken by the memory master or dropped
+    output logic     direct_valid_o,
+    output mem_job_t direct_job_o,
 
     // Ways recorded by POC entries, answered one cycle after the query
     output logic [   SetW-1:0] excl_set_o,
@@ -393,7 +398,8 @@ module dhn_sf_pipe #(
       .stage_t      (stage_t),
       .narrow_kept_t(narrow_kept_t),
       .wide_t       (wide_t),
-      .write_t      (write_t)
+      .write_t      (write_t),
+      .mem_job_t    (mem_job_t)
   ) u_resolve (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -406,6 +412,8 @@ module dhn_sf_pipe #(
       .hold_o               (stall),
       .result_valid_o       (result_valid_o),
       .result_o             (result_o),
+      .direct_valid_o       (direct_valid_o),
+      .direct_job_o         (direct_job_o),
       .bi_free_i            (bi_free_i),
       .bi_alloc_valid_o     (bi_alloc_valid_o),
       .bi_alloc_o           (bi_alloc_o),

@@ -11,6 +11,7 @@ module dhn_sf_resolve #(
     parameter type narrow_kept_t = logic,
     parameter type wide_t = logic,
     parameter type write_t = logic,
+    parameter type mem_job_t = dhn_pkg::mem_job_t,
     localparam int unsigned NumWays = CFG.NumWays,
     localparam int unsigned BiEntries = CFG.BiEntries,
     localparam int unsigned SetW = dhn_pkg::set_w(CFG),
@@ -34,6 +35,10 @@ module dhn_sf_resolve #(
     // Results
     output logic    result_valid_o,
     output result_t result_o,
+
+    // Memory read sent from F5
+    output logic     direct_valid_o,
+    output mem_job_t direct_job_o,
 
     // Back-invalidation tracker
     input  logic               bi_free_i,
@@ -262,12 +267,12 @@ module dhn_sf_resolve #(
   assign use_victim = allocate && !have_free;
   assign freed = proceed && decision.entry_freed;
 
-  // Reads that F5 sends straight to memory, found from the F5 registers
-  // without the decision tables. The POC starts its memory job from this flag
-  // alone, because the decision and that job do not fit one cycle together.
+  // Memory read that F5 sends itself. It is found from the F5 registers
+  // without the decision tables, and only for an operation whose entry has no
+  // memory read of its own. The memory master sends it when it has a line, a
+  // CompAck slot and room, and otherwise the entry reads through the POC.
   logic direct_shared;
   logic direct_miss;
-  logic direct_io;
   logic direct_read;
 
   assign direct_shared = f5_i.op.op == dhn_pkg::ReqReadShared && clean_hit
@@ -276,10 +281,20 @@ module dhn_sf_resolve #(
       f5_i.op.op
   ) || (f5_i.op.op inside {dhn_pkg::ReqReadShared, dhn_pkg::ReqReadUnique} &&
         (have_free || have_victim) && f5_wide_i.choice.kind != dhn_pkg::RegNone));
-  assign direct_io = f5_i.op.op == dhn_pkg::ReqIoRead && !damaged
-      && !(clean_hit && hit_entry.state inside {dhn_pkg::DirU, dhn_pkg::DirO});
-  assign direct_read = f5_request && f5_i.op.pass == dhn_pkg::PassLookup && !fix_error && !bi_hit
-      && (direct_shared || direct_miss || direct_io);
+  assign direct_read = f5_request && f5_i.op.direct && f5_i.op.pass == dhn_pkg::PassLookup
+      && !fix_error && !bi_hit && (direct_shared || direct_miss);
+
+  always_comb begin
+    direct_job_o = '0;
+    direct_job_o.home_txn = dhn_pkg::HomeTxnW'(f5_i.op.poc_idx);
+    direct_job_o.line = f5_i.op.line;
+    direct_job_o.handoff = !dhn_pkg::is_atomic(f5_i.op.op);
+    direct_job_o.tgt = f5_i.op.requester;
+    direct_job_o.txn = f5_i.op.txn;
+    direct_job_o.state = direct_shared ? dhn_pkg::StSC : dhn_pkg::StUC;
+  end
+
+  assign direct_valid_o = direct_read;
 
   // Walk move: the lowest movable way of the walk
   logic [NumWays-1:0] walk_way;
@@ -459,7 +474,6 @@ module dhn_sf_resolve #(
       result_o.entry_freed = decision.entry_freed;
       result_o.way = way_index(entry_way);
     end
-    result_o.direct_read = direct_read;
   end
 
   assign result_valid_o = f5_request;
@@ -526,7 +540,10 @@ module dhn_sf_resolve #(
   a_moved_entry: assert property (bi_alloc_valid_o |-> bi_alloc_o.entry == way_info[bi_alloc_o.way]);
   a_direct_read: assert property (direct_read |-> proceed && !decision.snoop_valid
       && (decision.grant == dhn_pkg::GrantAtomic
-          || (decision.grant inside {dhn_pkg::GrantCompData, dhn_pkg::GrantIo} && !decision.mem_write)));
+          || (decision.grant == dhn_pkg::GrantCompData && !decision.mem_write
+              && decision.grant_state == direct_job_o.state)));
+  a_direct_agent: assert property (direct_read |-> f5_i.op.op inside {dhn_pkg::ReqReadShared,
+      dhn_pkg::ReqReadUnique} || dhn_pkg::is_atomic(f5_i.op.op));
   a_region_miss_no_hit: assert property (f5_request && !f5_i.op.region_hit |-> !clean_hit);
   a_walk_left_unmoved: assert property (walk_done_valid_o
       |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0

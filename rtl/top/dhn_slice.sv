@@ -75,6 +75,7 @@ module dhn_slice #(
   localparam int unsigned BiEntries = CFG.BiEntries;
   localparam int unsigned SetW = set_w(CFG);
   localparam int unsigned EntryIdxW = clog2_min1(CFG.PocEntries);
+  localparam int unsigned AckSlotW = clog2_min1(CFG.CompAckSlots);
   localparam int unsigned NumLocks = 6 + CFG.NumBanks * CFG.WriteQueueDepth;
 
   // Reset release
@@ -313,6 +314,8 @@ module dhn_slice #(
   logic         [    NumLocks-1:0][SetW-1:0] lock_set;
   logic                                      result_valid;
   pipe_result_t                              result;
+  logic                                      direct_valid;
+  mem_job_t                                  direct_job;
   logic         [        SetW-1:0]           excl_set;
   logic         [     NumWays-1:0]           excl_ways;
   logic                                      walk_valid;
@@ -347,6 +350,8 @@ module dhn_slice #(
       .lock_set_o           (lock_set),
       .result_valid_o       (result_valid),
       .result_o             (result),
+      .direct_valid_o       (direct_valid),
+      .direct_job_o         (direct_job),
       .excl_set_o           (excl_set),
       .excl_ways_i          (excl_ways),
       .bi_valid_i           (bi_valid),
@@ -412,7 +417,11 @@ module dhn_slice #(
   logic [   BufIdxW-1:0]                poc_buf_rsv_idx;
   logic                                 buf_ahead_valid;
   logic [   BufIdxW-1:0]                buf_ahead_idx;
-  logic                                 buf_ahead_take;
+  logic                                 direct_sent;
+  logic                                 direct_sent_handoff;
+  logic [   BufIdxW-1:0]                direct_sent_line;
+  logic                                 direct_slot_valid;
+  logic [  AckSlotW-1:0]                direct_slot;
   logic                                 poc_buf_free_valid;
   logic [   BufIdxW-1:0]                poc_buf_free_idx;
   logic [ FreePorts-1:0]                buf_free_valid;
@@ -455,7 +464,7 @@ module dhn_slice #(
       .agent_rsv_idx_o(poc_buf_rsv_idx),
       .ahead_valid_o  (buf_ahead_valid),
       .ahead_idx_o    (buf_ahead_idx),
-      .ahead_take_i   (buf_ahead_take),
+      .ahead_take_i   (direct_sent),
       .bi_rsv_req_i   (bi_buf_rsv_req),
       .bi_rsv_gnt_o   (bi_buf_rsv_gnt),
       .bi_rsv_idx_o   (bi_buf_rsv_idx),
@@ -515,6 +524,15 @@ module dhn_slice #(
       .poc_done_o         (poc_mem_done),
       .bi_done_valid_o    (bi_mem_done_valid),
       .bi_done_o          (bi_mem_done),
+      .pipe_job_valid_i   (direct_valid),
+      .pipe_job_i         (direct_job),
+      .pipe_line_valid_i  (buf_ahead_valid),
+      .pipe_line_i        (buf_ahead_idx),
+      .pipe_slot_valid_i  (direct_slot_valid),
+      .pipe_slot_i        (direct_slot),
+      .pipe_sent_o        (direct_sent),
+      .pipe_sent_handoff_o(direct_sent_handoff),
+      .pipe_sent_line_o   (direct_sent_line),
       .dat_job_valid_o    (handoff_dat_job_valid),
       .dat_job_o          (handoff_dat_job),
       .dat_job_ready_i    (handoff_dat_job_ready),
@@ -808,9 +826,6 @@ module dhn_slice #(
       .buf_rsv_req_o        (poc_buf_rsv_req),
       .buf_rsv_gnt_i        (poc_buf_rsv_gnt),
       .buf_rsv_idx_i        (poc_buf_rsv_idx),
-      .buf_ahead_valid_i    (buf_ahead_valid),
-      .buf_ahead_idx_i      (buf_ahead_idx),
-      .buf_ahead_take_o     (buf_ahead_take),
       .buf_free_valid_o     (poc_buf_free_valid),
       .buf_free_idx_o       (poc_buf_free_idx),
       .op_valid_o           (op_valid),
@@ -834,6 +849,11 @@ module dhn_slice #(
       .late_handoff_o       (late_handoff),
       .mem_done_valid_i     (poc_mem_done_valid),
       .mem_done_i           (poc_mem_done),
+      .direct_sent_i        (direct_sent),
+      .direct_sent_handoff_i(direct_sent_handoff),
+      .direct_sent_line_i   (direct_sent_line),
+      .direct_slot_valid_o  (direct_slot_valid),
+      .direct_slot_o        (direct_slot),
       .dat_job_valid_o      (dat_job_valid),
       .dat_job_o            (dat_job),
       .dat_job_ready_i      (dat_job_ready),

@@ -1,5 +1,5 @@
 // Memory master against an AXI slave that reorders, interleaves and stalls,
-// with reads handed off at issue or in flight
+// with reads handed off at issue or in flight and reads sent from F5
 `timescale 1ns / 1ps
 module tb_dhn_mem_master;
 
@@ -11,7 +11,9 @@ module tb_dhn_mem_master;
   localparam int unsigned Cycles = 30000;
   localparam int unsigned ResetCycle = 17000;
   localparam int unsigned SlowDatCycles = 4000;
+  localparam int unsigned AllSourceCycles = 6000;
   localparam logic [SliceIdW-1:0] SliceId = 3'd5;
+  localparam int unsigned AckSlotW = clog2_min1(CFG.CompAckSlots);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -31,6 +33,15 @@ module tb_dhn_mem_master;
   mem_done_t bi_done;
   logic late_valid = 1'b0;
   mem_job_t late = '0;
+  logic pipe_job_valid = 1'b0;
+  mem_job_t pipe_job = '0;
+  logic pipe_line_valid = 1'b0;
+  logic [BufIdxW-1:0] pipe_line = '0;
+  logic pipe_slot_valid = 1'b0;
+  logic [AckSlotW-1:0] pipe_slot = '0;
+  logic pipe_sent;
+  logic pipe_sent_handoff;
+  logic [BufIdxW-1:0] pipe_sent_line;
   logic dat_job_valid;
   dat_job_t dat_job;
   logic dat_job_ready = 1'b0;
@@ -70,6 +81,15 @@ module tb_dhn_mem_master;
       .poc_done_o         (poc_done),
       .bi_done_valid_o    (bi_done_valid),
       .bi_done_o          (bi_done),
+      .pipe_job_valid_i   (pipe_job_valid),
+      .pipe_job_i         (pipe_job),
+      .pipe_line_valid_i  (pipe_line_valid),
+      .pipe_line_i        (pipe_line),
+      .pipe_slot_valid_i  (pipe_slot_valid),
+      .pipe_slot_i        (pipe_slot),
+      .pipe_sent_o        (pipe_sent),
+      .pipe_sent_handoff_o(pipe_sent_handoff),
+      .pipe_sent_line_o   (pipe_sent_line),
       .dat_job_valid_o    (dat_job_valid),
       .dat_job_o          (dat_job),
       .dat_job_ready_i    (dat_job_ready),
@@ -182,6 +202,24 @@ module tb_dhn_mem_master;
   bit poc_job_taken = 0;
   bit bi_job_taken = 0;
 
+  // F5 side: the line picked ahead and the CompAck slot kept for F5 reads are
+  // registers that are refilled at the edge after pipe_sent, as the data
+  // buffer and the CompAck table do. A slot is a transaction number here.
+  bit txn_held[BiTxnBase];
+  bit pipe_line_stale = 0;
+  bit pipe_slot_stale = 0;
+  int pipe_txn = -1;
+  bit pipe_expect = 0;
+  int pipe_expect_txn = -1;
+  bit pipe_expect_handoff = 0;
+  int unsigned pipe_expect_line = 0;
+  int unsigned pipe_offered = 0;
+  int unsigned pipe_taken = 0;
+  int unsigned pipe_refused = 0;
+  int unsigned pipe_beside_poc = 0;
+  int unsigned pipe_beside_bi = 0;
+  int unsigned pipe_credit_refused = 0;
+
   // Slave state
   typedef struct {
     int unsigned id;
@@ -233,6 +271,11 @@ module tb_dhn_mem_master;
   int unsigned ready_pct = 75;
   int unsigned dat_ready_pct = 75;
   int unsigned max_latency = 40;
+  int unsigned bi_pct = 0;
+  int unsigned pipe_pct = 0;
+  int unsigned pipe_refill_pct = 100;
+  int unsigned ar_hold_pct = 0;
+  int unsigned ar_hold_left = 0;
 
   function automatic void reset_models();
     foreach (jobs[txn]) jobs[txn].active = 0;
@@ -251,6 +294,13 @@ module tb_dhn_mem_master;
     read_pending = 0;
     poc_job_taken = 0;
     bi_job_taken = 0;
+    foreach (txn_held[txn]) txn_held[txn] = 0;
+    pipe_line_valid = 0;
+    pipe_slot_valid = 0;
+    pipe_job_valid = 0;
+    pipe_line_stale = 0;
+    pipe_slot_stale = 0;
+    pipe_expect = 0;
   endfunction
 
   // New job on one input, if a line, an address and a transaction are free
@@ -267,7 +317,7 @@ module tb_dhn_mem_master;
     found = 0;
     for (int unsigned tries = 0; tries < 8 && !found; tries++) begin
       txn   = base + $urandom_range(span - 1);
-      found = !jobs[txn].active;
+      found = !jobs[txn].active && (from_bi || !txn_held[txn]);
     end
     if (!found) return 0;
     found = 0;
@@ -326,6 +376,66 @@ module tb_dhn_mem_master;
     job.buf_line = BufIdxW'(buf_line);
     job.strb = jobs[txn].strb;
     return 1;
+  endfunction
+
+  // Read offered by F5 in this cycle. A hand-off names the slot register's
+  // transaction, any other read a free transaction of its own.
+  function automatic bit new_pipe_job(output mem_job_t job, output int txn_out);
+    int unsigned txn;
+    int unsigned addr_index;
+    bit handoff;
+    bit found;
+    handoff = $urandom_range(99) < 70;
+    found = 0;
+    if (handoff) begin
+      txn = pipe_txn;
+      found = pipe_txn >= 0;
+    end else begin
+      for (int unsigned tries = 0; tries < 8 && !found; tries++) begin
+        txn   = $urandom_range(BiTxnBase - 1);
+        found = !jobs[txn].active && !txn_held[txn];
+      end
+    end
+    if (!found) return 0;
+    found = 0;
+    for (int unsigned tries = 0; tries < 8 && !found; tries++) begin
+      addr_index = $urandom_range(NumAddrs - 1);
+      found = !addr_busy[addr_index];
+    end
+    if (!found) return 0;
+    job = '0;
+    job.home_txn = HomeTxnW'(txn);
+    job.line = addr_pool[addr_index];
+    job.buf_line = BufIdxW'($urandom());
+    job.handoff = handoff;
+    job.tgt = AgentIdW'($urandom());
+    job.txn = TxnW'($urandom());
+    job.state = $urandom_range(1) ? StSC : StUC;
+    txn_out = int'(txn);
+    return 1;
+  endfunction
+
+  // The read is taken: it becomes a job of its transaction on the line
+  // register's line
+  function automatic void take_pipe_job(int unsigned txn);
+    for (int unsigned index = 0; index < NumAddrs; index++) begin
+      if (addr_pool[index] == pipe_job.line) addr_busy[index] = 1;
+    end
+    jobs[txn].active = 1;
+    jobs[txn].accepted = 1;
+    jobs[txn].accept_cycle = cycle;
+    jobs[txn].bus_seen = 0;
+    jobs[txn].expect_err = RespOkay;
+    jobs[txn].data_in = 0;
+    jobs[txn].write = 0;
+    jobs[txn].line = pipe_job.line;
+    jobs[txn].buf_line = int'(pipe_line);
+    jobs[txn].strb = '1;
+    jobs[txn].expect_line = memory_line(line_addr(pipe_job.line));
+    jobs[txn].handed = pipe_job.handoff;
+    jobs[txn].tgt = pipe_job.tgt;
+    jobs[txn].tag = pipe_job.txn;
+    jobs[txn].state = pipe_job.state;
   endfunction
 
   function automatic void finish_job(int unsigned txn);
@@ -399,10 +509,54 @@ module tb_dhn_mem_master;
         poc_job = job;
       end
     end
-    if (!bi_job_valid && allow_jobs && $urandom_range(99) < job_pct / 4) begin
+    if (!bi_job_valid && allow_jobs && $urandom_range(99) < (bi_pct > 0 ? bi_pct : job_pct / 4)) begin
       if (new_job(1, 0, 0, job)) begin
         bi_job_valid = 1;
         bi_job = job;
+      end
+    end
+
+    // Line and slot registers of the F5 side, refilled a cycle after a take
+    if (pipe_line_stale) begin
+      pipe_line_valid = 0;
+      pipe_line_stale = 0;
+    end
+    if (pipe_slot_stale) begin
+      pipe_slot_valid = 0;
+      pipe_slot_stale = 0;
+      pipe_txn = -1;
+    end
+    if (!pipe_line_valid && allow_jobs && $urandom_range(99) < pipe_refill_pct) begin
+      for (int unsigned tries = 0; tries < 8 && !pipe_line_valid; tries++) begin
+        int unsigned buf_line = $urandom_range(Lines - 1);
+        if (!line_busy[buf_line]) begin
+          line_busy[buf_line] = 1;
+          pipe_line_valid = 1;
+          pipe_line = BufIdxW'(buf_line);
+        end
+      end
+    end
+    if (!pipe_slot_valid && allow_jobs && $urandom_range(99) < pipe_refill_pct) begin
+      for (int unsigned tries = 0; tries < 8 && !pipe_slot_valid; tries++) begin
+        int unsigned txn = $urandom_range(BiTxnBase - 1);
+        if (!jobs[txn].active && !txn_held[txn] && txn < (1 << AckSlotW)) begin
+          txn_held[txn] = 1;
+          pipe_slot_valid = 1;
+          pipe_slot = AckSlotW'(txn);
+          pipe_txn = int'(txn);
+        end
+      end
+    end
+
+    // A read from F5 is offered for one cycle only, because F5 cannot wait
+    pipe_job_valid = 0;
+    if (allow_jobs && $urandom_range(99) < pipe_pct) begin
+      mem_job_t job;
+      int txn;
+      if (new_pipe_job(job, txn)) begin
+        pipe_job_valid = 1;
+        pipe_job = job;
+        pipe_expect_txn = txn;
       end
     end
 
@@ -438,7 +592,10 @@ module tb_dhn_mem_master;
     if (read_pending) buf_rd_data = buffer_line[read_idx][read_beat*FlitW+:FlitW];
 
     // Slave ready signals
-    mem_rsp.ar_ready = $urandom_range(99) < ready_pct;
+    // ARREADY may also be held low in long bursts
+    if (ar_hold_left == 0 && $urandom_range(999) < ar_hold_pct) ar_hold_left = 20 + $urandom_range(80);
+    if (ar_hold_left > 0) ar_hold_left--;
+    mem_rsp.ar_ready = ar_hold_left == 0 && $urandom_range(99) < ready_pct;
     mem_rsp.aw_ready = $urandom_range(99) < ready_pct;
     mem_rsp.w_ready  = $urandom_range(99) < ready_pct;
 
@@ -487,6 +644,45 @@ module tb_dhn_mem_master;
       bi_job_taken = 1;
     end
     check(!(poc_job_ready && bi_job_ready), "both jobs taken in one cycle");
+
+    // F5 side. The take is announced a cycle later, and the line and the slot
+    // registers go stale for that cycle.
+    check(pipe_sent == pipe_expect, $sformatf("read from F5 %s", pipe_expect ? "not sent"
+          : "sent unexpectedly"));
+    if (pipe_expect && pipe_sent) begin
+      check(pipe_sent_handoff == pipe_expect_handoff && int'(pipe_sent_line) == pipe_expect_line,
+            "sent flags of a read from F5");
+    end
+    if (pipe_sent) begin
+      pipe_line_stale = 1;
+      if (pipe_sent_handoff) pipe_slot_stale = 1;
+    end
+    pipe_expect = 0;
+    if (pipe_job_valid) begin
+      // The master takes the read with a line, a slot if it hands off, a
+      // place in its queue, and not in the cycle after a take
+      bit room = u_dut.pipe_room_q;
+      bit want = pipe_line_valid && !pipe_sent && (!pipe_job.handoff || pipe_slot_valid);
+      pipe_offered++;
+      if (want && room) begin
+        int unsigned txn = pipe_job.handoff ? int'(pipe_slot) : pipe_expect_txn;
+        take_pipe_job(txn);
+        if (pipe_job.handoff) begin
+          check(txn == pipe_expect_txn, "hand-off slot of a read from F5");
+          txn_held[txn] = 0;
+          handed_at_issue++;
+        end
+        pipe_expect = 1;
+        pipe_expect_handoff = pipe_job.handoff;
+        pipe_expect_line = int'(pipe_line);
+        pipe_taken++;
+        if (poc_job_valid && poc_job_ready) pipe_beside_poc++;
+        if (bi_job_valid && bi_job_ready) pipe_beside_bi++;
+      end else begin
+        pipe_refused++;
+        if (want) pipe_credit_refused++;
+      end
+    end
 
     // Completions (registered, so they never see this cycle's bus)
     if (poc_done_valid) check_done(poc_done, 0);
@@ -688,6 +884,31 @@ module tb_dhn_mem_master;
     ready_pct = 75;
   endtask
 
+  // Directed: a read from F5 on an idle master is on the bus in the next cycle
+  task automatic latency_pipe();
+    ready_pct = 100;
+    drain();
+    pipe_pct = 100;
+    @(negedge clk);
+    drive(1);
+    pipe_pct = 0;
+    #4;
+    check(pipe_job_valid && pipe_line_valid && (pipe_slot_valid || !pipe_job.handoff),
+          "no read from F5 offered for the latency check");
+    observe();
+    check(pipe_expect, "idle master did not take the read from F5");
+    cycle++;
+    @(negedge clk);
+    drive(0);
+    #4;
+    check(mem_req.ar_valid && int'(mem_req.ar.id) == pipe_expect_line,
+          "ARVALID not in the cycle after a read from F5");
+    observe();
+    cycle++;
+    drain();
+    ready_pct = 75;
+  endtask
+
   initial begin
     foreach (addr_pool[index]) addr_pool[index] = LineW'({$urandom(), $urandom()});
     reset_models();
@@ -704,9 +925,12 @@ module tb_dhn_mem_master;
 
     latency_check(0);
     latency_check(1);
+    latency_pipe();
 
     // Random traffic, long latencies so that the limits are reached
     max_latency = 60;
+    pipe_pct = 30;
+    pipe_refill_pct = 60;
     run_cycles(ResetCycle, 1);
 
     // Reset in mid-traffic, slave and models reset with the master
@@ -720,7 +944,7 @@ module tb_dhn_mem_master;
     reset_models();
     #1;
     check(!mem_req.r_ready && !mem_req.b_ready && !poc_done_valid && !bi_done_valid
-            && !dat_job_valid && !handoff_err_valid,
+            && !dat_job_valid && !handoff_err_valid && !pipe_sent,
           "outputs in reset");
     @(negedge clk);
     rst_n = 1'b1;
@@ -740,6 +964,26 @@ module tb_dhn_mem_master;
     check(most_overtaken >= Lines / 2, $sformatf(
           "ready CompData overtaken at most %0d times, too few to test the order", most_overtaken));
 
+    // Every source on every cycle, with ARREADY held low in long bursts, so
+    // the pipe queue fills and reads from F5 are refused for want of room
+    job_pct = 100;
+    bi_pct = 100;
+    pipe_pct = 100;
+    pipe_refill_pct = 100;
+    handoff_pct = 30;
+    dat_ready_pct = 75;
+    ar_hold_pct = 30;
+    max_latency = 30;
+    run_cycles(AllSourceCycles, 1);
+    pipe_pct = 0;
+    ar_hold_pct = 0;
+    drain();
+    check(pipe_taken > 200 && pipe_refused > 200 && pipe_credit_refused > 10
+            && pipe_beside_poc > 50 && pipe_beside_bi > 20, $sformatf(
+          "reads from F5: %0d offered, %0d taken, %0d refused (%0d for room), %0d beside a POC job, %0d beside a BI job",
+          pipe_offered, pipe_taken, pipe_refused, pipe_credit_refused, pipe_beside_poc,
+          pipe_beside_bi));
+
     // Coverage of the cases this test is for
     check(max_reads_at_bus == CFG.MaxReads, $sformatf("read limit reached %0d", max_reads_at_bus));
     check(max_writes_at_bus == CFG.MaxWrites, $sformatf("write limit reached %0d", max_writes_at_bus
@@ -757,6 +1001,9 @@ module tb_dhn_mem_master;
     $display("hand-offs %0d at issue and %0d in flight, %0d CompData sent", handed_at_issue,
              handed_late, handed_sent);
     $display("a ready CompData was overtaken at most %0d times", most_overtaken);
+    $display("reads from F5: %0d offered, %0d taken, %0d refused (%0d for room), %0d beside a POC job, %0d beside a BI job",
+             pipe_offered, pipe_taken, pipe_refused, pipe_credit_refused, pipe_beside_poc,
+             pipe_beside_bi);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

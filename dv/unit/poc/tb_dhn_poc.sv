@@ -21,6 +21,7 @@ module tb_dhn_poc #(
   localparam int unsigned AgentEntries = CFG.PocEntries - CFG.IoReservedEntries;
   localparam int unsigned QueueDepth = CFG.ReqQueueDepth;
   localparam int unsigned Slots = CFG.CompAckSlots;
+  localparam int unsigned AckSlotW = clog2_min1(CFG.CompAckSlots);
   localparam int unsigned PipeDepth = 5;
   localparam int unsigned TxnTimeout = 20000;
 
@@ -89,6 +90,7 @@ module tb_dhn_poc #(
     int set;
     longint issued;
     bit region_hit;
+    bit direct;
     pipe_pass_e pass;
   } pipe_t;
 
@@ -161,7 +163,11 @@ module tb_dhn_poc #(
   logic [BufIdxW-1:0] buf_rsv_idx;
   logic buf_ahead_valid;
   logic [BufIdxW-1:0] buf_ahead_idx;
-  logic buf_ahead_take;
+  logic direct_sent;
+  logic direct_sent_handoff;
+  logic [BufIdxW-1:0] direct_sent_line;
+  logic direct_slot_valid;
+  logic [AckSlotW-1:0] direct_slot;
   logic buf_free_valid;
   logic [BufIdxW-1:0] buf_free_idx;
   logic op_valid;
@@ -257,9 +263,6 @@ module tb_dhn_poc #(
       .buf_rsv_req_o     (buf_rsv_req),
       .buf_rsv_gnt_i     (buf_rsv_gnt),
       .buf_rsv_idx_i     (buf_rsv_idx),
-      .buf_ahead_valid_i (buf_ahead_valid),
-      .buf_ahead_idx_i   (buf_ahead_idx),
-      .buf_ahead_take_o  (buf_ahead_take),
       .buf_free_valid_o  (buf_free_valid),
       .buf_free_idx_o    (buf_free_idx),
       .op_valid_o        (op_valid),
@@ -284,6 +287,11 @@ module tb_dhn_poc #(
       .late_handoff_o    (late_handoff),
       .mem_done_valid_i  (mem_done_valid),
       .mem_done_i        (mem_done),
+      .direct_sent_i     (direct_sent),
+      .direct_sent_handoff_i(direct_sent_handoff),
+      .direct_sent_line_i(direct_sent_line),
+      .direct_slot_valid_o(direct_slot_valid),
+      .direct_slot_o     (direct_slot),
       .dat_job_valid_o   (dat_job_valid),
       .dat_job_o         (dat_job),
       .dat_job_ready_i   (dat_job_ready),
@@ -408,8 +416,8 @@ module tb_dhn_poc #(
   int unsigned n_grant = 0;
   int unsigned n_fwd_fallback = 0;
   int unsigned n_early_read = 0;
-  int unsigned n_bypass = 0;
-  int unsigned n_ahead = 0;
+  int unsigned n_direct = 0;
+  int unsigned n_direct_refused = 0;
   int unsigned n_handoff = 0;
   int unsigned n_late_handoff = 0;
   int unsigned n_chain_sleep = 0;
@@ -746,6 +754,16 @@ module tb_dhn_poc #(
     txns[t].home_txn = home_txn;
   endfunction
 
+  // Memory master side of the reads sent from F5
+  bit decided_direct = 0;
+  logic result_direct;
+  logic result_late_valid;
+  pipe_result_t result_late;
+  bit direct_next = 0;
+  int direct_txn = -1;
+  int direct_entry = -1;
+  int unsigned direct_pct = 85;
+
   task automatic decide(pipe_t p, output pipe_result_t r);
     int t = p.txn;
     line_t line = txns[t].line;
@@ -759,6 +777,7 @@ module tb_dhn_poc #(
     dir_t d;
 
     r = '0;
+    decided_direct = 0;
     r.poc_idx = PocIdxW'(p.entry);
     r.outcome = OutProceed;
 
@@ -933,10 +952,11 @@ module tb_dhn_poc #(
     endcase
     r.entry_freed = freed;
 
-    // Reads that the pipeline marks for the memory job at F5: a directory
-    // miss of ReadShared, ReadUnique or an atomic, and ReadShared on S
-    r.direct_read = !r.snoop_valid && ((!present && (txns[t].op inside {ReqReadShared, ReqReadUnique}
-        || is_atomic(txns[t].op))) || (txns[t].op == ReqReadShared && present && d.state == DirS));
+    // Reads that the pipeline sends from F5 when the POC set the send bit: a
+    // directory miss of ReadShared, ReadUnique or an atomic, and ReadShared on S
+    decided_direct = p.direct && !r.snoop_valid && ((!present && (txns[t].op inside {ReqReadShared,
+        ReqReadUnique} || is_atomic(txns[t].op))) || (txns[t].op == ReqReadShared && present
+        && d.state == DirS));
 
     // What the POC must do with this plan
     txns[t].grant = r.grant;
@@ -1288,6 +1308,11 @@ module tb_dhn_poc #(
       end
       check(!lock_hit(set_of(op.line)), "issue to a locked set");
       check(!(last_issue_valid && last_issue_set == set_of(op.line)), "issue to last cycle's set");
+      check(!op.direct || (t >= 0 && txns[t].mem_reads == 0 && !txn_buf.exists(t)
+              && (txns[t].op inside {ReqReadShared, ReqReadUnique} || is_atomic(txns[t].op))),
+            $sformatf("send bit for txn %0d, which has a line or a memory read", t));
+      check(!op.direct || op.txn == TxnW'(txns[t].tag) && op.requester == AgentIdW'(txns[t].agent),
+            "requester and transaction of an operation");
       if (t >= 0) op_holders[t] = op.holders[Agents-1:0];
       p = '{
           txn: t,
@@ -1296,6 +1321,7 @@ module tb_dhn_poc #(
           set: set_of(op.line),
           issued: cycle,
           region_hit: op.region_hit,
+          direct: op.direct,
           pass: op.pass
       };
       pipe_q.push_back(p);
@@ -1343,19 +1369,6 @@ module tb_dhn_poc #(
       buf_filled[line_idx] = 1'b0;
       if (t >= 0) txn_buf[t] = line_idx;
     end
-    if (buf_ahead_take) begin
-      int line_idx = int'(buf_ahead_idx);
-      int t = entry_txn[int'(result.poc_idx)];
-      check(buf_ahead_valid && result_valid && result.outcome == OutProceed,
-            "line picked ahead taken outside an F5 result");
-      check(buf_owner[line_idx] == -1, "line picked ahead is in use");
-      check(t >= 0 && !txn_buf.exists(t), $sformatf("txn %0d took a second buffer line", t));
-      check(t >= 0 && !txns[t].forward, $sformatf("forwarded txn %0d took a buffer line", t));
-      buf_owner[line_idx]  = t;
-      buf_filled[line_idx] = 1'b0;
-      if (t >= 0) txn_buf[t] = line_idx;
-      n_ahead++;
-    end
     if (buf_free_valid) begin
       int line_idx = int'(buf_free_idx);
       check(buf_owner[line_idx] >= 0, "release of a free line");
@@ -1372,20 +1385,83 @@ module tb_dhn_poc #(
       int e = mem_job.handoff ? int'(u_poc.mem_slot_entry) : int'(mem_job.home_txn);
       int t = entry_txn[e];
       if (t >= 0 && !txns[t].decided) n_early_read++;
-      if (result_valid && int'(result.poc_idx) == e) n_bypass++;
     end
     if (snoop_done_valid && snoop_done.home_txn < HomeTxnW'(N)) begin
       int t = entry_txn[int'(snoop_done.home_txn)];
       if (t >= 0 && txns[t].forward && !snoop_done.fwded) n_fwd_fallback++;
     end
 
-    // Result consumed by the POC. A BI that completed meanwhile leaves the
-    // entry awake.
-    if (result_valid) begin
+    if (result_valid && result.outcome == OutProceed) begin
+      result_cycle[entry_txn[int'(result.poc_idx)]] = cycle;
+    end
+
+    // Reads from F5. The memory master takes one with the line register, the
+    // POC's F5 slot for a hand-off and room in its queue, never in the cycle
+    // after a take, and the POC hears of it with the registered result.
+    direct_next = 0;
+    if (result_valid && result_direct) begin
       int t = entry_txn[int'(result.poc_idx)];
-      int b = int'(result.bi_idx);
-      if (result.outcome == OutProceed) result_cycle[t] = cycle;
-      if (result.outcome == OutSleepBi && bis[b].valid && bis[b].line == txns[t].line) begin
+      bit handoff = allocates(txns[t].op);
+      check(result.outcome == OutProceed && !result.snoop_valid, "read from F5 outside a plan");
+      if (buf_ahead_valid && !direct_sent && (!handoff || direct_slot_valid)
+          && (quiet_timing || $urandom_range(99) < direct_pct)) begin
+        int line_idx = int'(buf_ahead_idx);
+        check(buf_owner[line_idx] == -1, "line register holds a line in use");
+        check(!txn_buf.exists(t) && txns[t].mem_reads == 0, $sformatf(
+              "read from F5 for txn %0d, which has a line or a read", t));
+        buf_owner[line_idx] = t;
+        buf_filled[line_idx] = 1'b0;
+        txn_buf[t] = line_idx;
+        txns[t].mem_reads++;
+        mem_cycle[t] = cycle;
+        direct_next = 1;
+        direct_txn = t;
+        direct_entry = int'(result.poc_idx);
+        direct_sent_handoff <= handoff;
+        direct_sent_line <= BufIdxW'(line_idx);
+        n_direct++;
+      end else begin
+        n_direct_refused++;
+      end
+    end
+    if (direct_sent) begin
+      int t = direct_txn;
+      int line_idx = int'(direct_sent_line);
+      event_t ev;
+      ev = new_event();
+      ev.due = cycle + 3 + $urandom_range(30);
+      ev.txn = t;
+      ev.line = txns[t].line;
+      if (direct_sent_handoff) begin
+        check(txns[t].decided && txns[t].home_data && txns[t].ack_exp && !txns[t].grant_sent
+                && !txns[t].snoop_exp,
+              $sformatf("txn %0d handed off from F5 against its plan", t));
+        grant_home_txn(t, int'(CompAckTxnBase) + int'(direct_slot), txns[t].ack_exp,
+                       "CompData of a read from F5");
+        txns[t].grant_sent = 1'b1;
+        buf_owner[line_idx] = -1;
+        txn_buf.delete(t);
+        ev.kind = EvAgentData;
+        ev.agent = txns[t].agent;
+        ev.state = txns[t].grant_state;
+        n_handoff++;
+      end else begin
+        ev.kind = EvMemDone;
+        ev.mem.home_txn = HomeTxnW'(direct_entry);
+        ev.mem.write = 1'b0;
+        ev.mem.err = RespOkay;
+        ev.agent = line_idx;
+      end
+      push_event(ev);
+    end
+    direct_sent <= direct_next;
+
+    // Result consumed by the POC a cycle after F5. A BI that completed
+    // meanwhile leaves the entry awake.
+    if (result_late_valid) begin
+      int t = entry_txn[int'(result_late.poc_idx)];
+      int b = int'(result_late.bi_idx);
+      if (result_late.outcome == OutSleepBi && bis[b].valid && bis[b].line == txns[t].line) begin
         txns[t].bi_sleep = 1'b1;
         txns[t].bi_idx   = b;
         bi_sleep_at[t]   = cycle;
@@ -1689,13 +1765,17 @@ module tb_dhn_poc #(
       void'(wq_set.pop_front());
       void'(wq_release.pop_front());
     end
+    decided_direct = 0;
     foreach (pipe_q[i]) begin
       if (!pipe_q[i].walk && cycle - pipe_q[i].issued == PipeDepth - 1) begin
         decide(pipe_q[i], r);
         have_result = 1;
       end
     end
+    result_late_valid <= result_valid;
+    result_late <= result;
     result_valid <= have_result;
+    result_direct <= have_result && decided_direct;
     result <= r;
 
     // A walk takes F0 in a cycle with op_ready low, and the pipeline refuses
@@ -1705,7 +1785,7 @@ module tb_dhn_poc #(
       if (walk_pending) begin
         int set = $urandom_range(Sets - 1);
         pipe_q.push_back('{txn: -1, entry: -1, walk: 1'b1, set: set, issued: cycle,
-                         region_hit: 1'b1, pass: PassLookup});
+                         region_hit: 1'b1, direct: 1'b0, pass: PassLookup});
         walk_pending = 0;
         ready = 0;
       end else if (ready && $urandom_range(99) < walk_pct) begin
@@ -1893,15 +1973,16 @@ module tb_dhn_poc #(
       buf_room <= (free - buf_other) > int'(CFG.AgentBufFloor);
       buf_rsv_idx <= BufIdxW'(lowest < 0 ? 0 : lowest);
 
-      // The line picked ahead is the highest free one, offered while two
-      // lines stay above the floor so that it never meets the agent port
+      // The line picked ahead for reads from F5 is the highest free one,
+      // offered while two lines stay above the floor so that it never meets
+      // the agent port
       begin
         int highest = -1;
         for (int i = BufN - 1; i >= 0 && highest < 0; i--) begin
           if (buf_owner[i] == -1) highest = i;
         end
         buf_ahead_valid <= (free - buf_other) > int'(CFG.AgentBufFloor) + 1 && highest != lowest
-            && $urandom_range(99) < 90;
+            && (quiet_timing || $urandom_range(99) < 90);
         buf_ahead_idx <= BufIdxW'(highest < 0 ? 0 : highest);
       end
     end
@@ -2333,6 +2414,11 @@ module tb_dhn_poc #(
     buf_room = 0;
     buf_ahead_valid = 0;
     buf_ahead_idx = '0;
+    direct_sent = 0;
+    direct_sent_handoff = 0;
+    direct_sent_line = '0;
+    result_direct = 0;
+    result_late_valid = 0;
     snoop_done_valid = 0;
     mem_done_valid = 0;
     compack_valid = 0;
@@ -2382,8 +2468,8 @@ module tb_dhn_poc #(
     int fail_before = failed;
     int count_before = next_txn;
     for (int k = 0; k < 4; k++) n_outcome[k] = 0;
-    {n_retry, n_grant, n_fwd_fallback, n_early_read, n_bypass, n_chain_sleep, n_bi_new} = '0;
-    {n_ahead, n_handoff, n_late_handoff} = '0;
+    {n_retry, n_grant, n_fwd_fallback, n_early_read, n_chain_sleep, n_bi_new} = '0;
+    {n_direct, n_direct_refused, n_handoff, n_late_handoff} = '0;
     {n_slot_grant, n_entry_grant, n_slot_handoff, n_queue_wait} = '0;
     cover_pct = 20;
     replay_pct = 3;
@@ -2406,14 +2492,14 @@ module tb_dhn_poc #(
              n_outcome[1], n_outcome[2], n_outcome[3]);
     $display("  %0d RetryAck, %0d PCrdGrant, %0d chain sleepers, %0d BI entries", n_retry, n_grant,
              n_chain_sleep, n_bi_new);
-    $display("  %0d reads before F5, %0d F5 bypass reads, %0d forwarding fallbacks", n_early_read,
-             n_bypass, n_fwd_fallback);
+    $display("  %0d reads before F5, %0d forwarding fallbacks", n_early_read, n_fwd_fallback);
     $display("  %0d grants with a CompAck slot, %0d with the entry, %0d entries retired into a slot",
              n_slot_grant, n_entry_grant, n_slot_handoff);
     $display("  %0d requests queued behind others", n_queue_wait);
-    $display("  %0d lines taken at F5 from the line picked ahead, %0d reads handed off (%0d in flight)",
-             n_ahead, n_handoff, n_late_handoff);
-    check(n_ahead > 0 && n_handoff > 0, "random traffic took no line at F5 or handed off no read");
+    $display("  %0d reads sent from F5, %0d left to their entries, %0d reads handed off (%0d in flight)",
+             n_direct, n_direct_refused, n_handoff, n_late_handoff);
+    check(n_direct > 0 && n_direct_refused > 0 && n_handoff > 0,
+          "random traffic sent no read from F5, refused none or handed off no read");
     check(n_slot_handoff > 0 && n_queue_wait > 0 && (Full || n_entry_grant > 0),
           "random traffic did not use the CompAck table, fill it and queue requests");
   endtask
@@ -2466,10 +2552,10 @@ module tb_dhn_poc #(
         check(!txns[t].retired, $sformatf("txn %0d retired before its CompAck", t));
       end
     end
-    // One slot stays ready for each grant path, so the RSP path's spare is
-    // never used by CompData.
+    // One slot stays ready for each grant path and one for reads from F5, so
+    // the RSP path's spare is never used by CompData.
     check(int'(u_poc.compack_used) + int'(u_poc.rsp_slot_valid) + int'(u_poc.dat_slot_valid)
-          == Slots, $sformatf("%0d CompAck slots used with the table full", u_poc.compack_used));
+          + int'(direct_slot_valid) == Slots, $sformatf("%0d CompAck slots used with the table full", u_poc.compack_used));
     check(waiting == int'(Slots) + 4 - int'(u_poc.compack_used), $sformatf(
           "%0d grants named their entry with %0d slots used", waiting, u_poc.compack_used));
     check(txns[evict].retired, "Evict waits for a CompAck");
@@ -2516,6 +2602,11 @@ module tb_dhn_poc #(
     buf_room = 0;
     buf_ahead_valid = 0;
     buf_ahead_idx = '0;
+    direct_sent = 0;
+    direct_sent_handoff = 0;
+    direct_sent_line = '0;
+    result_direct = 0;
+    result_late_valid = 0;
     buf_rsv_idx = '0;
     snoop_job_ready = 0;
     snoop_done_valid = 0;
