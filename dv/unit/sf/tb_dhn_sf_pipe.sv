@@ -65,6 +65,8 @@ module tb_dhn_sf_pipe #(
   logic [NumLocks-1:0][SetW-1:0] lock_set;
   logic result_valid;
   pipe_result_t result;
+  logic direct_valid;
+  mem_job_t direct_job;
   logic [SetW-1:0] excl_set;
   logic [NumWays-1:0] excl_ways;
   logic [BiEntries-1:0] bi_valid;
@@ -117,6 +119,8 @@ module tb_dhn_sf_pipe #(
       .lock_set_o           (lock_set),
       .result_valid_o       (result_valid),
       .result_o             (result),
+      .direct_valid_o       (direct_valid),
+      .direct_job_o         (direct_job),
       .excl_set_o           (excl_set),
       .excl_ways_i          (excl_ways),
       .bi_valid_i           (bi_valid),
@@ -681,12 +685,15 @@ module tb_dhn_sf_pipe #(
     logic [NumWays-1:0] f4_excl;
     pipe_outcome_e last_outcome;
     pipe_result_t last_result;
+    bit direct;
+    int txn;
   } tb_op_t;
 
   tb_op_t ops[int];
   int order[$];
   int next_id = 0;
   int results_seen = 0;
+  int directs_seen = 0;
   logic [SetW-1:0] last_issue_set;
   bit last_issue_valid = 1'b0;
   int issuing = -1;
@@ -728,6 +735,8 @@ module tb_dhn_sf_pipe #(
     o.line = line;
     o.requester = requester;
     o.pass = PassLookup;
+    o.direct = $urandom_range(3) != 0;
+    o.txn = $urandom_range(255);
     o.status = OpQueued;
     o.bi_index = -1;
     ops[next_id] = o;
@@ -818,6 +827,8 @@ module tb_dhn_sf_pipe #(
       op.line <= LineW'(o.line);
       op.set <= MaxSetW'(set_of(o.line));
       op.requester <= AgentIdW'(o.requester);
+      op.txn <= TxnW'(o.txn);
+      op.direct <= o.direct;
       op.region_hit <= (o.pass == PassRewrite) || presenting_hit;
       op.holders <= o.holders;
       op.owner_valid <= o.owner_valid;
@@ -874,6 +885,8 @@ module tb_dhn_sf_pipe #(
     int set;
     int way;
     bit may_alloc;
+    bit damaged;
+    bit want_direct;
     string tag;
     o = ops[id];
     set = set_of(o.line);
@@ -881,9 +894,10 @@ module tb_dhn_sf_pipe #(
     tag = $sformatf("%s line %0h from %0d pass %0d", o.kind.name(), o.line, o.requester, o.pass);
     may_alloc = allocates(o.kind) || o.pass == PassRewrite;
 
+    damaged = o.pass != PassRewrite && !d.present && o.region_hit && damaged_match(set, o.line);
     if (o.pass == PassRewrite) begin
       e = expect_rewrite(o.kind, o.requester, o.holders, o.owner_valid, o.owner, d.present);
-    end else if (!d.present && o.region_hit && damaged_match(set, o.line)) begin
+    end else if (damaged) begin
       e = expect_damaged(o.kind, o.requester);
     end else begin
       e = expect_normal(o.kind, o.requester, d, o.region_hit);
@@ -905,6 +919,22 @@ module tb_dhn_sf_pipe #(
     check(res.grant_state == e.grant_state, $sformatf(
           "%s: grant_state %s, expected %s", tag, res.grant_state.name(), e.grant_state.name()));
     check(res.entry_freed == e.freed, {tag, ": entry_freed"});
+
+    // Memory read sent from F5: a miss of ReadShared, ReadUnique or an
+    // atomic, or ReadShared on S, when the POC set the send bit
+    want_direct = o.direct && o.pass == PassLookup && !damaged && !e.snoop_valid
+        && ((o.kind == ReqReadShared && d.present && d.state == DirS) || (!d.present
+        && (o.kind inside {ReqReadShared, ReqReadUnique} || is_atomic(o.kind))));
+    check(direct_valid == want_direct, $sformatf("%s: read from F5 %0d, expected %0d", tag,
+          direct_valid, want_direct));
+    if (want_direct) begin
+      check(direct_job.line == LineW'(o.line) && int'(direct_job.tgt) == o.requester
+              && int'(direct_job.txn) == o.txn && int'(direct_job.home_txn) == o.slot
+              && direct_job.handoff == !is_atomic(o.kind) && !direct_job.write
+              && (is_atomic(o.kind) || direct_job.state == e.grant_state),
+            {tag, ": fields of the read from F5"});
+      directs_seen++;
+    end
 
     // Directory effect
     way = int'(res.way);
@@ -1053,6 +1083,7 @@ module tb_dhn_sf_pipe #(
       set = set_of(o.line);
       results_seen++;
       check(o.status == OpInFlight, $sformatf("result for operation %0d not in flight", id));
+      check(!direct_valid || result.outcome == OutProceed, "read from F5 without a proceeding result");
       expected = prepared_outcome;
       bi_index = prepared_bi_index;
       check(result.outcome == expected, $sformatf(
@@ -1747,6 +1778,7 @@ module tb_dhn_sf_pipe #(
       if (result_valid) prepare_result();
       if (bi_alloc_valid) handle_bi_alloc();
       if (result_valid) handle_result();
+      else check(!direct_valid, "read from F5 without a result");
     end
   end
 
@@ -1934,7 +1966,7 @@ module tb_dhn_sf_pipe #(
     repeat (300) @(posedge clk);
     check_regions();
 
-    check(results_seen > 0, "results were checked");
+    check(results_seen > 0 && directs_seen > 0, "results and reads from F5 were checked");
     check(victim_stalls > 0, "victim choices held F5");
     check(bi_allocs > 0 && walk_moves > 0, "victims and walks moved entries");
     if (CFG.WriteQueueDepth > 2) begin
