@@ -106,13 +106,14 @@ agent 3's CompAck arrives.
 
 Most reads of a stream are not region misses, because a widened register
 covers the lines just ahead of it. Such a read takes no buffer line at
-allocation. It is issued in c2, F5 in c7 finds no directory entry and takes
-the line that the buffer has picked ahead, and the memory job leaves through
-the F5 bypass with the CompData's requester, transaction, state and slot in
-it (ARVALID in c8). The POC starts that job from the pipeline's
-``direct_read`` flag (see Filter pipeline) rather than from the decision
-itself. The entry frees in the next cycles. We never hold a POC
-entry or a buffer line for a read that is still waiting for F0.
+allocation. It is issued in c2, F5 in c7 finds no directory entry, and the
+pipeline sends the memory read itself, with the CompData's requester,
+transaction and state, to the memory master. The memory master takes it with
+the line that the buffer has picked ahead and the CompAck slot kept for this
+path (ARVALID in c8). The POC hears of it in c8 with the registered F5
+result, and the entry then hands its line to that slot and frees (see
+Filter pipeline). We never hold a POC entry or a buffer line for a read that
+is still waiting for F0.
 
 Had the line matched an active entry, the new entry would have gone to sleep
 at the tail of that line's chain. A chain is a linked list through the POC
@@ -180,8 +181,8 @@ of one per way.
        compare.
    * - F5
      - Decision: next directory state, victim, region commit, snoop, memory
-       and grant plans to the POC, and the direct-read flag. A victim holds
-       F5 for a second cycle.
+       and grant plans to the POC, and the memory read sent from F5. A victim
+       holds F5 for a second cycle.
    * - F6
      - Write the wide way and the narrow word into the bank write queue.
 
@@ -206,28 +207,81 @@ behind a BI entry (the line matched one that was created after this entry was
 accepted), or wait (the BI tracker is full or every way of the set is
 excluded) until any BI entry or any POC entry of the same set completes.
 
-In the whole slice at the slow corner the decision took about 1,020 ps,
-and the POC's memory job, CompAck claim and the memory master's read tracker
-about 1,600 ps more (``make synth SYN_UNITS=dhn_slice``
-at commit ``8d96b42``), so the two cannot
-share F5. F5 therefore also sends ``direct_read``, which is worked out from
-the F5 registers alone (tag hit, ECC flags, BI match, free way, victim and
-region choice) without the decision tables. It is set on a lookup pass that
-proceeds for these requests:
+Reads sent from F5
+------------------
+
+In the whole slice at the slow corner the decision took about 1,020 ps, and
+the POC's memory job, CompAck claim and the memory master's read tracker
+about 1,600 ps more (``make synth SYN_UNITS=dhn_slice`` at commit
+``8d96b42``), so they cannot share F5, yet a lookup with no snoop must reach
+ARVALID in c8. The pipeline therefore sends that memory read itself
+(``direct_valid_o``, ``direct_job_o``), and no path runs from the F5
+registers through the POC. The read is worked out from the F5 registers
+alone (tag hit, ECC flags, BI match, free way, victim and region choice)
+without the decision tables, on a lookup pass that proceeds, for these
+requests:
 
 * ReadShared, ReadUnique or an atomic that misses the directory with no
   damaged way,
-* ReadShared that hits an S entry,
-* IoRead that finds no owner and no damaged way.
+* ReadShared that hits an S entry.
 
-Each of them gets no snoop and a CompData, atomic or I/O grant with no
-memory write, which ``a_direct_read`` in ``dhn_sf_resolve`` checks against
-the decision tables in every test. The POC sends the memory job, takes the
-line picked ahead and claims the CompAck slot at F5 only for a result with
-``direct_read``, and uses the rest of the result only for the entry's own
-state. A read that gets no snoop but is not covered (a CleanUnique that the
-requester lost, a ReadUnique of its own U entry, a rewrite pass) waits in its
-entry for the reservation and memory schedulers instead.
+Each of them gets no snoop and a CompData or atomic grant with no memory
+write. The granted state is UC for a miss and SC for ReadShared on S, and
+``a_direct_read`` in ``dhn_sf_resolve`` checks both against the decision
+tables in every test.
+
+Everything the read needs travels with the operation or sits in a register
+one unit away. The operation carries the requester, the transaction and the
+line from F0, and a send bit (``direct``) that the POC sets only for an
+agent read or atomic whose entry has no buffer line and no memory read
+planned, issued or done, and only on a region hit. A region-miss read or
+atomic has already planned its read at allocation, and an I/O read holds its
+port's line, so neither is ever sent from F5. The memory master takes the
+read when all of these hold in the cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Source
+   * - A place in the memory master's F5 queue
+     - ``pipe_room_q`` of the memory master, a register (the credit)
+   * - A buffer line
+     - The data buffer's picked-ahead line register (``ahead_valid_o``,
+       ``ahead_idx_o``)
+   * - A CompAck slot, for a read that hands off
+     - The CompAck table's F5 spare (``direct_spare_valid_o``,
+       ``direct_spare_o``)
+   * - No take in the cycle before
+     - ``pipe_sent_q`` of the memory master
+
+The memory master registers the take (``pipe_sent_o``), and the buffer line
+and the slot are refilled at the edge after that flag. They still show the
+used line and slot in the cycle of the flag, which is why the memory master
+skips that cycle. Back-to-back reads from F5 therefore never share a line or
+a slot, and the second of two reads in consecutive cycles reads through its
+entry. A read that finds no place, no line or no slot is not sent either.
+F5 never waits for any of them. A victim holds F5 for two cycles, and the
+read leaves only in the second, when the result does.
+
+The POC registers the F5 result and acts on it a cycle later, in the same
+cycle as ``pipe_sent_o``, which names the line. A ReadShared or ReadUnique
+that was sent hands off at once: the entry keeps only the F5 spare as its
+slot, the slot is bound to the entry, and the entry retires into it exactly
+as after any other hand-off (see `CompAck table`_). An atomic that was sent
+is not handed off. It keeps its entry and the line, and its read completes
+to the entry like one the POC issued. A read that was not sent plans its
+memory read in its entry and goes through the reservation and memory
+schedulers. So does a read that gets no snoop but is not covered above (a
+CleanUnique that the requester lost, a ReadUnique of its own U entry, a
+rewrite pass).
+
+The memory master's assertions check that no AXI id and no ``home_txn`` is
+issued twice while a read with it is out (``a_pipe_id_free``,
+``a_pipe_txn_free``, ``a_read_txn_free``), and each POC entry's
+``a_one_read`` checks that it has at most one memory read in its life,
+which covers one per pass.
 
 Entry formats
 -------------
@@ -489,11 +543,11 @@ return data is sent.
      - Rule
    * - Agent read-type request (ReadShared, ReadUnique, CleanUnique, atomic)
      - A region miss that is awake at allocation reserves there, since its
-       memory read leaves at once. A read that F5 sends straight to memory
-       (``direct_read``) takes the line picked ahead. Every other read,
-       including one whose snoop can return data, keeps its decision and
-       waits for a line from the reservation scheduler, which costs no
-       replay, and so does a direct read when no line is picked. A read that
+       memory read leaves at once. A read sent from F5 takes the line picked
+       ahead. Every other read, including one whose snoop can return data,
+       keeps its decision and waits for a line from the reservation
+       scheduler, which costs no replay, and so does a read that F5 could
+       not send. A read that
        the owner forwards takes none, and one whose owner cannot forward gets
        its line for the fallback read the same way. An entry
        that goes back to sleep before its memory read is issued returns its
@@ -515,17 +569,13 @@ sits at its floor and some reads wait at F5 for a line.
 The line picked ahead is an agent reservation made early. The buffer takes
 the lowest free line into a register whenever the register is empty or
 being taken, and the agents' reservation port has not asked in that cycle,
-and counts it against the floor then. F5 only has to take the registered
-index, so the lookup keeps its 9-cycle budget. Note that one agent line is
-therefore always reserved while the buffer is above its floor. F5 leaves the
-picked line alone while the reservation scheduler has the same entry
-selected, whether or not the buffer grants that request in the cycle. Testing
-the grant itself would put the allocation CAM and the buffer's answer in
-front of the memory job and the CompAck claim.
-``buffer_data`` checks the picked line, its count against the floor and the
-floor itself against a model of the reservations, and
-``measure_latency_full`` still gives 9 cycles from accept to ARVALID for a
-lookup with no snoop at the shipped Full-map size.
+and counts it against the floor then. Only reads sent from F5 use it. The
+memory master reads the registered index directly and takes the line with
+``pipe_sent_o``, a cycle after the read, so the lookup keeps its 9-cycle
+budget and no path leaves the buffer and comes back in one cycle. Note that
+one agent line is therefore always reserved while the buffer is above its
+floor. ``buffer_data`` checks the picked line, its count against the floor
+and the floor itself against a model of the reservations.
 
 The rule that only awake entries hold lines matters. If sleeping entries
 reserved at allocation, a burst of same-line requests could hold every agent
@@ -611,15 +661,20 @@ until the CompAck. Three paths can take one.
      - When a read leaves for memory whose entry has made its F5 decision,
        has no snoop outstanding and owes a CompData from memory. The job
        then carries ``home_txn`` = 72 + *s* with the requester, the
-       transaction and the granted state. This covers the F5 bypass and a
-       read that waited for its line or for the snoops of its pass. In a
+       transaction and the granted state. This covers a read that waited for
+       its line or for the snoops of its pass. In a
        cycle with no memory job, a read already in flight (a region miss, or
        a read that left without a slot) that has made its decision sends the
        same fields to the memory master instead, unless its completion
        reaches the POC in that cycle.
 
-The table keeps two spare slots, refilled from the free slots in the cycle
-after they are taken. A path that presents a job needing a slot claims a
+   * - F5
+     - When the memory master takes a read sent from F5. The slot is the F5
+       spare, and it is bound to the entry a cycle later, with the
+       registered result.
+
+The table keeps two spare slots for the three paths above, refilled from
+the free slots in the cycle after they are taken. A path that presents a job needing a slot claims a
 spare, DAT first, then RSP, then memory, so a memory job never leaves a
 grant without a slot. A job that waits keeps the claim of its first cycle,
 with or without a slot, so its ``home_txn`` never changes. When no spare is
@@ -629,6 +684,13 @@ back its CompAcks, four reads of fresh lines take all four slots, and the
 fifth read's CompData names its entry. A forwarded read
 always keeps its entry, because the forwarding snoop carries the entry's
 number and the owner puts it in the CompData.
+
+A third spare is kept for reads sent from F5. It takes the highest free
+slot, while the other two take the lowest, and it fills only while both of
+the others are loaded. When one of them runs empty, the F5 spare gives its
+slot back, so a table that fills up can still name every slot. The memory
+master may take the spare in the cycle it is withdrawn, so the slot goes
+back to the free slots a cycle later unless that take binds it.
 
 After its slot is taken the entry has nothing left but the CompAck, and it
 retires through the normal retirement scheduler. Instead of waking the next
@@ -701,7 +763,16 @@ buffer line from the POC. A SnpRespData flit finds its line through the snoop
 engine's record of the job.
 
 The memory master turns a job into a whole-line AXI transaction in one cycle
-(registered, bypassing an empty queue) with the buffer line as its ID. Read
+(registered, bypassing an empty queue) with the buffer line as its ID. Jobs
+of the POC and the BI tracker share one round-robin pick, and a read sent
+from F5 is taken beside either of them in the same cycle into a four-place
+queue of its own (``PipeQueueDepth``), which goes first onto the read
+channel and is bypassed when the channel is idle. The pipeline cannot hold
+a read, so the memory master takes one only with a place free in a
+registered count (``pipe_room_q``), and otherwise the read goes through its
+entry. Its tracker fields (``home_txn``, requester, transaction, state) are
+written a cycle after the take, before its first beat can return, to keep
+the F5 registers off the tracker. Read
 beats are written into the buffer as they come, in any order. A completion
 goes to the POC or the BI tracker, except for a handed-off read, whose
 CompData the memory master queues itself (see `CompAck table`_). The DAT
@@ -1157,8 +1228,8 @@ Budgets
        (c3), ARVALID (c4), one cycle of margin for arbitration.
    * - Accept to ARVALID, lookup with no snoop
      - 9 cycles: accept (c0), allocation (c1), F0 pick (c2), F1 to F5 (c3 to
-       c7), the line picked ahead taken at F5 on ``direct_read``, ARVALID
-       from F5 through the bypassed AR queue (c8).
+       c7), the read sent from F5 with the line picked ahead, ARVALID through
+       the bypassed F5 queue of the memory master (c8).
    * - Read bandwidth
      - 48 reads outstanding for about 103 cycles each give 0.466 lines a
        cycle against a target of 0.45, so a read must always be waiting to
