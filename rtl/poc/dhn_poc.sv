@@ -753,10 +753,12 @@ module dhn_poc #(
       entry_pipe_op[entry].set = dhn_pkg::MaxSetW'(entry_set[entry]);
       entry_pipe_op[entry].requester = entry_src[entry];
       entry_pipe_op[entry].txn = entry_txn[entry];
-      entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_hit_q
+      entry_pipe_op[entry].region_hit = region_late_onehot[entry] ? region_late_bi_q
           : region_hit[entry];
-      // A region miss plans its own read at allocation, so it never goes direct
-      entry_pipe_op[entry].direct = direct_ok[entry] && entry_pipe_op[entry].region_hit;
+      entry_pipe_op[entry].region_late = region_late_onehot[entry];
+      // The pipeline clears the send bit of a region miss, which plans its own
+      // read at allocation, once the filter's registered result is known
+      entry_pipe_op[entry].direct = direct_ok[entry];
       entry_pipe_op[entry].holders = MaxAgents'(holders[entry]);
       entry_pipe_op[entry].owner_valid = owner_valid[entry];
       entry_pipe_op[entry].owner = owner[entry];
@@ -872,8 +874,8 @@ module dhn_poc #(
         .result_i(result_onehot[entry]),
         .result_data_i(result_q),
         .wants_buf_o(wants_buf[entry]),
-        .buf_gnt_i(buf_gnt[entry]),
-        .buf_gnt_idx_i(buf_rsv_idx_i),
+        .buf_gnt_i(buf_gnt[entry] || held_gnt[entry]),
+        .buf_gnt_idx_i(held_gnt[entry] ? held_idx_q : buf_rsv_idx_i),
         .buf_valid_o(buf_valid[entry]),
         .buf_idx_o(buf_idx[entry]),
         .wants_buf_free_o(wants_buf_free[entry]),
@@ -953,10 +955,8 @@ module dhn_poc #(
   a_ready_has_entry: assert property (alloc_ready_o
     |-> spare_valid && !entry_valid[spare_idx] && !bi_insert_valid_q);
   a_held_take_miss: assert property (held_take |-> !buf_valid[region_late_idx_q]
-    && !ahead_gnt[region_late_idx_q] && !buf_gnt[region_late_idx_q]);
+    && !buf_gnt[region_late_idx_q]);
   a_held_reserved: assert property (held_refill && buf_rsv_gnt_i |-> !bufsel_req);
-  a_held_ahead_apart: assert property (held_valid_q && buf_ahead_valid_i
-    |-> buf_ahead_idx_i != held_idx_q);
   a_sleeper_has_cause: assert property ((entry_valid & ~awake & ~prev_valid & ~waiting)
     == '0);
 

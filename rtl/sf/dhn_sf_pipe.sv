@@ -317,6 +317,7 @@ module dhn_sf_pipe #(
       f0_stage.valid = 1'b1;
       f0_stage.op = op_i;
       f0_stage.op.region_hit = op_region_hit;
+      f0_stage.op.direct = op_i.direct && op_region_hit;
       f0_stage.set = op_set;
       f0_stage.may_allocate = dhn_sf_pkg::may_allocate(op_i.op, op_i.pass);
       f0_stage.narrow_read = op_region_hit || f0_stage.may_allocate;
