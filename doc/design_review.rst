@@ -446,8 +446,10 @@ send the memory read of a lookup-path read itself, gives the memory master
 a credited queue for those reads, and looks the region registers up from
 the ingress's allocation register. One reviewer read the change for
 failures in operation, at limits and at mode changes. The tests below are
-written from the interface specification and pass on the RTL in which the
-POC still sends every memory read, which keeps the same rules.
+written from the interface specification. They passed on the RTL in which the
+POC still sent every memory read, which keeps the same rules, and they run in
+``make test`` on the present RTL, in which the memory master takes the F5
+read.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +460,21 @@ POC still sends every memory read, which keeps the same rules.
      - Severity
      - Fix
      - Covering test or run
+   * - DR-22
+     - The unit constraints gave each neighbour 20% of the clock on every
+       port, so a sender could spend 80% of the cycle before its output and
+       the receiver 80% after its input. The F5 result, the POC's handling
+       and the memory master's tracker together took about 2,050 ps against
+       1,739.
+     - Timing
+     - Every port has a budget whose sender share, wire share and receiver
+       share add up to at most a clock, with registered outputs by default
+       and explicit splits for connections that are combinational on both
+       sides (``syn/constraint.sdc``, ``syn/port_splits.tcl``).
+     - Not yet covered. The splits exist only for the ingress, the pipeline
+       and the memory master, the units missed the default on their other
+       combinational ports, and the whole slice has not been synthesized on
+       the present RTL (README, Known issues).
    * - DR-23
      - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4
        in the same cycle, copies the same line and slot from context staged

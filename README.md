@@ -39,7 +39,7 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 The tree meets the four targets of the requirements in the runs that measure them at the shipped sizes, read bandwidth in both builds (Measured results). These release conditions of the requirements are not met yet, and each is in Known issues:
 
 - A CleanUnique served as ReadUnique reaches ARVALID 13 cycles after accept on a lookup with no snoop, against the 9 of the latency target.
-- The whole slice misses the 575 MHz clock at synthesis in both builds.
+- The whole slice missed the 575 MHz clock at synthesis in both builds, and the present RTL, which cuts the failing paths, has not been synthesized whole.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
 
 The later work of the requirements is not part of release 1.0:
@@ -166,7 +166,7 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these and every atomic on I, with the F5 memory job started from the pipeline's `direct_read` flag. A CleanUnique served as ReadUnique on I takes 13 in both small builds (Known issues) | as above |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these and every atomic on I. The shipped-size figures were measured before the memory master took the F5 read itself and have not been repeated since, and the small-build tests pass on the present tree. A CleanUnique served as ReadUnique on I takes 13 in both small builds (Known issues) | as above |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
 | Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above and 0.452 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.452 at 4, aligned, at commit 10d1b48, and 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
@@ -195,20 +195,20 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
-| `dhn_ingress` | `DhnFullPnrCfg` | 4,064 and 4 macros | every net, no violation | +619, +895 | +45, +18 | earlier run, RTL unchanged since |
+| `dhn_ingress` | `DhnFullPnrCfg` | 4,064 and 4 macros | every net, no violation | +619, +895 | +45, +18 | earlier RTL and earlier budgets |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
 | `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
-| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,759 | every net, no violation | +204, +841 | +46, +36 | present RTL |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 12,345 | every net, no violation | -1,027, -943 | +36, +35 | present RTL and composed budgets, commit d04b539, 5.6 GB peak. Setup misses on `bi_alloc_valid_i` to `bi_free_o`, a path through the unit |
 | `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
-| `dhn_snoop` | `DhnFullPnrCfg` | 22,687 at synthesis | not finished | | | stopped twice in detailed routing |
-| `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off |
-| `dhn_atomic_alu` | `DhnFullPnrCfg` | 8,930 | every net, no violation | +579, +867 | +38, +32 | present RTL |
-| `dhn_io_port` | `DhnFullPnrCfg` | 15,582 | every net, no violation | +307, +800 | +20, +27 | earlier run, RTL unchanged since |
-| `dhn_data_buffer` | `DhnFullPnrCfg` | 6,235 and 8 macros | every net, no violation | +607, +864 | +35, +21 | present RTL |
-| `dhn_dat_egress` | `DhnFullPnrCfg` | 5,157 | every net, no violation | +587, +946 | +35, +39 | present RTL |
-| `dhn_pm` | `DhnFullPnrCfg` | 31,434 | every net, no violation | +16, +405 | +16, +9 | earlier run, before the victim enable |
+| `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
+| `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
+| `dhn_atomic_alu` | `DhnFullPnrCfg` | 9,235 | every net, no violation | -390, -278 | +35, +33 | present RTL and composed budgets, commit d04b539, 4.6 GB peak. Setup misses on `job_valid_i` to `job_ready_o`, a path through the unit |
+| `dhn_io_port` | `DhnFullPnrCfg` | 16,114 | every net, no violation | -420, -294 | +21, +32 | present RTL and composed budgets, commit d04b539, 6.8 GB peak. Setup misses on `clock_on_i` and `test_en_i` to `axi_rsp_o`, through the port's clock gate |
+| `dhn_data_buffer` | `DhnFullPnrCfg` | 6,235 and 8 macros | every net, no violation | +607, +864 | +35, +21 | before the registered buffer takes |
+| `dhn_dat_egress` | `DhnFullPnrCfg` | 5,334 | every net, no violation | -316, -240 | +34, +39 | present RTL and composed budgets, commit d04b539, 3.6 GB peak. Setup misses on `mem_job_valid_i` to `job_ready_o`, a path through the unit |
+| `dhn_pm` | `DhnFullPnrCfg` | 31,434 | every net, no violation | +16, +405 | +16, +9 | earlier run, before the victim enable and the APB wait state |
 
-Every unit that routed met setup and hold at both corners with no DRC violation. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
+The four rows with commit d04b539 were laid out one at a time with the composed port budgets (`syn/constraint.sdc` and `syn/port_splits.tcl`). Each routed every net with no DRC violation and met hold at both corners, and each misses setup only on a path that enters at an input and leaves at an output in the same cycle, which the default budget cannot hold (inputs arrive at 25% of the clock and outputs must leave by 15%), so each such path needs an explicit split, and these have none yet. Every other row is from the earlier budget of 20% for the neighbour on every port, and the ingress, region filter, pipeline, POC, memory master, data buffer and power and maintenance rows also predate their present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
 
 ## Known issues
 
@@ -217,8 +217,10 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| The whole slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice` gives -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints. Most failing paths start at the pipeline's F5 wide register, and on the worst Full-map path `direct_read` leaves the pipeline after about 560 ps while the POC's result handling, output pick and CompAck spare claim and reload take the other 1,480 ps. The others start at the POC's I/O pick and end in the data buffer's reservation counts (-189 and -285 ps). One endpoint was the victim count of automatic way control, a 13-bit sum and a compare after the pipeline's victim decision (-143 and -156 ps). That count now works on registered inputs, which gives its input +1,242 ps in the unit's own synthesis, but the whole slice has not been timed again since. Full-map had three attempts (-1,090 ps, -891 ps and -313 ps), and Pointer gave -1,317 ps before the `direct_read` flag and -285 ps with it (Synthesis and layout, Whole slice). |
-| Layout is not complete | none | Eight units have a routed layout with no DRC violation and positive setup and hold at both corners, and six of these layouts hold the present RTL of their unit. The POC (74,091 cells even in its reduced configuration) and the filter pipeline (77,740 cells at 512 sets) need more memory in detailed routing than the machine's 24 GB left beside the other layouts, and neither has been split along its module boundaries. The present memory master (41,407 cells) was stopped twice by the kernel for memory in detailed routing, so its row is the layout from before the read hand-off. The snoop engine and the reduced region filter were each stopped twice in detailed routing, for memory and then for time. `dhn_pm` was laid out before the victim enable of automatic way control (Synthesis and layout, Layout). |
+| The whole slice misses 575 MHz at synthesis | none | The last whole-slice runs, `make synth SYN_UNITS=dhn_slice`, gave -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints (Full-map had three attempts, at -1,090, -891 and -313 ps). Their failing paths ran from the pipeline's F5 registers through the POC's result handling, output pick and CompAck spare claim into the memory master, and from the POC's I/O pick into the data buffer's reservation counts. The present RTL cuts both: the memory master takes the F5 read itself from the pipeline's registers, the POC takes the F5 result a cycle late, the region filter registers its lookup from the ingress's allocation register, and the data buffer registers every take. The whole slice has not been synthesized on the present RTL, so whether it meets the clock is not known. In the unit runs after these changes the Full-map POC gives +179 ps and the data buffer +611 ps against the earlier budgets, and the pipeline and the memory master have not been synthesized again (Synthesis and layout, Whole slice). |
+| Layout is not complete | none | Four units (`dhn_atomic_alu`, `dhn_dat_egress`, `dhn_io_port`, `dhn_victim_bi`) have a layout of their present RTL with the composed port budgets, each routed with no DRC violation and positive hold, and each misses setup on a path that runs through the unit from an input to an output, which still needs an explicit split. The other rows are from the earlier budgets. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
+| The composed port budgets are not complete | none | `syn/port_splits.tcl` gives explicit splits only to the connections of the ingress, the pipeline and the memory master. Against the default (inputs at 25% of the clock, outputs by 15%), the unit runs on the earlier RTL missed on combinational outputs and feed-through paths in the POC (-1,851 ps), region filter (-818), victim selection (-1,091), snoop engine (-805), I/O port (-571), data buffer (-553), ALU (-489), DAT egress (-330) and memory master (-128 at the AXI port). Three loops still cross more than one unit boundary in a cycle: power and maintenance's walk request through the pipeline and back as `walk_ready_o`, the POC's `op_valid_o` through the pipeline and back as `op_ready_o`, and the pipeline's victim entries through victim selection and back into `bi_alloc_o`. The POC and BI memory jobs still share one pick in the memory master, so the POC's job ready depends on the BI tracker's valid. |
+| The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs on the present tree were not repeated after this change, except `top_full_bandwidth_short` (0.451). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
