@@ -111,8 +111,21 @@ the ``.f`` file named after its folder (``rtl/pm/pm.f`` for ``dhn_pm``).
 Constraints
 ===========
 
-Every unit and the slice share one SDC. The port budgets stand for the
-neighbouring unit's share of a cycle, so a unit can be timed alone.
+Every unit and the slice share one SDC. Each connection between two units
+shares one period between the sender, the wire and the receiver, and the
+three shares add up to at most a clock, so units that meet their own budgets
+also meet the slice's clock across their ports. By default an output is
+registered: the sender keeps 15% of the period (261 ps) for a flop's
+clock-to-output and a little fan-out, the wire gets 10% (174 ps), and the
+receiver sees its inputs at 25%. A connection that is combinational on both
+sides is listed in ``syn/port_splits.tcl`` with a sender and a receiver
+share, and the SDC gives the sender an output delay of the period less its
+share and the receiver an input delay of the period less its share. The SDC
+stops with an error when a row leaves the wire less than its 10% or names a
+port that the unit lacks. ``make sta-<unit>`` times an existing netlist
+against the present constraints, because synthesis reads only the clock
+period. The table of splits covers the ingress, the pipeline and the memory
+master so far (README, Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -124,9 +137,12 @@ neighbouring unit's share of a cycle, so a unit can be timed alone.
    * - Clock ``clk_i``
      - 1,739 ps
      - 575 MHz
-   * - Maximum input and output delay
-     - 348 ps
-     - 20% of the period for logic in the neighbouring unit
+   * - Maximum input delay
+     - 435 ps, or the period less the receiver's share of a split
+     - A registered sender (15%) and the wire (10%)
+   * - Maximum output delay
+     - 1,478 ps, or the period less the sender's share of a split
+     - An output leaves its flop within 15% of the period
    * - Minimum input delay
      - 40 ps
      - Clock-to-output of a flop at the fast corner
