@@ -1331,7 +1331,7 @@ module tb_dhn_poc #(
           set: set_of(op.line),
           issued: cycle,
           region_hit: op.region_hit || (op.region_late && region_hit[0]),
-          direct: op.direct,
+          direct: op.direct && (op.region_hit || (op.region_late && region_hit[0])),
           pass: op.pass
       };
       pipe_q.push_back(p);
