@@ -981,7 +981,10 @@ units together, and all 13 were killed.
 m77 was added with the round-robin pick of the memory master's CompData
 jobs. It stops the pick's rotation, which makes the pick lowest-first again,
 and ``mem_master`` kills it in its slow-DAT phase (a CompData passed over 22
-times after its data was in).
+times after its data was in). Its operator, ``stuck_at_zero``, is not in the
+fixed list of ``dv/mutants/draw.py``. The row was written by hand because
+the rotation's enable is a port connection that no listed operator changes,
+so it is not one of the drawn rows.
 
 m44, m50 and m60 set a struct to a default whose every field is then
 assigned, like m33, so their test is ``eqy`` and eqy proves them

@@ -183,6 +183,7 @@
     coarse_atomic(line, ReqAtomicAdd, 1'b0);
     coarse_atomic(line, ReqAtomicSwap, 1'b0);
     coarse_atomic(line, ReqAtomicCompare, 1'b0);
+    coarse_atomic(line, ReqAtomicMin, 1'b0);
     coarse_atomic(line, ReqAtomicMax, 1'b1);
 
     make_coarse(line);
