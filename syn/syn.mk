@@ -83,7 +83,7 @@ define pnr_unit
     cat $$report/summary.txt )
 endef
 
-.PHONY: synth pnr pnr-summary check-flow $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(PNR_UNITS)) \
+.PHONY: synth synth-summary pnr pnr-summary check-flow $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(PNR_UNITS)) \
   $(addprefix sta-,$(SYN_UNITS))
 
 check-flow:
@@ -103,12 +103,42 @@ $(addprefix sta-,$(SYN_UNITS)): sta-%: check-flow
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: check-flow
 	@$(call pnr_unit,$*)
 
-# Every unit runs even when an earlier one fails. A unit without a summary,
-# or with negative or no setup slack, fails the target.
+# Every unit runs even when an earlier one fails, and the summary follows
 synth: check-flow
 	@for unit in $(SYN_UNITS); do for cfg in $(SYN_CFGS); do \
 	  $(call synth_unit,$$unit,$$cfg) || true; done; done
-	@failed=0; \
+	@$(MAKE) --no-print-directory synth-summary
+
+# Checks one summary ($(1)) against the keys it must hold ($(2)) and may hold
+# ($(3)). Every line is a key and a value. An unknown key, a repeated key, a
+# line without a value or a missing key prints the reason and fails, so a
+# truncated or garbled report never passes as a short one.
+define summary_check
+  awk -v required="$(2)" -v optional="$(3)" ' \
+    BEGIN { count = split(required, keys, " "); \
+      for (i = 1; i <= count; i++) { need[keys[i]] = 1; allowed[keys[i]] = 1 } \
+      count = split(optional, keys, " "); \
+      for (i = 1; i <= count; i++) { allowed[keys[i]] = 1 } } \
+    NF < 2 || !($$1 in allowed) { print FILENAME ":" FNR ": unparsed line: " $$0; bad = 1; next } \
+    ($$1 in seen) { print FILENAME ":" FNR ": repeated " $$1; bad = 1 } \
+    { seen[$$1] = 1 } \
+    END { if (FNR == 0) { print FILENAME ": empty"; bad = 1 } \
+      for (key in need) { if (!(key in seen)) { print FILENAME ": no " key; bad = 1 } } \
+      exit bad }' $(1)
+endef
+
+# A path group's slack is a number or "none", and a group with a path names it
+SYN_GROUPS := reg2reg in2reg reg2out in2out
+SYN_KEYS := top config cells registers macros area_um2 nets_over_32_loads failing_endpoints \
+  failing_cross_unit setup_slack_ps start end levels $(addsuffix _slack_ps,$(SYN_GROUPS))
+SYN_MACRO_KEYS := to_mem_slack_ps from_mem_slack_ps
+SYN_PATH_KEYS := $(addsuffix _path,$(SYN_GROUPS) to_mem from_mem)
+
+# One line per unit and configuration from the timing summaries. A missing,
+# truncated or unparsed summary, a wrong top or configuration, or negative or
+# no setup slack fails the target.
+synth-summary:
+	@failed=0; mkdir -p $(SYN_DIR); \
 	field() { awk -v key=$$1 '$$1 == key { $$1 = ""; sub(/^ /, ""); print }' $$2; }; \
 	{ printf "%-18s %-12s %7s %9s %6s %8s %8s %6s  %s\n" unit config cells registers \
 	    macros area_um2 slack_ps levels "worst setup path"; \
@@ -117,6 +147,21 @@ synth: check-flow
 	    if [[ ! -f $$summary ]]; then \
 	      printf "%-18s %-12s %s\n" $$unit $$cfg "FAILED, see $(SYN_DIR)/$$unit/$$cfg/"; \
 	      failed=1; continue; fi; \
+	    required="$(SYN_KEYS)"; \
+	    if [[ "$$(field macros $$summary)" != 0 ]]; then required="$$required $(SYN_MACRO_KEYS)"; fi; \
+	    for group in $(SYN_GROUPS) to_mem from_mem; do \
+	      value=$$(field $${group}_slack_ps $$summary); \
+	      if [[ -n "$$value" && "$$value" != none ]]; then required="$$required $${group}_path"; fi; \
+	      if [[ -n "$$value" && ! "$$value" =~ ^(none|-?[0-9]+)$$ ]]; then \
+	        echo "$$summary: $${group}_slack_ps is not a number: $$value"; failed=1; fi; \
+	    done; \
+	    $(call summary_check,$$summary,$$required,$(SYN_MACRO_KEYS) $(SYN_PATH_KEYS)) || failed=1; \
+	    for key in cells registers macros area_um2 nets_over_32_loads failing_endpoints \
+	        failing_cross_unit levels; do \
+	      if [[ ! "$$(field $$key $$summary)" =~ ^[0-9]+$$ ]]; then \
+	        echo "$$summary: $$key is not a count"; failed=1; fi; done; \
+	    if [[ "$$(field top $$summary)" != $$unit || "$$(field config $$summary)" != $$cfg ]]; then \
+	      echo "$$summary: not $$unit in $$cfg"; failed=1; fi; \
 	    slack=$$(field setup_slack_ps $$summary); \
 	    printf "%-18s %-12s %7s %9s %6s %8s %8s %6s  %s -> %s\n" $$unit $$cfg \
 	      "$$(field cells $$summary)" "$$(field registers $$summary)" \
@@ -134,10 +179,12 @@ pnr: check-flow
 	$(MAKE) --no-print-directory pnr-summary || failed=1; \
 	exit $$failed
 
-# One line per laid-out unit from its check summary. A unit without a summary
-# or a field, or one that misses a sign-off condition, fails the target.
+# One line per laid-out unit from its check summary. A unit without a summary,
+# a summary that is truncated, unparsed or for another top, an error line from
+# the check, or a missed sign-off condition fails the target.
 PNR_FIELDS := routed drc_errors cells macros area_um2 WC_setup_slack_ps WC_hold_slack_ps \
   BC_setup_slack_ps BC_hold_slack_ps WC_power_mw BC_power_mw peak_rss_kb
+PNR_PATH_KEYS := $(foreach corner,WC BC,$(corner)_setup_path $(corner)_hold_path)
 
 pnr-summary:
 	@failed=0; mkdir -p $(PNR_DIR); \
@@ -149,6 +196,15 @@ pnr-summary:
 	    if [[ ! -f $$summary ]]; then \
 	      printf "%-18s %-22s %s\n" $$unit $$cfg "no summary, not laid out or check failed"; \
 	      failed=1; continue; fi; \
+	    required="top $(PNR_FIELDS)"; \
+	    for key in $(PNR_PATH_KEYS); do \
+	      value=$$(awk -v key=$${key%_path}_slack_ps '$$1 == key { print $$2 }' $$summary); \
+	      if [[ -n "$$value" && "$$value" != none ]]; then required="$$required $$key"; fi; \
+	    done; \
+	    $(call summary_check,$$summary,$$required,error $(PNR_PATH_KEYS)) || failed=1; \
+	    if grep '^error ' $$summary; then failed=1; fi; \
+	    if [[ "$$(awk '$$1 == "top" { print $$2 }' $$summary)" != $$unit ]]; then \
+	      echo "$$summary: not $$unit"; failed=1; fi; \
 	    values=(); \
 	    for key in $(PNR_FIELDS); do \
 	      value=$$(awk -v key=$$key '$$1 == key { print $$2 }' $$summary); \
@@ -160,6 +216,8 @@ pnr-summary:
 	    if [[ "$${values[0]}" != yes || "$${values[1]}" != 0 ]]; then failed=1; fi; \
 	    for slack in "$${values[@]:5:4}"; do \
 	      if [[ ! "$$slack" =~ ^[0-9]+$$ ]]; then failed=1; fi; done; \
+	    for count in "$${values[@]:1:3}" "$${values[11]}"; do \
+	      if [[ ! "$$count" =~ ^[0-9]+$$ ]]; then failed=1; fi; done; \
 	  done; } > $(PNR_DIR)/summary.txt; \
 	cat $(PNR_DIR)/summary.txt; \
 	exit $$failed
