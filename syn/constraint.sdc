@@ -53,7 +53,9 @@ set_output_delay -min $output_min_delay -clock clk_i {*}$reference_args [all_out
 # through DHN_PORT_SPLITS, which syn/config.mk sets.
 source $::env(DHN_PORT_SPLITS)
 
-# A port in several rows takes the largest share of its own side
+# A port in several rows takes the smallest share of its own side, so that
+# an output leaves in time for every receiver and an input is timed from its
+# latest sender
 set design $::env(DESIGN_NAME)
 set output_shares [dict create]
 set input_shares [dict create]
@@ -64,7 +66,7 @@ foreach split $port_splits {
   }
   if {$sender eq $design} {
     if {![dict exists $output_shares $output]
-        || $sender_split > [dict get $output_shares $output]} {
+        || $sender_split < [dict get $output_shares $output]} {
       dict set output_shares $output $sender_split
     }
   }
