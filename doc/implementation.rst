@@ -20,9 +20,10 @@ Running the flow
 through the flow's Yosys synthesis (slang front end, ``abc_speed`` mapped at
 the 1,739 ps clock) at full size, in both builds, and then times each netlist
 with OpenSTA at the slow corner (SS, 0.63 V, 100 C). ``make synth-<unit>``
-runs one unit, and ``make synth-dhn_slice`` the slice alone. The target
-fails when a netlist is missing or has negative setup slack, after
-everything has run. The units of the Full-map slice add up to about 470,000
+runs one unit, and ``make synth-dhn_slice`` the slice alone. After
+everything has run, ``make synth-summary`` prints one line per unit and
+configuration, and the target fails when a netlist is missing or has
+negative setup slack. The units of the Full-map slice add up to about 470,000
 cells in the tables below (the I/O port counted twice), far more than the
 flow can place and route here, so the slice is synthesized and timed but
 never laid out.
@@ -37,7 +38,11 @@ they are laid out in ``DhnFullPnrReducedCfg``, which has 16 POC entries and
 runs one unit, and ``make pnr-summary`` prints one line per unit from the
 check summaries (routing, DRC count, the four slacks, cells, macros, area and
 power at both corners). It fails when a unit has no summary, a summary lacks
-a figure, or a unit misses one of the conditions. None of this runs in CI.
+a figure, or a unit misses one of the conditions. Both summary targets read
+every line of every summary they list, and fail on a missing key, a repeated
+key, a line they cannot parse, a summary of another top or configuration, and
+an error line of the layout check, so a truncated summary never passes. None
+of this runs in CI.
 
 .. list-table::
    :header-rows: 1
@@ -117,15 +122,16 @@ three shares add up to at most a clock, so units that meet their own budgets
 also meet the slice's clock across their ports. By default an output is
 registered: the sender keeps 15% of the period (261 ps) for a flop's
 clock-to-output and a little fan-out, the wire gets 10% (174 ps), and the
-receiver sees its inputs at 25%. A connection that is combinational on both
-sides is listed in ``syn/port_splits.tcl`` with a sender and a receiver
-share, and the SDC gives the sender an output delay of the period less its
-share and the receiver an input delay of the period less its share. The SDC
-stops with an error when a row leaves the wire less than its 10% or names a
-port that the unit lacks. ``make sta-<unit>`` times an existing netlist
-against the present constraints, because synthesis reads only the clock
-period. The table of splits covers the ingress, the pipeline and the memory
-master so far (README, Known issues).
+receiver sees its inputs at 25%. A connection whose sender is combinational
+is listed in ``syn/port_splits.tcl`` with a sender and a receiver share, and
+the SDC gives the sender an output delay of the period less its share and
+the receiver an input delay of the period less its share. A port in several
+rows takes the smallest share of its own side, so an output leaves in time
+for its tightest receiver and an input is timed from its latest sender. The
+SDC stops with an error when a row leaves the wire less than its 10% or
+names a port that the unit lacks. ``make sta-<unit>`` times an existing
+netlist against the present constraints, because synthesis reads only the
+clock period.
 
 .. list-table::
    :header-rows: 1
@@ -179,6 +185,1185 @@ reset synchronizer's flop. Until placement the reset net is unbuffered (one
 net to every flop), so ``sta.tcl`` turns recovery and removal checks off and
 times data pins only. The layout flow buffers the reset tree and times it
 like any other path.
+
+Connections between units
+-------------------------
+
+We listed every connection between the units in ``rtl/top/dhn_slice.sv`` and
+classified both of its ends from the units' own netlists, with every input
+of the unit set to arrive at the clock edge. An output counts as registered
+when no input reaches it in the same cycle and it settles within the default
+15%. An input counts as registered directly when it reaches no output and
+leaves the receiver at least 85% of the period. ``dhn_poc`` and
+``dhn_sf_pipe`` were not synthesized for this table. Their ends were
+classified from the port cones
+of the elaborated RTL (Yosys, stopping at flops and memories), so any logic
+between a flop and the port makes it combinational there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 16
+
+   * - Connections
+     - Between units
+     - With top-level logic
+   * - Registered sender
+     - 103
+     - 23
+   * - Combinational on both sides
+     - 58
+     - 29
+   * - Combinational sender, receiver registers it directly
+     - 49
+     - 12
+   * - Constant (the memory master's write mask)
+     - 1
+     - 0
+   * - All
+     - 211
+     - 64
+
+Top-level logic means the link receivers and transmitters, the RSP and DAT
+arbiters and the DAT-in router, which sit in ``dhn_slice`` and have no run of
+their own. A link receiver's valid and a link transmitter's ready are a flop
+and one gate, so they keep the default. Every other connection with a
+combinational side has a row in ``syn/port_splits.tcl``, 98 between units
+and 23 with top-level logic, except the nine whose sender is being
+registered (marked below). The three connections between two pieces of
+top-level logic have no row, because no unit's constraints would read it.
+
+The sender's share is its arrival in its own run, plus 3% and rounded up to
+the next 5%, and the receiver gets the rest of the 90%. An output that
+depends on an input in the same cycle was timed with that input at its own
+row's delay, and its share was raised until the sender met it. Where the
+sender is the POC or the pipeline, its share is its earlier row where there
+is one, 65% for the POC's F0 pick (``op_o`` and ``op_valid_o``, 1,016 ps in
+an earlier run, Results), and otherwise what the receiver's run leaves after
+its required time with 3% to spare. The shares of the top-level arbiters
+(35%) and of the DAT-in router (20%) are estimates: a registered valid, the
+wire and a few gates, and a FIFO's read multiplexer.
+
+In the table, Basis says where the sender's share comes from (its arrival,
+an earlier row, an earlier run, an estimate, or what the receiver leaves).
+Sender arrival is the latest time at which the output settles, and Receiver
+required the latest time at which the input may arrive, in picoseconds after
+the clock at the slow corner before placement. Both come from ``ports.rpt``
+of ``make sta-<unit> SYN_CFGS=DhnFullCfg`` against this table, on the
+netlists of ``make synth-<unit> SYN_CFGS=DhnFullCfg`` at commit ``8e4e02f``.
+A required time includes the input's paths to outputs, also those being
+registered, which is why ``buf_rd_ready_i`` of the ALU shows 34 ps. Whole
+slice is the worst slack of any path through the connection in
+``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` at commit ``8e4e02f``,
+read with OpenSTA as the worst pin slack among the receiving unit's loads of
+the net between the two units. It has ideal wires, so a connection needs
+174 ps there to leave its wire share. Not found marks a net that synthesis
+renamed when it flattened a small unit, so it could not be matched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 8 10 10 10 10
+
+   * - Sender
+     - Receiver
+     - Shares
+     - Basis
+     - Sender arrival
+     - Receiver required
+     - Whole slice
+   * - ``dhn_ingress.req_ready_o``
+     - ``dhn_link_rx.pop_ready_i``
+     - 40 / 50
+     - arrival
+     - 565
+     - top level
+     - +982
+   * - ``dhn_region_filter.choice_o``
+     - ``dhn_sf_pipe.choice_i``
+     - 55 / 35
+     - arrival
+     - 884
+     - not run
+     - +789
+   * - ``dhn_region_filter.inc_index_o``
+     - ``dhn_sf_pipe.inc_index_i``
+     - 65 / 25
+     - arrival
+     - 998
+     - not run
+     - +916
+   * - ``dhn_victim_bi.bi_done_idx_o``
+     - ``dhn_poc.bi_done_idx_i``
+     - 45 / 45
+     - arrival
+     - 686
+     - not run
+     - +352
+   * - ``dhn_victim_bi.bi_done_valid_o``
+     - ``dhn_poc.bi_done_valid_i``
+     - 30 / 60
+     - arrival
+     - 460
+     - not run
+     - +630
+   * - ``dhn_victim_bi.bi_free_o``
+     - ``dhn_pm.bi_free_i``
+     - registered
+     - being registered
+     - 1,352
+     - 1,704
+     - +723
+   * - ``dhn_victim_bi.bi_free_o``
+     - ``dhn_sf_pipe.bi_free_i``
+     - registered
+     - being registered
+     - 1,352
+     - not run
+     - +723
+   * - ``dhn_victim_bi.buf_free_idx_o``
+     - ``dhn_data_buffer.free_idx_i``
+     - 45 / 45
+     - arrival
+     - 720
+     - 1,485
+     - +769
+   * - ``dhn_victim_bi.buf_free_valid_o``
+     - ``dhn_data_buffer.free_valid_i``
+     - 35 / 55
+     - arrival
+     - 517
+     - 1,171
+     - +506
+   * - ``dhn_victim_bi.buf_rsv_req_o``
+     - ``dhn_data_buffer.bi_rsv_req_i``
+     - 30 / 60
+     - arrival
+     - 393
+     - 834
+     - +758
+   * - ``dhn_victim_bi.mem_job_o``
+     - ``dhn_mem_master.bi_job_i``
+     - 30 / 60
+     - arrival
+     - 439
+     - -301
+     - +466
+   * - ``dhn_victim_bi.region_dec_index_o``
+     - ``dhn_region_filter.dec_index_i``
+     - 45 / 45
+     - arrival
+     - 720
+     - 1,027
+     - +311
+   * - ``dhn_victim_bi.region_dec_valid_o``
+     - ``dhn_region_filter.dec_valid_i``
+     - 35 / 55
+     - arrival
+     - 517
+     - 1,059
+     - +563
+   * - ``dhn_sf_pipe.bank_ready_o``
+     - ``dhn_poc.bank_ready_i``
+     - 45 / 45
+     - earlier row
+     - not run
+     - not run
+     - +822
+   * - ``dhn_sf_pipe.bi_alloc_o``
+     - ``dhn_victim_bi.bi_alloc_i``
+     - 75 / 15
+     - earlier row
+     - not run
+     - 1,632
+     - +865
+   * - ``dhn_sf_pipe.bi_alloc_valid_o``
+     - ``dhn_pm.bi_alloc_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - 1,598
+     - +800
+   * - ``dhn_sf_pipe.bi_alloc_valid_o``
+     - ``dhn_victim_bi.bi_alloc_valid_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - 39
+     - +621
+   * - ``dhn_sf_pipe.bi_wake_o``
+     - ``dhn_pm.bi_wake_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - 1,595
+     - not found
+   * - ``dhn_sf_pipe.choose_advance_o``
+     - ``dhn_region_filter.choose_advance_i``
+     - 35 / 55
+     - earlier row
+     - not run
+     - 1,387
+     - +1,088
+   * - ``dhn_sf_pipe.choose_valid_o``
+     - ``dhn_region_filter.choose_valid_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,678
+     - +1,546
+   * - ``dhn_sf_pipe.dec_valid_o``
+     - ``dhn_region_filter.dec_valid_i``
+     - 50 / 40
+     - earlier row
+     - not run
+     - 1,059
+     - +277
+   * - ``dhn_sf_pipe.direct_job_o``
+     - ``dhn_mem_master.pipe_job_i``
+     - 55 / 35
+     - receiver
+     - not run
+     - 1,202
+     - +960
+   * - ``dhn_sf_pipe.direct_valid_o``
+     - ``dhn_mem_master.pipe_job_valid_i``
+     - 55 / 35
+     - receiver
+     - not run
+     - 1,232
+     - +747
+   * - ``dhn_sf_pipe.ecc_event_o``
+     - ``dhn_pm.ecc_event_i``
+     - 40 / 50
+     - earlier row
+     - not run
+     - 1,704
+     - +1,201
+   * - ``dhn_sf_pipe.entry_alloc_o``
+     - ``dhn_pm.entry_alloc_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - 1,703
+     - +961
+   * - ``dhn_sf_pipe.entry_free_o``
+     - ``dhn_pm.entry_free_i``
+     - 60 / 30
+     - earlier row
+     - not run
+     - 1,704
+     - +863
+   * - ``dhn_sf_pipe.inc_valid_o``
+     - ``dhn_region_filter.inc_valid_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - 1,290
+     - +527
+   * - ``dhn_sf_pipe.inject_done_o``
+     - ``dhn_pm.inject_done_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - 1,664
+     - +728
+   * - ``dhn_sf_pipe.op_ready_o``
+     - ``dhn_poc.op_ready_i``
+     - registered
+     - being registered
+     - not run
+     - not run
+     - +283
+   * - ``dhn_sf_pipe.pipe_event_o``
+     - ``dhn_pm.pipe_event_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - 1,589
+     - +770
+   * - ``dhn_sf_pipe.result_o``
+     - ``dhn_poc.result_i``
+     - 55 / 35
+     - earlier row
+     - not run
+     - not run
+     - +698
+   * - ``dhn_sf_pipe.result_valid_o``
+     - ``dhn_poc.result_valid_i``
+     - 25 / 65
+     - earlier row
+     - not run
+     - not run
+     - +1,324
+   * - ``dhn_sf_pipe.vsel_entries_o``
+     - ``dhn_victim_bi.vsel_entries_i``
+     - 30 / 60
+     - earlier row
+     - not run
+     - 784
+     - +627
+   * - ``dhn_sf_pipe.vsel_valid_o``
+     - ``dhn_victim_bi.vsel_valid_i``
+     - 40 / 50
+     - earlier row
+     - not run
+     - 1,522
+     - +1,322
+   * - ``dhn_sf_pipe.walk_done_damaged_o``
+     - ``dhn_pm.walk_done_damaged_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,704
+     - +1,529
+   * - ``dhn_sf_pipe.walk_done_held_o``
+     - ``dhn_pm.walk_done_held_i``
+     - 25 / 65
+     - earlier row
+     - not run
+     - 1,704
+     - +1,352
+   * - ``dhn_sf_pipe.walk_done_remaining_o``
+     - ``dhn_pm.walk_done_remaining_i``
+     - 45 / 45
+     - earlier row
+     - not run
+     - 1,703
+     - +1,150
+   * - ``dhn_sf_pipe.walk_done_valid_o``
+     - ``dhn_pm.walk_done_valid_i``
+     - 25 / 65
+     - earlier row
+     - not run
+     - 1,704
+     - +1,427
+   * - ``dhn_sf_pipe.walk_ready_o``
+     - ``dhn_pm.walk_ready_i``
+     - registered
+     - being registered
+     - not run
+     - 1,090
+     - +418
+   * - ``dhn_data_buffer.agent_rsv_gnt_o``
+     - ``dhn_poc.buf_rsv_gnt_i``
+     - 30 / 60
+     - arrival
+     - 439
+     - not run
+     - +887
+   * - ``dhn_data_buffer.agent_rsv_idx_o``
+     - ``dhn_poc.buf_rsv_idx_i``
+     - 50 / 40
+     - arrival
+     - 758
+     - not run
+     - +688
+   * - ``dhn_data_buffer.bi_rsv_gnt_o``
+     - ``dhn_victim_bi.buf_rsv_gnt_i``
+     - 60 / 30
+     - arrival
+     - 905
+     - 1,480
+     - +870
+   * - ``dhn_data_buffer.bi_rsv_idx_o``
+     - ``dhn_victim_bi.buf_rsv_idx_i``
+     - 50 / 40
+     - arrival
+     - 780
+     - 1,653
+     - +930
+   * - ``dhn_data_buffer.rd_data_o``
+     - ``dhn_atomic_alu.buf_rd_data_i``
+     - 20 / 70
+     - arrival
+     - 289
+     - 1,560
+     - +1,288
+   * - ``dhn_data_buffer.rd_data_o``
+     - ``dhn_dat_egress.buf_rd_data_i``
+     - 20 / 70
+     - arrival
+     - 289
+     - 1,656
+     - +1,382
+   * - ``dhn_data_buffer.rd_data_o``
+     - ``dhn_io_port.rd_data_i``
+     - 20 / 70
+     - arrival
+     - 289
+     - 1,653
+     - +1,375
+   * - ``dhn_data_buffer.rd_data_o``
+     - ``dhn_mem_master.buf_rd_data_i``
+     - 20 / 70
+     - arrival
+     - 289
+     - 1,653
+     - +1,376
+   * - ``dhn_data_buffer.rd_ready_o``
+     - ``dhn_atomic_alu.buf_rd_ready_i``
+     - 70 / 20
+     - arrival
+     - 1,135
+     - 34
+     - +82
+   * - ``dhn_data_buffer.rd_ready_o``
+     - ``dhn_dat_egress.buf_rd_ready_i``
+     - 70 / 20
+     - arrival
+     - 1,135
+     - 1,534
+     - +634
+   * - ``dhn_data_buffer.rd_ready_o``
+     - ``dhn_io_port.rd_ready_i``
+     - 70 / 20
+     - arrival
+     - 1,135
+     - 1,428
+     - +538
+   * - ``dhn_data_buffer.rd_ready_o``
+     - ``dhn_mem_master.buf_rd_ready_i``
+     - 70 / 20
+     - arrival
+     - 1,135
+     - 1,356
+     - +634
+   * - ``dhn_data_buffer.wr_ready_o``
+     - ``dhn_atomic_alu.buf_wr_ready_i``
+     - 60 / 30
+     - arrival
+     - 988
+     - 1,309
+     - +451
+   * - ``dhn_data_buffer.wr_ready_o``
+     - ``dhn_dat_in.buf_wr_ready_i``
+     - 60 / 30
+     - arrival
+     - 988
+     - top level
+     - +540
+   * - ``dhn_data_buffer.wr_ready_o``
+     - ``dhn_io_port.wr_ready_i``
+     - 60 / 30
+     - arrival
+     - 988
+     - 94
+     - -674
+   * - ``dhn_data_buffer.wr_ready_o``
+     - ``dhn_mem_master.buf_wr_ready_i``
+     - 60 / 30
+     - arrival
+     - 988
+     - 1,360
+     - +540
+   * - ``dhn_mem_master.bi_job_ready_o``
+     - ``dhn_victim_bi.mem_job_ready_i``
+     - registered
+     - being registered
+     - 1,425
+     - 1,385
+     - +290
+   * - ``dhn_mem_master.buf_rd_idx_o``
+     - ``dhn_data_buffer.rd_idx_i``
+     - 30 / 60
+     - arrival
+     - 389
+     - 1,504
+     - +1,082
+   * - ``dhn_mem_master.buf_wr_beat_o``
+     - ``dhn_data_buffer.wr_beat_i``
+     - 20 / 70
+     - arrival
+     - 292
+     - 751
+     - -568
+   * - ``dhn_mem_master.buf_wr_data_o``
+     - ``dhn_data_buffer.wr_data_i``
+     - 30 / 60
+     - arrival
+     - 437
+     - 1,601
+     - +1,129
+   * - ``dhn_mem_master.buf_wr_idx_o``
+     - ``dhn_data_buffer.wr_idx_i``
+     - 35 / 55
+     - arrival
+     - 531
+     - 1,513
+     - +1,104
+   * - ``dhn_mem_master.mem_req_o``
+     - ``dhn_pm.mem_read_i``
+     - 30 / 60
+     - arrival
+     - 389
+     - 1,678
+     - +1,210
+   * - ``dhn_mem_master.mem_req_o``
+     - ``dhn_pm.mem_write_i``
+     - 30 / 60
+     - arrival
+     - 389
+     - 1,678
+     - +1,210
+   * - ``dhn_mem_master.poc_job_ready_o``
+     - ``dhn_poc.mem_job_ready_i``
+     - registered
+     - being registered
+     - 1,005
+     - not run
+     - +284
+   * - ``dhn_snoop.bi_job_ready_o``
+     - ``dhn_victim_bi.snoop_job_ready_i``
+     - 45 / 45
+     - arrival
+     - 666
+     - 1,348
+     - +1,013
+   * - ``dhn_snoop.buf_query_idx_o``
+     - ``dhn_dat_in.snp_query_idx_i``
+     - 70 / 20
+     - arrival
+     - 1,153
+     - top level
+     - +606
+   * - ``dhn_snoop.buf_query_valid_o``
+     - ``dhn_dat_in.snp_query_valid_i``
+     - 70 / 20
+     - arrival
+     - 1,105
+     - top level
+     - +646
+   * - ``dhn_snoop.poc_job_ready_o``
+     - ``dhn_poc.snoop_job_ready_i``
+     - 35 / 55
+     - arrival
+     - 541
+     - not run
+     - +1,151
+   * - ``dhn_snoop.snp_flit_o``
+     - ``dhn_link_tx.send_data_i``
+     - 30 / 60
+     - arrival
+     - 418
+     - top level
+     - +1,294
+   * - ``dhn_atomic_alu.buf_rd_beat_o``
+     - ``dhn_data_buffer.rd_beat_i``
+     - 30 / 60
+     - arrival
+     - 472
+     - 1,015
+     - +378
+   * - ``dhn_atomic_alu.buf_rd_idx_o``
+     - ``dhn_data_buffer.rd_idx_i``
+     - 30 / 60
+     - arrival
+     - 472
+     - 1,504
+     - +1,156
+   * - ``dhn_atomic_alu.buf_rd_valid_o``
+     - ``dhn_data_buffer.rd_valid_i``
+     - 45 / 45
+     - arrival
+     - 684
+     - 1,038
+     - +180
+   * - ``dhn_atomic_alu.buf_wr_beat_o``
+     - ``dhn_data_buffer.wr_beat_i``
+     - 30 / 60
+     - arrival
+     - 426
+     - 751
+     - -674
+   * - ``dhn_atomic_alu.buf_wr_data_o``
+     - ``dhn_data_buffer.wr_data_i``
+     - 35 / 55
+     - arrival
+     - 536
+     - 1,601
+     - +1,016
+   * - ``dhn_atomic_alu.buf_wr_idx_o``
+     - ``dhn_data_buffer.wr_idx_i``
+     - 35 / 55
+     - arrival
+     - 497
+     - 1,513
+     - +988
+   * - ``dhn_atomic_alu.buf_wr_mask_o``
+     - ``dhn_data_buffer.wr_mask_i``
+     - 35 / 55
+     - arrival
+     - 518
+     - 1,385
+     - +854
+   * - ``dhn_atomic_alu.buf_wr_valid_o``
+     - ``dhn_data_buffer.wr_valid_i``
+     - 25 / 65
+     - arrival
+     - 334
+     - 767
+     - -588
+   * - ``dhn_atomic_alu.busy_o``
+     - ``dhn_pm.cg_work_i``
+     - 20 / 70
+     - arrival
+     - 281
+     - 1,679
+     - +1,374
+   * - ``dhn_atomic_alu.dat_flit_o``
+     - ``dhn_link_tx.send_data_i``
+     - 30 / 60
+     - arrival
+     - 424
+     - top level
+     - +1,221
+   * - ``dhn_atomic_alu.dat_flit_o``
+     - ``dhn_poc.alu_sent_txn_i``
+     - 30 / 60
+     - arrival
+     - 424
+     - not run
+     - +1,108
+   * - ``dhn_atomic_alu.done_home_txn_o``
+     - ``dhn_poc.alu_done_txn_i``
+     - 35 / 55
+     - arrival
+     - 497
+     - not run
+     - +832
+   * - ``dhn_atomic_alu.done_valid_o``
+     - ``dhn_poc.alu_done_valid_i``
+     - 80 / 10
+     - arrival
+     - 1,299
+     - not run
+     - +451
+   * - ``dhn_atomic_alu.job_ready_o``
+     - ``dhn_poc.alu_job_ready_i``
+     - registered
+     - being registered
+     - 1,618
+     - not run
+     - +82
+   * - ``dhn_io_port.free_valid_o``
+     - ``dhn_data_buffer.free_valid_i``
+     - 25 / 65
+     - arrival
+     - 313
+     - 1,171
+     - +719
+   * - ``dhn_io_port.rd_beat_o``
+     - ``dhn_data_buffer.rd_beat_i``
+     - 35 / 55
+     - arrival
+     - 542
+     - 1,015
+     - +82
+   * - ``dhn_io_port.rd_idx_o``
+     - ``dhn_data_buffer.rd_idx_i``
+     - 35 / 55
+     - arrival
+     - 551
+     - 1,504
+     - +949
+   * - ``dhn_io_port.rd_valid_o``
+     - ``dhn_data_buffer.rd_valid_i``
+     - 35 / 55
+     - arrival
+     - 496
+     - 1,038
+     - +111
+   * - ``dhn_io_port.rsv_req_o``
+     - ``dhn_data_buffer.io_rsv_req_i``
+     - 25 / 65
+     - arrival
+     - 360
+     - 1,668
+     - +1,276
+   * - ``dhn_io_port.work_o``
+     - ``dhn_pm.cg_work_i``
+     - 40 / 50
+     - arrival
+     - 611
+     - 1,679
+     - not found
+   * - ``dhn_poc.alloc_ready_o``
+     - ``dhn_ingress.alloc_ready_i``
+     - 55 / 35
+     - receiver
+     - not run
+     - 1,256
+     - +1,007
+   * - ``dhn_poc.alloc_ready_o``
+     - ``dhn_pm.accept_valid_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,677
+     - +1,254
+   * - ``dhn_poc.alu_work_o``
+     - ``dhn_pm.cg_work_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,679
+     - +1,284
+   * - ``dhn_poc.buf_free_idx_o``
+     - ``dhn_data_buffer.free_idx_i``
+     - 70 / 20
+     - receiver
+     - not run
+     - 1,485
+     - +980
+   * - ``dhn_poc.buf_free_valid_o``
+     - ``dhn_data_buffer.free_valid_i``
+     - 50 / 40
+     - receiver
+     - not run
+     - 1,171
+     - +446
+   * - ``dhn_poc.buf_rsv_req_o``
+     - ``dhn_data_buffer.agent_rsv_req_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,677
+     - +1,051
+   * - ``dhn_poc.dat_job_o``
+     - ``dhn_dat_egress.job_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,635
+     - +697
+   * - ``dhn_poc.excl_ways_o``
+     - ``dhn_sf_pipe.excl_ways_i``
+     - 45 / 45
+     - none
+     - not run
+     - not run
+     - +1,379
+   * - ``dhn_poc.io_accept_o``
+     - ``dhn_pm.accept_valid_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,677
+     - +1,254
+   * - ``dhn_poc.io_read_done_o``
+     - ``dhn_io_port.read_done_i``
+     - 70 / 20
+     - receiver
+     - not run
+     - 1,495
+     - +828
+   * - ``dhn_poc.io_read_done_valid_o``
+     - ``dhn_io_port.read_done_valid_i``
+     - 70 / 20
+     - receiver
+     - not run
+     - 1,511
+     - +886
+   * - ``dhn_poc.io_req_ready_o``
+     - ``dhn_io_port.line_req_ready_i``
+     - 70 / 20
+     - receiver
+     - not run
+     - 1,487
+     - +1,234
+   * - ``dhn_poc.io_write_done_o``
+     - ``dhn_io_port.write_done_i``
+     - 70 / 20
+     - receiver
+     - not run
+     - 1,508
+     - +781
+   * - ``dhn_poc.io_write_done_valid_o``
+     - ``dhn_io_port.write_done_valid_i``
+     - 70 / 20
+     - receiver
+     - not run
+     - 1,522
+     - +865
+   * - ``dhn_poc.keep_mask_o``
+     - ``dhn_dat_in.snp_query_keep_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - top level
+     - +593
+   * - ``dhn_poc.late_handoff_o``
+     - ``dhn_mem_master.late_i``
+     - 50 / 40
+     - receiver
+     - not run
+     - 1,143
+     - +377
+   * - ``dhn_poc.late_handoff_valid_o``
+     - ``dhn_mem_master.late_valid_i``
+     - 60 / 30
+     - receiver
+     - not run
+     - 1,282
+     - +484
+   * - ``dhn_poc.mem_done_line_o``
+     - ``dhn_pm.mem_err_line_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,625
+     - +1,116
+   * - ``dhn_poc.mem_job_o``
+     - ``dhn_mem_master.poc_job_i``
+     - 40 / 50
+     - receiver
+     - not run
+     - -294
+     - +284
+   * - ``dhn_poc.op_o``
+     - ``dhn_sf_pipe.op_i``
+     - 65 / 25
+     - earlier run
+     - not run
+     - not run
+     - +678
+   * - ``dhn_poc.op_valid_o``
+     - ``dhn_sf_pipe.op_valid_i``
+     - 65 / 25
+     - earlier run
+     - not run
+     - not run
+     - +283
+   * - ``dhn_poc.region_line_o``
+     - ``dhn_region_filter.lookup_line_i``
+     - 45 / 45
+     - receiver
+     - not run
+     - 1,065
+     - +495
+   * - ``dhn_poc.rsp_flit_o``
+     - ``dhn_link_tx.send_data_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - top level
+     - +635
+   * - ``dhn_poc.snoop_job_o``
+     - ``dhn_snoop.poc_job_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - 1,649
+     - +1,096
+   * - ``dhn_poc.wb_query_buf_o``
+     - ``dhn_dat_in.wb_query_buf_i``
+     - 80 / 10
+     - receiver
+     - not run
+     - top level
+     - +805
+   * - ``dhn_dat_egress.dat_flit_o``
+     - ``dhn_link_tx.send_data_i``
+     - 25 / 65
+     - arrival
+     - 327
+     - top level
+     - not found
+   * - ``dhn_dat_egress.job_ready_o``
+     - ``dhn_poc.dat_job_ready_i``
+     - registered
+     - being registered
+     - 540
+     - not run
+     - +674
+   * - ``dhn_dat_egress.mem_job_ready_o``
+     - ``dhn_mem_master.dat_job_ready_i``
+     - 40 / 50
+     - arrival
+     - 591
+     - 1,432
+     - +1,058
+   * - ``dhn_pm.init_done_o``
+     - ``dhn_link_rx.enable_i``
+     - 25 / 65
+     - arrival
+     - 299
+     - top level
+     - +1,404
+   * - ``dhn_pm.walk_o``
+     - ``dhn_sf_pipe.walk_i``
+     - registered
+     - being registered
+     - 285
+     - not run
+     - +533
+   * - ``dhn_dat_in.buf_wr_valid_o``
+     - ``dhn_data_buffer.wr_valid_i``
+     - 20 / 70
+     - estimate
+     - top level
+     - 767
+     - -438
+   * - ``dhn_dat_in.snp_query_txn_o``
+     - ``dhn_poc.keep_idx_i``
+     - 20 / 70
+     - estimate
+     - top level
+     - not run
+     - not found
+   * - ``dhn_dat_in.snp_query_txn_o``
+     - ``dhn_snoop.buf_query_txn_i``
+     - 20 / 70
+     - estimate
+     - top level
+     - 586
+     - not found
+   * - ``dhn_dat_in.wb_query_idx_o``
+     - ``dhn_poc.wb_query_idx_i``
+     - 20 / 70
+     - estimate
+     - top level
+     - not run
+     - not found
+   * - ``dhn_rr_arb.gnt_o``
+     - ``dhn_atomic_alu.dat_ready_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - 1,507
+     - +1,169
+   * - ``dhn_rr_arb.gnt_o``
+     - ``dhn_dat_egress.dat_ready_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - 1,536
+     - not found
+   * - ``dhn_rr_arb.gnt_o``
+     - ``dhn_ingress.rsp_ready_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - 1,289
+     - +1,028
+   * - ``dhn_rr_arb.gnt_o``
+     - ``dhn_pm.credit_grant_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - 1,678
+     - +1,393
+   * - ``dhn_rr_arb.gnt_o``
+     - ``dhn_pm.retry_ack_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - 1,678
+     - +1,393
+   * - ``dhn_rr_arb.gnt_o``
+     - ``dhn_poc.alu_sent_valid_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - not run
+     - not found
+   * - ``dhn_rr_arb.gnt_o``
+     - ``dhn_poc.rsp_ready_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - not run
+     - +799
+   * - ``dhn_rr_arb.valid_o``
+     - ``dhn_pm.dat_out_i``
+     - 35 / 55
+     - estimate
+     - top level
+     - 1,678
+     - not found
+
+The whole Full-map slice at commit ``8e4e02f`` has -674 ps, but its paths
+between registers and macros, which include every path between two units,
+have at least +82 ps, so every failing endpoint is a slice output. The worst path starts at
+the ALU's write pointer, passes the data buffer's write ready, which depends
+on the beat of the same cycle, and leaves an I/O port on ``io0_rsp_o``. The
+rows of the data buffer's writers show it (-674 and -588 ps). The receivers
+that keep too little after their sender's share are the memory master's
+``buf_rd_ready_i`` (35 ps short, behind the data buffer's read ready) and
+``bi_job_i`` and ``poc_job_i`` of the same unit, whose paths to the job
+readies are being registered.
+
+Paths through two boundaries
+----------------------------
+
+These outputs still depend on an input in the same cycle, so a path through
+them crosses two unit boundaries against the rule of the architecture
+(Budgets, Paths between units), or a round trip leaves a unit and comes back.
+The rows above cover them so that the units' constraints compose, but each
+needs a register on one side. The POC and pipeline rows are from their RTL
+cones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 24 26 30
+
+   * - Unit
+     - Output
+     - Inputs of the same cycle
+     - Path
+   * - ``dhn_data_buffer``
+     - ``wr_ready_o``, ``rd_ready_o``
+     - ``wr_valid_i``, ``wr_beat_i``, ``rd_valid_i``, ``rd_beat_i``
+     - Round trip of every writer and reader, and the slice's worst path
+       into ``io0_rsp_o``
+   * - ``dhn_data_buffer``
+     - ``bi_rsv_gnt_o``
+     - ``bi_rsv_req_i``
+     - Round trip of the BI tracker
+   * - ``dhn_atomic_alu``
+     - ``done_valid_o``
+     - ``buf_wr_ready_i``
+     - ALU, data buffer, ALU and POC
+   * - ``dhn_atomic_alu``
+     - ``buf_rd_valid_o``, ``buf_rd_idx_o``, ``buf_rd_beat_o``
+     - ``job_valid_i``, ``job_i``
+     - POC, ALU and data buffer
+   * - ``dhn_dat_egress``
+     - ``mem_job_ready_o``
+     - ``job_valid_i``, ``mem_job_valid_i``
+     - POC, egress and memory master
+   * - ``dhn_region_filter``
+     - ``inc_index_o``
+     - ``inc_choice_i``
+     - Round trip of the pipeline
+   * - ``dhn_snoop``
+     - ``poc_job_ready_o``, ``bi_job_ready_o``
+     - ``poc_job_valid_i``, ``bi_job_valid_i``
+     - BI tracker, snoop engine and POC, because both jobs share one pick
+   * - ``dhn_snoop``
+     - ``buf_query_idx_o``, ``buf_query_valid_o``
+     - ``buf_query_txn_i``
+     - Round trip of the DAT-in router
+   * - ``dhn_io_port``
+     - ``axi_rsp_o``
+     - ``wr_ready_i``
+     - Data buffer, I/O port and slice output
+   * - ``dhn_poc``
+     - ``mem_job_o``, ``late_handoff_o``, ``late_handoff_valid_o``,
+       ``dat_job_o``, ``io_write_done_o``, ``io_write_done_valid_o``,
+       ``rsp_flit_o``, ``mem_done_line_o``
+     - ``mem_done_i``, ``mem_done_valid_i`` (and ``io_strb_i`` for
+       ``mem_job_o``)
+     - Memory master, POC and memory master, egress, I/O ports or power and
+       maintenance
+   * - ``dhn_poc``
+     - ``keep_mask_o``, ``wb_query_buf_o``
+     - ``keep_idx_i``, ``wb_query_idx_i``
+     - Round trips of the DAT-in router
+   * - ``dhn_poc``
+     - ``io_accept_o``
+     - ``alloc_valid_i``, ``alloc_flit_i``, ``io_req_i``
+     - Ingress or I/O port, POC and power and maintenance
+   * - ``dhn_sf_pipe``
+     - ``result_o``, ``direct_valid_o``, ``bi_alloc_valid_o``,
+       ``inc_valid_o``, ``dec_valid_o``, ``entry_alloc_o``, ``entry_free_o``,
+       ``pipe_event_o``
+     - ``bi_valid_i``
+     - BI tracker, pipeline and POC, BI tracker, region filter, memory master
+       or power and maintenance
+   * - ``dhn_sf_pipe``
+     - ``bi_alloc_o``, ``result_o``
+     - ``vsel_way_i``
+     - Round trip of victim selection, and on into the POC
+   * - ``dhn_sf_pipe``
+     - ``bi_wake_o``
+     - ``way_enable_i``, ``way_draining_i``, ``choice_i``, ``excl_ways_i``
+     - Region filter or POC, pipeline and power and maintenance
+
+The outputs being registered (``bi_free_o`` of the BI tracker, the walk
+request of power and maintenance, the memory master's two job readies, the
+ready of the ALU and of the egress, the I/O port's response from
+``clock_on_i`` and the pipeline's ``op_ready_o`` and ``walk_ready_o``) are
+not listed.
+
+Units against the table
+-----------------------
+
+Measured by ``make synth-<unit> SYN_CFGS=DhnFullCfg`` at commit ``8e4e02f``
+and timed again by ``make sta-<unit> SYN_CFGS=DhnFullCfg`` against this
+table. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 12 12 48
+
+   * - Unit
+     - Cells
+     - Earlier table
+     - This table
+     - Failing ports with this table
+   * - ``dhn_ingress``
+     - 2,423
+     - +118
+     - +118
+     -
+   * - ``dhn_region_filter``
+     - 79,772
+     - -737
+     - +16
+     -
+   * - ``dhn_victim_bi``
+     - 9,773
+     - -1,091
+     - -1,091
+     - ``bi_alloc_valid_i`` to ``bi_free_o``, being registered
+   * - ``dhn_snoop``
+     - 22,687
+     - -805
+     - +64
+     -
+   * - ``dhn_mem_master``
+     - 48,693
+     - -128
+     - -1,164
+     - Job inputs to ``poc_job_ready_o`` and ``bi_job_ready_o``, being
+       registered, and ``buf_rd_ready_i`` (-35)
+   * - ``dhn_atomic_alu``
+     - 8,811
+     - -489
+     - -1,357
+     - ``buf_rd_ready_i`` and ``job_valid_i`` to ``job_ready_o``, being
+       registered
+   * - ``dhn_dat_egress``
+     - 4,731
+     - -330
+     - -279
+     - ``job_valid_i`` and ``mem_job_valid_i`` to ``job_ready_o``, being
+       registered
+   * - ``dhn_data_buffer``
+     - 5,134
+     - -553
+     - -312
+     - ``unreserved_o``, which the slice leaves open
+   * - ``dhn_io_port``
+     - 14,531
+     - -571
+     - -1,123
+     - ``clock_on_i``, ``enable_i``, ``test_en_i``, ``axi_req_i`` and
+       ``wr_ready_i`` to ``axi_rsp_o``
+   * - ``dhn_pm``
+     - 28,769
+     - -127
+     - -24
+     - ``walk_o``, being registered
+
+The earlier table is the one at commit ``8e4e02f``. With it, outputs that
+leave through logic failed in every unit but the ingress (for example the
+region filter's ``choice_o``, -624 ps, and the BI tracker's
+``region_dec_index_o``, -459 ps). The memory master, the ALU and the I/O
+port lose slack with this table because their inputs now arrive as late as
+their combinational senders, and the paths that fail run through outputs
+that are being registered, except ``buf_rd_ready_i`` and ``wr_ready_i``,
+which are behind the data buffer's same-cycle readies.
 
 Reading the synthesis timing
 ============================

@@ -1,4 +1,4 @@
-# Connections that are combinational on both sides
+# Connections with a combinational sender
 #
 # One row per connection: the sending unit and its output, the receiving
 # unit and its input, and the shares of the period that the sender and the
@@ -12,10 +12,10 @@
 # a few per cent to spare, and the receiver gets the rest. Where an output
 # also depends on an input in the same cycle, the share covers that path.
 # The POC and the pipeline have no synthesis of the present RTL, so where
-# one of them sends, its share is its earlier row or what the receiver's own
-# run leaves it. The top level's arbiters and DAT-in router have no run of
-# their own, and their shares are estimates. The whole-slice figure of each
-# row is in the implementation document (Constraints).
+# one of them sends, its share is its earlier row, an earlier figure or what
+# the receiver's own run leaves it. The top level's arbiters and DAT-in router
+# have no run of their own, and their shares are estimates. The whole-slice
+# figure of each row is in the implementation document (Constraints).
 #
 # These outputs are being registered and have no row: bi_free_o of
 # dhn_victim_bi, walk_valid_o and walk_o of dhn_pm, poc_job_ready_o and
