@@ -129,9 +129,11 @@ the receiver an input delay of the period less its share. A port in several
 rows takes the smallest share of its own side, so an output leaves in time
 for its tightest receiver and an input is timed from its latest sender. The
 SDC stops with an error when a row leaves the wire less than its 10% or
-names a port that the unit lacks. ``make sta-<unit>`` times an existing
-netlist against the present constraints, because synthesis reads only the
-clock period.
+names a port that the unit lacks. A combinational path crosses at most one
+unit boundary, so a chain through three units, or a round trip out of a unit
+and back, is registered once. ``make sta-<unit>`` times an existing netlist
+against the present constraints, because synthesis reads only the clock
+period.
 
 .. list-table::
    :header-rows: 1
@@ -196,9 +198,9 @@ when no input reaches it in the same cycle and it settles within the default
 15%. An input counts as registered directly when it reaches no output and
 leaves the receiver at least 85% of the period. ``dhn_poc`` and
 ``dhn_sf_pipe`` were not synthesized for this table. Their ends were
-classified from the port cones
-of the elaborated RTL (Yosys, stopping at flops and memories), so any logic
-between a flop and the port makes it combinational there.
+classified from the port cones of the elaborated RTL (Yosys, stopping at
+flops and memories), so any logic between a flop and the port makes it
+combinational there.
 
 .. list-table::
    :header-rows: 1
@@ -1183,9 +1185,10 @@ renamed when it flattened a small unit, so it could not be matched.
 
 The whole Full-map slice at commit ``8e4e02f`` has -674 ps, but its paths
 between registers and macros, which include every path between two units,
-have at least +82 ps, so every failing endpoint is a slice output. The worst path starts at
-the ALU's write pointer, passes the data buffer's write ready, which depends
-on the beat of the same cycle, and leaves an I/O port on ``io0_rsp_o``. The
+have at least +82 ps, so every failing endpoint is a slice output. The worst
+path starts at the ALU's write pointer, passes the data buffer's write
+ready, which depends on the beat of the same cycle, and leaves an I/O port
+on ``io0_rsp_o``. The
 rows of the data buffer's writers show it (-674 and -588 ps). The receivers
 that keep too little after their sender's share are the memory master's
 ``buf_rd_ready_i`` (35 ps short, behind the data buffer's read ready) and
@@ -1196,8 +1199,8 @@ Paths through two boundaries
 ----------------------------
 
 These outputs still depend on an input in the same cycle, so a path through
-them crosses two unit boundaries against the rule of the architecture
-(Budgets, Paths between units), or a round trip leaves a unit and comes back.
+them crosses two unit boundaries against the rule above, or a round trip
+leaves a unit and comes back.
 The rows above cover them so that the units' constraints compose, but each
 needs a register on one side. The POC and pipeline rows are from their RTL
 cones.
