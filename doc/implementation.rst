@@ -233,6 +233,8 @@ combinational side has a row in ``syn/port_splits.tcl``, 98 between units
 and 23 with top-level logic, except the nine whose sender is being
 registered (marked below). The three connections between two pieces of
 top-level logic have no row, because no unit's constraints would read it.
+The pipeline's ``lock_set_o``, ``excl_set_o`` and ``walk_done_set_o`` lost
+their earlier rows, because the RTL drives them straight from flops.
 
 The sender's share is its arrival in its own run, plus 3% and rounded up to
 the next 5%, and the receiver gets the rest of the 90%. An output that
