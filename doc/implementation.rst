@@ -255,17 +255,18 @@ the clock at the slow corner before placement. Both come from ``ports.rpt``
 of ``make sta-<unit> SYN_CFGS=DhnFullCfg`` against this table, on the
 netlists of ``make synth-<unit> SYN_CFGS=DhnFullCfg`` at commit ``8e4e02f``.
 A required time includes the input's paths to outputs, also those being
-registered, which is why ``buf_rd_ready_i`` of the ALU shows 34 ps. Whole
-slice is the worst slack of any path through the connection in
-``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` at commit ``8e4e02f``,
-read with OpenSTA as the worst pin slack among the receiving unit's loads of
-the net between the two units. It has ideal wires, so a connection needs
-174 ps there to leave its wire share. Not found marks a net that synthesis
+registered, which is why ``buf_rd_ready_i`` of the ALU shows 34 ps. The
+last two columns are the worst slack of any path through the connection in
+``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` and
+``SYN_CFGS=DhnPtrCfg`` at commit ``8e4e02f``, read with OpenSTA as the worst
+pin slack among the receiving unit's loads of the net between the two units.
+They have ideal wires, so a connection needs 174 ps there to leave its wire
+share. Not found marks a net that synthesis
 renamed when it flattened a small unit, so it could not be matched.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 24 8 10 10 10 10
+   :widths: 22 22 8 10 9 9 10 10
 
    * - Sender
      - Receiver
@@ -273,7 +274,8 @@ renamed when it flattened a small unit, so it could not be matched.
      - Basis
      - Sender arrival
      - Receiver required
-     - Whole slice
+     - Full-map slice
+     - Pointer slice
    * - ``dhn_ingress.req_ready_o``
      - ``dhn_link_rx.pop_ready_i``
      - 40 / 50
@@ -281,6 +283,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 565
      - top level
      - +982
+     - +987
    * - ``dhn_region_filter.choice_o``
      - ``dhn_sf_pipe.choice_i``
      - 55 / 35
@@ -288,6 +291,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 884
      - not run
      - +789
+     - +798
    * - ``dhn_region_filter.inc_index_o``
      - ``dhn_sf_pipe.inc_index_i``
      - 65 / 25
@@ -295,6 +299,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 998
      - not run
      - +916
+     - +924
    * - ``dhn_victim_bi.bi_done_idx_o``
      - ``dhn_poc.bi_done_idx_i``
      - 45 / 45
@@ -302,6 +307,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 686
      - not run
      - +352
+     - +418
    * - ``dhn_victim_bi.bi_done_valid_o``
      - ``dhn_poc.bi_done_valid_i``
      - 30 / 60
@@ -309,6 +315,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 460
      - not run
      - +630
+     - +618
    * - ``dhn_victim_bi.bi_free_o``
      - ``dhn_pm.bi_free_i``
      - registered
@@ -316,6 +323,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,352
      - 1,704
      - +723
+     - +329
    * - ``dhn_victim_bi.bi_free_o``
      - ``dhn_sf_pipe.bi_free_i``
      - registered
@@ -323,6 +331,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,352
      - not run
      - +723
+     - +329
    * - ``dhn_victim_bi.buf_free_idx_o``
      - ``dhn_data_buffer.free_idx_i``
      - 45 / 45
@@ -330,6 +339,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 720
      - 1,485
      - +769
+     - +714
    * - ``dhn_victim_bi.buf_free_valid_o``
      - ``dhn_data_buffer.free_valid_i``
      - 35 / 55
@@ -337,6 +347,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 517
      - 1,171
      - +506
+     - +512
    * - ``dhn_victim_bi.buf_rsv_req_o``
      - ``dhn_data_buffer.bi_rsv_req_i``
      - 30 / 60
@@ -344,6 +355,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 393
      - 834
      - +758
+     - +746
    * - ``dhn_victim_bi.mem_job_o``
      - ``dhn_mem_master.bi_job_i``
      - 30 / 60
@@ -351,6 +363,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 439
      - -301
      - +466
+     - +253
    * - ``dhn_victim_bi.region_dec_index_o``
      - ``dhn_region_filter.dec_index_i``
      - 45 / 45
@@ -358,6 +371,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 720
      - 1,027
      - +311
+     - +288
    * - ``dhn_victim_bi.region_dec_valid_o``
      - ``dhn_region_filter.dec_valid_i``
      - 35 / 55
@@ -365,6 +379,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 517
      - 1,059
      - +563
+     - +489
    * - ``dhn_sf_pipe.bank_ready_o``
      - ``dhn_poc.bank_ready_i``
      - 45 / 45
@@ -372,6 +387,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - not run
      - +822
+     - +818
    * - ``dhn_sf_pipe.bi_alloc_o``
      - ``dhn_victim_bi.bi_alloc_i``
      - 75 / 15
@@ -379,6 +395,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,632
      - +865
+     - +806
    * - ``dhn_sf_pipe.bi_alloc_valid_o``
      - ``dhn_pm.bi_alloc_i``
      - 55 / 35
@@ -386,6 +403,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,598
      - +800
+     - +441
    * - ``dhn_sf_pipe.bi_alloc_valid_o``
      - ``dhn_victim_bi.bi_alloc_valid_i``
      - 55 / 35
@@ -393,12 +411,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 39
      - +621
+     - +242
    * - ``dhn_sf_pipe.bi_wake_o``
      - ``dhn_pm.bi_wake_i``
      - 55 / 35
      - earlier row
      - not run
      - 1,595
+     - not found
      - not found
    * - ``dhn_sf_pipe.choose_advance_o``
      - ``dhn_region_filter.choose_advance_i``
@@ -407,12 +427,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,387
      - +1,088
+     - +1,100
    * - ``dhn_sf_pipe.choose_valid_o``
      - ``dhn_region_filter.choose_valid_i``
      - 80 / 10
      - receiver
      - not run
      - 1,678
+     - +1,546
      - +1,546
    * - ``dhn_sf_pipe.dec_valid_o``
      - ``dhn_region_filter.dec_valid_i``
@@ -421,6 +443,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,059
      - +277
+     - -149
    * - ``dhn_sf_pipe.direct_job_o``
      - ``dhn_mem_master.pipe_job_i``
      - 55 / 35
@@ -428,6 +451,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,202
      - +960
+     - +928
    * - ``dhn_sf_pipe.direct_valid_o``
      - ``dhn_mem_master.pipe_job_valid_i``
      - 55 / 35
@@ -435,6 +459,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,232
      - +747
+     - +692
    * - ``dhn_sf_pipe.ecc_event_o``
      - ``dhn_pm.ecc_event_i``
      - 40 / 50
@@ -442,6 +467,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,704
      - +1,201
+     - +1,112
    * - ``dhn_sf_pipe.entry_alloc_o``
      - ``dhn_pm.entry_alloc_i``
      - 55 / 35
@@ -449,6 +475,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,703
      - +961
+     - +585
    * - ``dhn_sf_pipe.entry_free_o``
      - ``dhn_pm.entry_free_i``
      - 60 / 30
@@ -456,6 +483,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,704
      - +863
+     - +530
    * - ``dhn_sf_pipe.inc_valid_o``
      - ``dhn_region_filter.inc_valid_i``
      - 55 / 35
@@ -463,6 +491,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,290
      - +527
+     - +123
    * - ``dhn_sf_pipe.inject_done_o``
      - ``dhn_pm.inject_done_i``
      - 55 / 35
@@ -470,6 +499,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,664
      - +728
+     - +809
    * - ``dhn_sf_pipe.op_ready_o``
      - ``dhn_poc.op_ready_i``
      - registered
@@ -477,6 +507,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - not run
      - +283
+     - +441
    * - ``dhn_sf_pipe.pipe_event_o``
      - ``dhn_pm.pipe_event_i``
      - 55 / 35
@@ -484,6 +515,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,589
      - +770
+     - +424
    * - ``dhn_sf_pipe.result_o``
      - ``dhn_poc.result_i``
      - 55 / 35
@@ -491,6 +523,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - not run
      - +698
+     - +459
    * - ``dhn_sf_pipe.result_valid_o``
      - ``dhn_poc.result_valid_i``
      - 25 / 65
@@ -498,6 +531,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - not run
      - +1,324
+     - +1,162
    * - ``dhn_sf_pipe.vsel_entries_o``
      - ``dhn_victim_bi.vsel_entries_i``
      - 30 / 60
@@ -505,6 +539,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 784
      - +627
+     - +72
    * - ``dhn_sf_pipe.vsel_valid_o``
      - ``dhn_victim_bi.vsel_valid_i``
      - 40 / 50
@@ -512,6 +547,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,522
      - +1,322
+     - +1,329
    * - ``dhn_sf_pipe.walk_done_damaged_o``
      - ``dhn_pm.walk_done_damaged_i``
      - 80 / 10
@@ -519,6 +555,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,704
      - +1,529
+     - +1,507
    * - ``dhn_sf_pipe.walk_done_held_o``
      - ``dhn_pm.walk_done_held_i``
      - 25 / 65
@@ -526,6 +563,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,704
      - +1,352
+     - +1,293
    * - ``dhn_sf_pipe.walk_done_remaining_o``
      - ``dhn_pm.walk_done_remaining_i``
      - 45 / 45
@@ -533,6 +571,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,703
      - +1,150
+     - +1,120
    * - ``dhn_sf_pipe.walk_done_valid_o``
      - ``dhn_pm.walk_done_valid_i``
      - 25 / 65
@@ -540,6 +579,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,704
      - +1,427
+     - +1,433
    * - ``dhn_sf_pipe.walk_ready_o``
      - ``dhn_pm.walk_ready_i``
      - registered
@@ -547,6 +587,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,090
      - +418
+     - +441
    * - ``dhn_data_buffer.agent_rsv_gnt_o``
      - ``dhn_poc.buf_rsv_gnt_i``
      - 30 / 60
@@ -554,6 +595,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 439
      - not run
      - +887
+     - +928
    * - ``dhn_data_buffer.agent_rsv_idx_o``
      - ``dhn_poc.buf_rsv_idx_i``
      - 50 / 40
@@ -561,6 +603,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 758
      - not run
      - +688
+     - +696
    * - ``dhn_data_buffer.bi_rsv_gnt_o``
      - ``dhn_victim_bi.buf_rsv_gnt_i``
      - 60 / 30
@@ -568,6 +611,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 905
      - 1,480
      - +870
+     - +786
    * - ``dhn_data_buffer.bi_rsv_idx_o``
      - ``dhn_victim_bi.buf_rsv_idx_i``
      - 50 / 40
@@ -575,12 +619,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 780
      - 1,653
      - +930
+     - +912
    * - ``dhn_data_buffer.rd_data_o``
      - ``dhn_atomic_alu.buf_rd_data_i``
      - 20 / 70
      - arrival
      - 289
      - 1,560
+     - +1,288
      - +1,288
    * - ``dhn_data_buffer.rd_data_o``
      - ``dhn_dat_egress.buf_rd_data_i``
@@ -589,12 +635,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 289
      - 1,656
      - +1,382
+     - +1,382
    * - ``dhn_data_buffer.rd_data_o``
      - ``dhn_io_port.rd_data_i``
      - 20 / 70
      - arrival
      - 289
      - 1,653
+     - +1,375
      - +1,375
    * - ``dhn_data_buffer.rd_data_o``
      - ``dhn_mem_master.buf_rd_data_i``
@@ -603,6 +651,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 289
      - 1,653
      - +1,376
+     - +1,374
    * - ``dhn_data_buffer.rd_ready_o``
      - ``dhn_atomic_alu.buf_rd_ready_i``
      - 70 / 20
@@ -610,6 +659,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,135
      - 34
      - +82
+     - +50
    * - ``dhn_data_buffer.rd_ready_o``
      - ``dhn_dat_egress.buf_rd_ready_i``
      - 70 / 20
@@ -617,6 +667,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,135
      - 1,534
      - +634
+     - +598
    * - ``dhn_data_buffer.rd_ready_o``
      - ``dhn_io_port.rd_ready_i``
      - 70 / 20
@@ -624,6 +675,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,135
      - 1,428
      - +538
+     - +518
    * - ``dhn_data_buffer.rd_ready_o``
      - ``dhn_mem_master.buf_rd_ready_i``
      - 70 / 20
@@ -631,6 +683,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,135
      - 1,356
      - +634
+     - +522
    * - ``dhn_data_buffer.wr_ready_o``
      - ``dhn_atomic_alu.buf_wr_ready_i``
      - 60 / 30
@@ -638,6 +691,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 988
      - 1,309
      - +451
+     - +467
    * - ``dhn_data_buffer.wr_ready_o``
      - ``dhn_dat_in.buf_wr_ready_i``
      - 60 / 30
@@ -645,6 +699,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 988
      - top level
      - +540
+     - +519
    * - ``dhn_data_buffer.wr_ready_o``
      - ``dhn_io_port.wr_ready_i``
      - 60 / 30
@@ -652,6 +707,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 988
      - 94
      - -674
+     - -713
    * - ``dhn_data_buffer.wr_ready_o``
      - ``dhn_mem_master.buf_wr_ready_i``
      - 60 / 30
@@ -659,6 +715,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 988
      - 1,360
      - +540
+     - +519
    * - ``dhn_mem_master.bi_job_ready_o``
      - ``dhn_victim_bi.mem_job_ready_i``
      - registered
@@ -666,12 +723,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,425
      - 1,385
      - +290
+     - +317
    * - ``dhn_mem_master.buf_rd_idx_o``
      - ``dhn_data_buffer.rd_idx_i``
      - 30 / 60
      - arrival
      - 389
      - 1,504
+     - +1,082
      - +1,082
    * - ``dhn_mem_master.buf_wr_beat_o``
      - ``dhn_data_buffer.wr_beat_i``
@@ -680,6 +739,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 292
      - 751
      - -568
+     - -522
    * - ``dhn_mem_master.buf_wr_data_o``
      - ``dhn_data_buffer.wr_data_i``
      - 30 / 60
@@ -687,6 +747,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 437
      - 1,601
      - +1,129
+     - +1,130
    * - ``dhn_mem_master.buf_wr_idx_o``
      - ``dhn_data_buffer.wr_idx_i``
      - 35 / 55
@@ -694,12 +755,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 531
      - 1,513
      - +1,104
+     - +1,061
    * - ``dhn_mem_master.mem_req_o``
      - ``dhn_pm.mem_read_i``
      - 30 / 60
      - arrival
      - 389
      - 1,678
+     - +1,210
      - +1,210
    * - ``dhn_mem_master.mem_req_o``
      - ``dhn_pm.mem_write_i``
@@ -708,6 +771,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 389
      - 1,678
      - +1,210
+     - +1,210
    * - ``dhn_mem_master.poc_job_ready_o``
      - ``dhn_poc.mem_job_ready_i``
      - registered
@@ -715,6 +779,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,005
      - not run
      - +284
+     - +84
    * - ``dhn_snoop.bi_job_ready_o``
      - ``dhn_victim_bi.snoop_job_ready_i``
      - 45 / 45
@@ -722,6 +787,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 666
      - 1,348
      - +1,013
+     - +918
    * - ``dhn_snoop.buf_query_idx_o``
      - ``dhn_dat_in.snp_query_idx_i``
      - 70 / 20
@@ -729,6 +795,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,153
      - top level
      - +606
+     - +562
    * - ``dhn_snoop.buf_query_valid_o``
      - ``dhn_dat_in.snp_query_valid_i``
      - 70 / 20
@@ -736,6 +803,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,105
      - top level
      - +646
+     - +589
    * - ``dhn_snoop.poc_job_ready_o``
      - ``dhn_poc.snoop_job_ready_i``
      - 35 / 55
@@ -743,6 +811,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 541
      - not run
      - +1,151
+     - +1,108
    * - ``dhn_snoop.snp_flit_o``
      - ``dhn_link_tx.send_data_i``
      - 30 / 60
@@ -750,6 +819,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 418
      - top level
      - +1,294
+     - +1,288
    * - ``dhn_atomic_alu.buf_rd_beat_o``
      - ``dhn_data_buffer.rd_beat_i``
      - 30 / 60
@@ -757,12 +827,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 472
      - 1,015
      - +378
+     - +380
    * - ``dhn_atomic_alu.buf_rd_idx_o``
      - ``dhn_data_buffer.rd_idx_i``
      - 30 / 60
      - arrival
      - 472
      - 1,504
+     - +1,156
      - +1,156
    * - ``dhn_atomic_alu.buf_rd_valid_o``
      - ``dhn_data_buffer.rd_valid_i``
@@ -771,6 +843,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 684
      - 1,038
      - +180
+     - +196
    * - ``dhn_atomic_alu.buf_wr_beat_o``
      - ``dhn_data_buffer.wr_beat_i``
      - 30 / 60
@@ -778,6 +851,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 426
      - 751
      - -674
+     - -713
    * - ``dhn_atomic_alu.buf_wr_data_o``
      - ``dhn_data_buffer.wr_data_i``
      - 35 / 55
@@ -785,6 +859,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 536
      - 1,601
      - +1,016
+     - +1,012
    * - ``dhn_atomic_alu.buf_wr_idx_o``
      - ``dhn_data_buffer.wr_idx_i``
      - 35 / 55
@@ -792,6 +867,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 497
      - 1,513
      - +988
+     - +996
    * - ``dhn_atomic_alu.buf_wr_mask_o``
      - ``dhn_data_buffer.wr_mask_i``
      - 35 / 55
@@ -799,6 +875,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 518
      - 1,385
      - +854
+     - +858
    * - ``dhn_atomic_alu.buf_wr_valid_o``
      - ``dhn_data_buffer.wr_valid_i``
      - 25 / 65
@@ -806,6 +883,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 334
      - 767
      - -588
+     - -530
    * - ``dhn_atomic_alu.busy_o``
      - ``dhn_pm.cg_work_i``
      - 20 / 70
@@ -813,12 +891,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 281
      - 1,679
      - +1,374
+     - +1,405
    * - ``dhn_atomic_alu.dat_flit_o``
      - ``dhn_link_tx.send_data_i``
      - 30 / 60
      - arrival
      - 424
      - top level
+     - +1,221
      - +1,221
    * - ``dhn_atomic_alu.dat_flit_o``
      - ``dhn_poc.alu_sent_txn_i``
@@ -827,6 +907,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 424
      - not run
      - +1,108
+     - +1,104
    * - ``dhn_atomic_alu.done_home_txn_o``
      - ``dhn_poc.alu_done_txn_i``
      - 35 / 55
@@ -834,6 +915,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 497
      - not run
      - +832
+     - +847
    * - ``dhn_atomic_alu.done_valid_o``
      - ``dhn_poc.alu_done_valid_i``
      - 80 / 10
@@ -841,6 +923,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,299
      - not run
      - +451
+     - +467
    * - ``dhn_atomic_alu.job_ready_o``
      - ``dhn_poc.alu_job_ready_i``
      - registered
@@ -848,6 +931,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 1,618
      - not run
      - +82
+     - +50
    * - ``dhn_io_port.free_valid_o``
      - ``dhn_data_buffer.free_valid_i``
      - 25 / 65
@@ -855,6 +939,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 313
      - 1,171
      - +719
+     - +801
    * - ``dhn_io_port.rd_beat_o``
      - ``dhn_data_buffer.rd_beat_i``
      - 35 / 55
@@ -862,12 +947,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 542
      - 1,015
      - +82
+     - +50
    * - ``dhn_io_port.rd_idx_o``
      - ``dhn_data_buffer.rd_idx_i``
      - 35 / 55
      - arrival
      - 551
      - 1,504
+     - +949
      - +949
    * - ``dhn_io_port.rd_valid_o``
      - ``dhn_data_buffer.rd_valid_i``
@@ -876,6 +963,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 496
      - 1,038
      - +111
+     - +108
    * - ``dhn_io_port.rsv_req_o``
      - ``dhn_data_buffer.io_rsv_req_i``
      - 25 / 65
@@ -883,12 +971,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - 360
      - 1,668
      - +1,276
+     - +1,327
    * - ``dhn_io_port.work_o``
      - ``dhn_pm.cg_work_i``
      - 40 / 50
      - arrival
      - 611
      - 1,679
+     - not found
      - not found
    * - ``dhn_poc.alloc_ready_o``
      - ``dhn_ingress.alloc_ready_i``
@@ -897,6 +987,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,256
      - +1,007
+     - +989
    * - ``dhn_poc.alloc_ready_o``
      - ``dhn_pm.accept_valid_i``
      - 80 / 10
@@ -904,6 +995,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,677
      - +1,254
+     - +1,201
    * - ``dhn_poc.alu_work_o``
      - ``dhn_pm.cg_work_i``
      - 80 / 10
@@ -911,6 +1003,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,679
      - +1,284
+     - +1,281
    * - ``dhn_poc.buf_free_idx_o``
      - ``dhn_data_buffer.free_idx_i``
      - 70 / 20
@@ -918,6 +1011,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,485
      - +980
+     - +981
    * - ``dhn_poc.buf_free_valid_o``
      - ``dhn_data_buffer.free_valid_i``
      - 50 / 40
@@ -925,6 +1019,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,171
      - +446
+     - +489
    * - ``dhn_poc.buf_rsv_req_o``
      - ``dhn_data_buffer.agent_rsv_req_i``
      - 80 / 10
@@ -932,6 +1027,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,677
      - +1,051
+     - +1,149
    * - ``dhn_poc.dat_job_o``
      - ``dhn_dat_egress.job_i``
      - 80 / 10
@@ -939,6 +1035,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,635
      - +697
+     - +700
    * - ``dhn_poc.excl_ways_o``
      - ``dhn_sf_pipe.excl_ways_i``
      - 45 / 45
@@ -946,6 +1043,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - not run
      - +1,379
+     - +1,365
    * - ``dhn_poc.io_accept_o``
      - ``dhn_pm.accept_valid_i``
      - 80 / 10
@@ -953,6 +1051,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,677
      - +1,254
+     - +1,201
    * - ``dhn_poc.io_read_done_o``
      - ``dhn_io_port.read_done_i``
      - 70 / 20
@@ -960,6 +1059,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,495
      - +828
+     - +795
    * - ``dhn_poc.io_read_done_valid_o``
      - ``dhn_io_port.read_done_valid_i``
      - 70 / 20
@@ -967,6 +1067,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,511
      - +886
+     - +747
    * - ``dhn_poc.io_req_ready_o``
      - ``dhn_io_port.line_req_ready_i``
      - 70 / 20
@@ -974,6 +1075,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,487
      - +1,234
+     - +1,235
    * - ``dhn_poc.io_write_done_o``
      - ``dhn_io_port.write_done_i``
      - 70 / 20
@@ -981,6 +1083,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,508
      - +781
+     - +815
    * - ``dhn_poc.io_write_done_valid_o``
      - ``dhn_io_port.write_done_valid_i``
      - 70 / 20
@@ -988,6 +1091,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,522
      - +865
+     - +874
    * - ``dhn_poc.keep_mask_o``
      - ``dhn_dat_in.snp_query_keep_i``
      - 80 / 10
@@ -995,6 +1099,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - top level
      - +593
+     - +561
    * - ``dhn_poc.late_handoff_o``
      - ``dhn_mem_master.late_i``
      - 50 / 40
@@ -1002,6 +1107,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,143
      - +377
+     - +451
    * - ``dhn_poc.late_handoff_valid_o``
      - ``dhn_mem_master.late_valid_i``
      - 60 / 30
@@ -1009,6 +1115,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,282
      - +484
+     - +580
    * - ``dhn_poc.mem_done_line_o``
      - ``dhn_pm.mem_err_line_i``
      - 80 / 10
@@ -1016,6 +1123,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,625
      - +1,116
+     - +1,121
    * - ``dhn_poc.mem_job_o``
      - ``dhn_mem_master.poc_job_i``
      - 40 / 50
@@ -1023,6 +1131,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - -294
      - +284
+     - +84
    * - ``dhn_poc.op_o``
      - ``dhn_sf_pipe.op_i``
      - 65 / 25
@@ -1030,6 +1139,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - not run
      - +678
+     - +705
    * - ``dhn_poc.op_valid_o``
      - ``dhn_sf_pipe.op_valid_i``
      - 65 / 25
@@ -1037,12 +1147,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - not run
      - +283
+     - +441
    * - ``dhn_poc.region_line_o``
      - ``dhn_region_filter.lookup_line_i``
      - 45 / 45
      - receiver
      - not run
      - 1,065
+     - +495
      - +495
    * - ``dhn_poc.rsp_flit_o``
      - ``dhn_link_tx.send_data_i``
@@ -1051,6 +1163,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - top level
      - +635
+     - +633
    * - ``dhn_poc.snoop_job_o``
      - ``dhn_snoop.poc_job_i``
      - 80 / 10
@@ -1058,6 +1171,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - 1,649
      - +1,096
+     - +1,107
    * - ``dhn_poc.wb_query_buf_o``
      - ``dhn_dat_in.wb_query_buf_i``
      - 80 / 10
@@ -1065,12 +1179,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - not run
      - top level
      - +805
+     - +807
    * - ``dhn_dat_egress.dat_flit_o``
      - ``dhn_link_tx.send_data_i``
      - 25 / 65
      - arrival
      - 327
      - top level
+     - not found
      - not found
    * - ``dhn_dat_egress.job_ready_o``
      - ``dhn_poc.dat_job_ready_i``
@@ -1079,6 +1195,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 540
      - not run
      - +674
+     - +717
    * - ``dhn_dat_egress.mem_job_ready_o``
      - ``dhn_mem_master.dat_job_ready_i``
      - 40 / 50
@@ -1086,6 +1203,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 591
      - 1,432
      - +1,058
+     - +1,139
    * - ``dhn_pm.init_done_o``
      - ``dhn_link_rx.enable_i``
      - 25 / 65
@@ -1093,6 +1211,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 299
      - top level
      - +1,404
+     - +1,385
    * - ``dhn_pm.walk_o``
      - ``dhn_sf_pipe.walk_i``
      - registered
@@ -1100,6 +1219,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - 285
      - not run
      - +533
+     - +586
    * - ``dhn_dat_in.buf_wr_valid_o``
      - ``dhn_data_buffer.wr_valid_i``
      - 20 / 70
@@ -1107,12 +1227,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - top level
      - 767
      - -438
+     - -433
    * - ``dhn_dat_in.snp_query_txn_o``
      - ``dhn_poc.keep_idx_i``
      - 20 / 70
      - estimate
      - top level
      - not run
+     - not found
      - not found
    * - ``dhn_dat_in.snp_query_txn_o``
      - ``dhn_snoop.buf_query_txn_i``
@@ -1121,12 +1243,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - top level
      - 586
      - not found
+     - not found
    * - ``dhn_dat_in.wb_query_idx_o``
      - ``dhn_poc.wb_query_idx_i``
      - 20 / 70
      - estimate
      - top level
      - not run
+     - not found
      - not found
    * - ``dhn_rr_arb.gnt_o``
      - ``dhn_atomic_alu.dat_ready_i``
@@ -1135,12 +1259,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - top level
      - 1,507
      - +1,169
+     - +1,142
    * - ``dhn_rr_arb.gnt_o``
      - ``dhn_dat_egress.dat_ready_i``
      - 35 / 55
      - estimate
      - top level
      - 1,536
+     - not found
      - not found
    * - ``dhn_rr_arb.gnt_o``
      - ``dhn_ingress.rsp_ready_i``
@@ -1149,12 +1275,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - top level
      - 1,289
      - +1,028
+     - +975
    * - ``dhn_rr_arb.gnt_o``
      - ``dhn_pm.credit_grant_i``
      - 35 / 55
      - estimate
      - top level
      - 1,678
+     - +1,393
      - +1,393
    * - ``dhn_rr_arb.gnt_o``
      - ``dhn_pm.retry_ack_i``
@@ -1163,12 +1291,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - top level
      - 1,678
      - +1,393
+     - +1,393
    * - ``dhn_rr_arb.gnt_o``
      - ``dhn_poc.alu_sent_valid_i``
      - 35 / 55
      - estimate
      - top level
      - not run
+     - not found
      - not found
    * - ``dhn_rr_arb.gnt_o``
      - ``dhn_poc.rsp_ready_i``
@@ -1177,12 +1307,14 @@ renamed when it flattened a small unit, so it could not be matched.
      - top level
      - not run
      - +799
+     - +762
    * - ``dhn_rr_arb.valid_o``
      - ``dhn_pm.dat_out_i``
      - 35 / 55
      - estimate
      - top level
      - 1,678
+     - not found
      - not found
 
 The whole Full-map slice at commit ``8e4e02f`` has -674 ps, but its paths
@@ -1196,6 +1328,15 @@ that keep too little after their sender's share are the memory master's
 ``buf_rd_ready_i`` (35 ps short, behind the data buffer's read ready) and
 ``bi_job_i`` and ``poc_job_i`` of the same unit, whose paths to the job
 readies are being registered.
+
+The whole Pointer slice at the same commit has -713 ps on the same path, and
+it also fails between units. All 422 endpoints that fail across a unit
+boundary run from the pipeline's F5 wide register through ``dec_valid_o``
+into the region filter's counts (-149 ps at worst, 41 levels). The row gives
+the pipeline 50% (870 ps) for ``dec_valid_o`` from its earlier row. The
+region filter takes about 680 ps after its ``dec_valid_i`` in its own run,
+so the Pointer pipeline needs about 1,210 ps to the port, and this row needs
+a Pointer run of the pipeline or a register on the decrement.
 
 Paths through two boundaries
 ----------------------------
