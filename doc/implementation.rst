@@ -261,8 +261,10 @@ last two columns are the worst slack of any path through the connection in
 ``SYN_CFGS=DhnPtrCfg`` at commit ``8e4e02f``, read with OpenSTA as the worst
 pin slack among the receiving unit's loads of the net between the two units.
 They have ideal wires, so a connection needs 174 ps there to leave its wire
-share. Not found marks a net that synthesis
-renamed when it flattened a small unit, so it could not be matched.
+share. A row being registered has no split and keeps the default (15% and
+75%) until its output comes from a flop. Not found marks a net that
+synthesis renamed when it flattened a small unit, so it could not be
+matched.
 
 .. list-table::
    :header-rows: 1
@@ -318,7 +320,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +618
    * - ``dhn_victim_bi.bi_free_o``
      - ``dhn_pm.bi_free_i``
-     - registered
+     - 15 / 75
      - being registered
      - 1,352
      - 1,704
@@ -326,7 +328,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +329
    * - ``dhn_victim_bi.bi_free_o``
      - ``dhn_sf_pipe.bi_free_i``
-     - registered
+     - 15 / 75
      - being registered
      - 1,352
      - not run
@@ -502,7 +504,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +809
    * - ``dhn_sf_pipe.op_ready_o``
      - ``dhn_poc.op_ready_i``
-     - registered
+     - 15 / 75
      - being registered
      - not run
      - not run
@@ -582,7 +584,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +1,433
    * - ``dhn_sf_pipe.walk_ready_o``
      - ``dhn_pm.walk_ready_i``
-     - registered
+     - 15 / 75
      - being registered
      - not run
      - 1,090
@@ -718,7 +720,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +519
    * - ``dhn_mem_master.bi_job_ready_o``
      - ``dhn_victim_bi.mem_job_ready_i``
-     - registered
+     - 15 / 75
      - being registered
      - 1,425
      - 1,385
@@ -774,7 +776,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +1,210
    * - ``dhn_mem_master.poc_job_ready_o``
      - ``dhn_poc.mem_job_ready_i``
-     - registered
+     - 15 / 75
      - being registered
      - 1,005
      - not run
@@ -926,7 +928,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +467
    * - ``dhn_atomic_alu.job_ready_o``
      - ``dhn_poc.alu_job_ready_i``
-     - registered
+     - 15 / 75
      - being registered
      - 1,618
      - not run
@@ -1190,7 +1192,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - not found
    * - ``dhn_dat_egress.job_ready_o``
      - ``dhn_poc.dat_job_ready_i``
-     - registered
+     - 15 / 75
      - being registered
      - 540
      - not run
@@ -1214,7 +1216,7 @@ renamed when it flattened a small unit, so it could not be matched.
      - +1,385
    * - ``dhn_pm.walk_o``
      - ``dhn_sf_pipe.walk_i``
-     - registered
+     - 15 / 75
      - being registered
      - 285
      - not run
