@@ -1509,9 +1509,11 @@ leave through logic failed in every unit but the ingress (for example the
 region filter's ``choice_o``, -624 ps, and the BI tracker's
 ``region_dec_index_o``, -459 ps). The memory master, the ALU and the I/O
 port lose slack with this table because their inputs now arrive as late as
-their combinational senders, and the paths that fail run through outputs
-that are being registered, except ``buf_rd_ready_i`` and ``wr_ready_i``,
-which are behind the data buffer's same-cycle readies.
+their combinational senders. The paths that fail run through outputs that
+are being registered, except two behind the data buffer's same-cycle
+readies (the memory master's ``buf_rd_ready_i`` and the I/O port's
+``wr_ready_i`` to ``axi_rsp_o``) and the I/O port's ``axi_req_i`` to
+``axi_rsp_o``, which may go with the registered response.
 
 Reading the synthesis timing
 ============================
