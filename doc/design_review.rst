@@ -543,10 +543,10 @@ read.
      - Top-level tests ``top_full_latency``, ``top_ptr_latency``,
        ``top_full_latency_atomic`` and ``top_ptr_latency_atomic`` (pass):
        ReadShared, ReadUnique and every atomic on both paths in the small
-       builds, and MakeUnique with no memory read. The new
+       builds, and MakeUnique with no memory read, and
        ``top_full_latency_clean_unique`` and ``top_ptr_latency_clean_unique``
-       fail: a CleanUnique served as ReadUnique takes 13 cycles on a lookup
-       of I, against 9 (Known issues). The shipped sizes are measured by
+       (pass): a CleanUnique served as ReadUnique on both paths. The
+       shipped sizes are measured by
        ``make measure`` (``measure_latency_full``, ``measure_latency_ptr``),
        which was not run for this table.
 

@@ -243,9 +243,13 @@ alone (tag hit, ECC flags, BI match, free way, victim and region choice)
 without the decision tables, on a lookup pass that proceeds, for these
 requests:
 
-* ReadShared, ReadUnique or an atomic that misses the directory with no
-  damaged way,
+* ReadShared, ReadUnique, CleanUnique or an atomic that misses the
+  directory with no damaged way,
 * ReadShared that hits an S entry.
+
+A CleanUnique that misses comes from an agent that has lost the line, so it
+is served as ReadUnique and reads like one. A CleanUnique that hits never
+reads from F5, whether it gets Comp or is served as ReadUnique with snoops.
 
 Each of them gets no snoop and a CompData or atomic grant with no memory
 write. The granted state is UC for a miss and SC for ReadShared on S, and
@@ -255,10 +259,11 @@ tables in every test.
 Everything the read needs travels with the operation or sits in a register
 one unit away. The operation carries the requester, the transaction and the
 line from F0, and a send bit (``direct``) that the POC sets only for an
-agent read or atomic whose entry has no buffer line and no memory read
-planned, issued or done, and only on a region hit. A region-miss read or
-atomic has already planned its read at allocation, and an I/O read holds its
-port's line, so neither is ever sent from F5. The memory master takes the
+agent read (ReadShared, ReadUnique, CleanUnique) or atomic whose entry has
+no buffer line and no memory read planned, issued or done, and only on a
+region hit. A region-miss read or atomic has already planned its read at
+allocation, and an I/O read holds its port's line, so neither is ever sent
+from F5. The memory master takes the
 read when all of these hold in the cycle:
 
 .. list-table::
@@ -288,16 +293,15 @@ F5 never waits for any of them. A victim holds F5 for two cycles, and the
 read leaves only in the second, when the result does.
 
 The POC registers the F5 result and acts on it a cycle later, in the same
-cycle as ``pipe_sent_o``, which names the line. A ReadShared or ReadUnique
-that was sent hands off at once: the entry keeps only the F5 spare as its
-slot, the slot is bound to the entry, and the entry retires into it exactly
-as after any other hand-off (see `CompAck table`_). An atomic that was sent
+cycle as ``pipe_sent_o``, which names the line. An agent read that was sent
+hands off at once: the entry keeps only the F5 spare as its slot, the slot
+is bound to the entry, and the entry retires into it exactly as after any
+other hand-off (see `CompAck table`_). An atomic that was sent
 is not handed off. It keeps its entry and the line, and its read completes
 to the entry like one the POC issued. A read that was not sent plans its
 memory read in its entry and goes through the reservation and memory
 schedulers. So does a read that gets no snoop but is not covered above (a
-CleanUnique that the requester lost, a ReadUnique of its own U entry, a
-rewrite pass).
+ReadUnique of its own U entry, a rewrite pass).
 
 The memory master's assertions check that no AXI id and no ``home_txn`` is
 issued twice while a read with it is out (``a_pipe_id_free``,

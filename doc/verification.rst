@@ -237,7 +237,7 @@ and fail when their target is missed.
        The CleanUnique waits in the mesh while another agent takes the
        line with ReadUnique and evicts it, so it arrives at a line that
        nobody holds, after a reset so that its region register has freed.
-       Both builds. The lookup takes 13 cycles in both (Known issues).
+       Both builds.
    * - ``measure_io_rate``
      - The line rate of I/O port 0 for 400 back-to-back full-line reads and
        then writes, with the 100-cycle memory, from ``make measure``. It

@@ -579,9 +579,7 @@ module dhn_poc_entry #(
 
   assign wants_mem_o = buf_valid_q && (mem_read_q || mem_write_q);
   assign mem_write_o = mem_write_q;
-  assign direct_ok_o = (op_i inside {ReqReadShared, ReqReadUnique} || is_atomic(
-      op_i
-  )) && !buf_valid_q && !data_q && !mem_read_q && !mem_wait_q;
+  assign direct_ok_o = read_type && !buf_valid_q && !data_q && !mem_read_q && !mem_wait_q;
   assign handoff_ok_o = acked && decided_q && !pass_q && !in_pipe_q && dat_q && mem_read_q
       && !snoop_q && !snoop_wait_q && !slot_valid_q && grant_q == GrantCompData;
 

@@ -277,10 +277,12 @@ module dhn_sf_resolve #(
 
   assign direct_shared = f5_i.op.op == dhn_pkg::ReqReadShared && clean_hit
       && hit_entry.state == dhn_pkg::DirS;
+  // A CleanUnique that misses was sent by an agent that lost the line, so it
+  // is served as ReadUnique and reads like one
   assign direct_miss = !clean_hit && !damaged && (dhn_pkg::is_atomic(
       f5_i.op.op
-  ) || (f5_i.op.op inside {dhn_pkg::ReqReadShared, dhn_pkg::ReqReadUnique} &&
-        (have_free || have_victim) && f5_wide_i.choice.kind != dhn_pkg::RegNone));
+  ) || (f5_i.op.op inside {dhn_pkg::ReqReadShared, dhn_pkg::ReqReadUnique, dhn_pkg::ReqCleanUnique}
+        && (have_free || have_victim) && f5_wide_i.choice.kind != dhn_pkg::RegNone));
   assign direct_read = f5_request && f5_i.op.direct && f5_i.op.pass == dhn_pkg::PassLookup
       && !fix_error && !bi_hit && (direct_shared || direct_miss);
 
@@ -543,7 +545,7 @@ module dhn_sf_resolve #(
           || (decision.grant == dhn_pkg::GrantCompData && !decision.mem_write
               && decision.grant_state == direct_job_o.state)));
   a_direct_agent: assert property (direct_read |-> f5_i.op.op inside {dhn_pkg::ReqReadShared,
-      dhn_pkg::ReqReadUnique} || dhn_pkg::is_atomic(f5_i.op.op));
+      dhn_pkg::ReqReadUnique, dhn_pkg::ReqCleanUnique} || dhn_pkg::is_atomic(f5_i.op.op));
   a_region_miss_no_hit: assert property (f5_request && !f5_i.op.region_hit |-> !clean_hit);
   a_walk_left_unmoved: assert property (walk_done_valid_o
       |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0

@@ -956,10 +956,11 @@ module tb_dhn_poc #(
     r.entry_freed = freed;
 
     // Reads that the pipeline sends from F5 when the POC set the send bit: a
-    // directory miss of ReadShared, ReadUnique or an atomic, and ReadShared on S
+    // directory miss of ReadShared, ReadUnique, CleanUnique or an atomic, and
+    // ReadShared on S
     decided_direct = p.direct && !r.snoop_valid && ((!present && (txns[t].op inside {ReqReadShared,
-        ReqReadUnique} || is_atomic(txns[t].op))) || (txns[t].op == ReqReadShared && present
-        && d.state == DirS));
+        ReqReadUnique, ReqCleanUnique} || is_atomic(txns[t].op))) || (txns[t].op == ReqReadShared
+        && present && d.state == DirS));
 
     // What the POC must do with this plan
     txns[t].grant = r.grant;
@@ -1319,7 +1320,8 @@ module tb_dhn_poc #(
       check(!lock_hit(set_of(op.line)), "issue to a locked set");
       check(!(last_issue_valid && last_issue_set == set_of(op.line)), "issue to last cycle's set");
       check(!op.direct || (t >= 0 && txns[t].mem_reads == 0 && !txn_buf.exists(t)
-              && (txns[t].op inside {ReqReadShared, ReqReadUnique} || is_atomic(txns[t].op))),
+              && (txns[t].op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique}
+                  || is_atomic(txns[t].op))),
             $sformatf("send bit for txn %0d, which has a line or a memory read", t));
       check(!op.direct || op.txn == TxnW'(txns[t].tag) && op.requester == AgentIdW'(txns[t].agent),
             "requester and transaction of an operation");

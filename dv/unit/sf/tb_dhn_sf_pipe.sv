@@ -922,12 +922,12 @@ module tb_dhn_sf_pipe #(
           "%s: grant_state %s, expected %s", tag, res.grant_state.name(), e.grant_state.name()));
     check(res.entry_freed == e.freed, {tag, ": entry_freed"});
 
-    // Memory read sent from F5: a miss of ReadShared, ReadUnique or an
-    // atomic, or ReadShared on S, when the POC set the send bit and the
+    // Memory read sent from F5: a miss of ReadShared, ReadUnique, CleanUnique
+    // or an atomic, or ReadShared on S, when the POC set the send bit and the
     // region registers hit
     want_direct = o.direct && o.region_hit && o.pass == PassLookup && !damaged && !e.snoop_valid
         && ((o.kind == ReqReadShared && d.present && d.state == DirS) || (!d.present
-        && (o.kind inside {ReqReadShared, ReqReadUnique} || is_atomic(o.kind))));
+        && (o.kind inside {ReqReadShared, ReqReadUnique, ReqCleanUnique} || is_atomic(o.kind))));
     check(direct_valid == want_direct, $sformatf("%s: read from F5 %0d, expected %0d", tag,
           direct_valid, want_direct));
     if (want_direct) begin

@@ -38,7 +38,6 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 The tree meets the four targets of the requirements in the runs that measure them at the shipped sizes, read bandwidth in both builds (Measured results). These release conditions of the requirements are not met yet, and each is in Known issues:
 
-- A CleanUnique served as ReadUnique reaches ARVALID 13 cycles after accept on a lookup with no snoop, against the 9 of the latency target.
 - The whole slice missed the 575 MHz clock at synthesis in both builds, and the present RTL, which cuts the failing paths, has not been synthesized whole.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
 
@@ -166,7 +165,7 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these and every atomic on I. The shipped-size figures were measured before the memory master took the F5 read itself and have not been repeated since, and the small-build tests pass on the present tree. A CleanUnique served as ReadUnique on I takes 13 in both small builds (Known issues) | as above |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these and every atomic on I. A CleanUnique served as ReadUnique on I now also gives 9 in both small builds, because the pipeline sends its memory read from F5 like a ReadUnique's. The shipped-size figures were measured before the memory master took the F5 read itself and have not been repeated since, and the small-build tests pass on the present tree | as above |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
 | Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above and 0.452 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.452 at 4, aligned, at commit 10d1b48, and 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
@@ -226,7 +225,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
 | Lint, test and elab take about 19 to 24 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine on an earlier tree, and 1,463 s on the present tree on a shared one, against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. The short Pointer bandwidth form `top_ptr_bandwidth_short` has since added a fifth top-level build, the shipped Pointer one, of about 880 CPU seconds (verification document, Build time), and the whole step has not been timed with it. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
-| A CleanUnique served as ReadUnique misses the lookup latency | `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` | A CleanUnique from an agent that no longer holds the line is served as ReadUnique (interface specification, Agent requests). On an idle slice with the line in I and SKIP_DISABLE set, its AR comes 13 cycles after the REQ flit against the 9 of a lookup with no snoop, in both small builds. On a region miss it takes 5 cycles, and ReadShared and ReadUnique on the same lookup take 9. |
 | The tests of the slice timing review pass without the direct read | none | `dr23_direct_stream`, `dr24_region_miss`, `dr25_ar_stall` and `dr26_victim_pair` pass on the RTL in which the POC sends every memory read, which keeps the same rules, so they check the pipeline's direct read and the memory master's credited queue once those are in, but do not show that reads take that path. |
 | A data-buffer line that never comes back is not detected | none | The interface specification exposes no free count of the data buffer. `dr24_region_miss` prints the lines that hold read data while every DAT input is held, before and after its I/O reads, but that figure depends on the POC entries and CompAck slots that delivered reads keep and varies by one or two lines between seeds (11 to 13 in Full-map, 10 to 11 in Pointer), so it is not checked. A lost line shows only as lower throughput. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
