@@ -219,6 +219,20 @@ is copied into one register per way, loaded only when the head writes that
 way. Each copy then drives the data pins of its own way's macros (four at full
 size) rather than all 64 wide macros of the bank.
 
+F0 takes one operation from the POC or one walk step from ``dhn_pm``. The
+POC picks round-robin among its awake entries whose set was free in the
+previous cycle's lock list and offers the winner with ``op_valid_o``, unless
+its set is the one issued in the previous cycle. The pipeline's
+``op_ready_o`` comes from its own registers and the walk port only, and
+never from ``op_valid_i`` of the same cycle, because that would make a round
+trip from the POC through the pipeline and back within a cycle. When a walk
+and the POC both wait they take turns. The pipeline counts the POC as
+waiting when it offered an operation in the previous cycle that was not
+taken, so a walk step that comes after a cycle with nothing offered goes
+first and the POC's operation follows a cycle later. Under load the POC
+offers on every cycle, so a pending walk alternates with operations. With no
+walk pending the ready is high, so the latency of a lookup does not change.
+
 The raw tags are compared in F4 while the syndrome is computed. An operation
 whose syndrome is non-zero and correctable makes no decision. Its F6 writes
 the corrected word back while the set is still locked, and then it replays.

@@ -279,8 +279,20 @@ module dhn_sf_pipe #(
     endcase
   end
 
-  // Walks and operations take turns when both wait
-  assign walk_take = walk_valid_i && !stall && walk_allowed && (walk_turn_q || !op_valid_i);
+  // Walks and operations take turns when both wait. Whether the POC has an
+  // operation waiting is taken from the previous cycle, so op_ready_o and
+  // walk_ready_o never depend on op_valid_i of their own cycle.
+  logic op_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_offered_q <= 1'b0;
+    end else begin
+      op_offered_q <= op_valid_i && !op_fire;
+    end
+  end
+
+  assign walk_take = walk_valid_i && !stall && walk_allowed && (walk_turn_q || !op_offered_q);
   assign walk_ready_o = walk_take;
   assign walk_fire = walk_take;
 

@@ -167,8 +167,8 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
 | Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these and every atomic on I. A CleanUnique served as ReadUnique on I now also gives 9 in both small builds, because the pipeline sends its memory read from F5 like a ReadUnique's. The shipped-size figures were measured before the memory master took the F5 read itself and have not been repeated since, and the small-build tests pass on the present tree | as above |
 | Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
-| Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above and 0.452 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
-| Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.452 at 4, aligned, at commit 10d1b48, and 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
+| Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above, and 0.451 in the short form on the present tree. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
+| Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.452 at 4, aligned, at commit 10d1b48, and 0.451 in the short form at 2 per agent on the present tree | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase, at commit 10d1b48 | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered, and 12 (mean 7.97) in Pointer with 64 aligned streams (Known issues) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `measure_bandwidth_ptr_2` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages, at commit 10d1b48 | `make measure`, test `measure_filter_r64` |
@@ -218,7 +218,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | The whole slice misses 575 MHz at synthesis | none | The last whole-slice runs, `make synth SYN_UNITS=dhn_slice`, gave -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints (Full-map had three attempts, at -1,090, -891 and -313 ps). Their failing paths ran from the pipeline's F5 registers through the POC's result handling, output pick and CompAck spare claim into the memory master, and from the POC's I/O pick into the data buffer's reservation counts. The present RTL cuts both: the memory master takes the F5 read itself from the pipeline's registers, the POC takes the F5 result a cycle late, the region filter registers its lookup from the ingress's allocation register, and the data buffer registers every take. The whole slice has not been synthesized on the present RTL, so whether it meets the clock is not known. In the unit runs after these changes the Full-map POC gives +179 ps and the data buffer +611 ps against the earlier budgets, and the pipeline and the memory master have not been synthesized again (Synthesis and layout, Whole slice). |
 | Layout is not complete | none | Four units (`dhn_atomic_alu`, `dhn_dat_egress`, `dhn_io_port`, `dhn_victim_bi`) have a layout of their present RTL with the composed port budgets, each routed with no DRC violation and positive hold, and each misses setup on a path that runs through the unit from an input to an output, which still needs an explicit split. The other rows are from the earlier budgets. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
-| The composed port budgets are not complete | none | `syn/port_splits.tcl` gives explicit splits only to the connections of the ingress, the pipeline and the memory master. Against the default (inputs at 25% of the clock, outputs by 15%), the unit runs on the earlier RTL missed on combinational outputs and feed-through paths in the POC (-1,851 ps), region filter (-818), victim selection (-1,091), snoop engine (-805), I/O port (-571), data buffer (-553), ALU (-489), DAT egress (-330) and memory master (-128 at the AXI port). Three loops still cross more than one unit boundary in a cycle: power and maintenance's walk request through the pipeline and back as `walk_ready_o`, the POC's `op_valid_o` through the pipeline and back as `op_ready_o`, and the pipeline's victim entries through victim selection and back into `bi_alloc_o`. The POC and BI memory jobs still share one pick in the memory master, so the POC's job ready depends on the BI tracker's valid. |
+| The composed port budgets are not complete | none | `syn/port_splits.tcl` gives explicit splits only to the connections of the ingress, the pipeline and the memory master. Against the default (inputs at 25% of the clock, outputs by 15%), the unit runs on the earlier RTL missed on combinational outputs and feed-through paths in the POC (-1,851 ps), region filter (-818), victim selection (-1,091), snoop engine (-805), I/O port (-571), data buffer (-553), ALU (-489), DAT egress (-330) and memory master (-128 at the AXI port). Two loops still cross more than one unit boundary in a cycle: power and maintenance's walk request through the pipeline and back as `walk_ready_o`, and the pipeline's victim entries through victim selection and back into `bi_alloc_o`. The pipeline's `op_ready_o` no longer depends on the POC's `op_valid_o` of the same cycle, but it still depends on the walk request, so a path runs from power and maintenance through the pipeline into the POC. The POC and BI memory jobs still share one pick in the memory master, so the POC's job ready depends on the BI tracker's valid. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs on the present tree were not repeated after this change, except `top_full_bandwidth_short` (0.451). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
