@@ -1278,10 +1278,11 @@ from reset to a stated depth.
      - What the depth reaches
    * - ``atomic``
      - ``smtbmc bitwuzla``
-     - 8 cycles
-     - A tracked job first finishes in cycle 6, so the proof covers jobs
-       taken in the first two cycles after reset with any stalls that still
-       let them finish, behind jobs taken earlier.
+     - 11 cycles
+     - A tracked job first finishes in cycle 9, because the ALU's ports
+       leave from registers, so the proof covers jobs taken in the first two
+       cycles after reset with any stalls that still let them finish, behind
+       jobs taken earlier.
    * - ``poc``
      - ``abc bmc3``
      - 10 cycles

@@ -22,7 +22,7 @@ aig: mode bmc
 smt: mode bmc
 poc: depth 10
 ingress: depth 16
-atomic: depth 8
+atomic: depth 11
 
 # The SECDED tasks build BDDs of the outputs first (collapse), which settles
 # the parity sums that encoder and decoder form in different orders. Neither

@@ -2,9 +2,10 @@
 //
 // A job reads the flit that holds its operand, selects the old value, computes
 // the new one and writes it back under a byte mask, one job accepted a cycle.
-// The old value leaves as a one-flit AtomicData. Read data returns without a
-// handshake, so a read is issued only while both output queues have a slot
-// kept for every job in flight.
+// The old value leaves as a one-flit AtomicData. Every port leaves from a
+// register: the job ready is a room flag settled at the previous edge, the
+// read comes from an issue register with a one-job skid behind it, and the
+// write, its completion and the AtomicData from output registers.
 module dhn_atomic_alu #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::alu_job_t,
@@ -81,31 +82,79 @@ module dhn_atomic_alu #(
     return {{(WordW - HalfW + 1) {is_signed && value[HalfW-1]}}, value[HalfW-1:0]};
   endfunction
 
-  // Read stage
-  logic [CountW-1:0] write_count;
-  logic [CountW-1:0] result_count;
-  logic [CountW-1:0] queue_count;
-  logic [1:0] in_flight;
-  logic room;
+  // Job intake. A job is taken only while the skid is empty and both queues
+  // have a place for it, counting every job between intake and the output
+  // registers, because read data returns without a handshake.
+  logic [CountW-1:0] write_held_q;
+  logic [CountW-1:0] write_held_d;
+  logic [CountW-1:0] result_held_q;
+  logic [CountW-1:0] result_held_d;
+  logic ready_q;
+  logic accept;
+  logic issue_valid_q;
+  logic rd_idle_q;
+  logic skid_valid_q;
+  logic issue_free;
+  logic issue_valid_d;
+  logic skid_valid_d;
   logic read_fire;
+  job_t issue_q;
+  job_t skid_q;
+  logic write_taken;
+  logic result_taken;
+
+  assign accept = job_valid_i && ready_q;
+  assign issue_free = !issue_valid_q || buf_rd_ready_i;
+  assign issue_valid_d = issue_free ? (skid_valid_q || accept) : 1'b1;
+  assign skid_valid_d = issue_free ? 1'b0 : (skid_valid_q || accept);
+  assign write_held_d = write_held_q + CountW'(accept) - CountW'(write_taken);
+  assign result_held_d = result_held_q + CountW'(accept) - CountW'(result_taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      issue_valid_q <= 1'b0;
+      rd_idle_q <= 1'b1;
+      skid_valid_q <= 1'b0;
+      write_held_q <= '0;
+      result_held_q <= '0;
+    end else begin
+      ready_q <= !skid_valid_d && 32'(write_held_d) < QueueDepth && 32'(result_held_d) < QueueDepth;
+      issue_valid_q <= issue_valid_d;
+      rd_idle_q <= !issue_valid_d;
+      skid_valid_q <= skid_valid_d;
+      write_held_q <= write_held_d;
+      result_held_q <= result_held_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_free && skid_valid_q) begin
+      issue_q <= skid_q;
+    end else if (issue_free && accept) begin
+      issue_q <= job_i;
+    end
+    if (!issue_free && accept) begin
+      skid_q <= job_i;
+    end
+  end
+
+  // The read valid has a flop of its own, so that the port does not wait on
+  // the fan-out of the issue flag. It is kept inverted because synthesis merges
+  // flops with equal inputs.
+  assign job_ready_o = ready_q;
+  assign buf_rd_valid_o = !rd_idle_q;
+  assign buf_rd_idx_o = issue_q.buf_line;
+  assign buf_rd_beat_o = issue_q.operand.offset[LineOffW-1];
+  assign read_fire = buf_rd_valid_o && buf_rd_ready_i;
+
+  // Select stage
   logic s1_valid_q;
   logic s2_valid_q;
   logic s3_valid_q;
   job_t s1_job_q;
   job_t s2_job_q;
   job_t s3_job_q;
-
-  assign queue_count = (write_count > result_count) ? write_count : result_count;
-  assign in_flight = 2'(s1_valid_q) + 2'(s2_valid_q) + 2'(s3_valid_q);
-  assign room = 32'(in_flight) + 32'(queue_count) < QueueDepth;
-
-  assign buf_rd_valid_o = job_valid_i && room;
-  assign buf_rd_idx_o = job_i.buf_line;
-  assign buf_rd_beat_o = job_i.operand.offset[LineOffW-1];
-  assign read_fire = buf_rd_valid_o && buf_rd_ready_i;
-  assign job_ready_o = read_fire;
-
-  // Select stage
   logic [WordW-1:0] word;
   logic [WordW-1:0] s2_old_q;
 
@@ -152,10 +201,10 @@ module dhn_atomic_alu #(
     end
   end
 
+  // The select stage takes the issue register every cycle, so that the read
+  // handshake drives only s1_valid_q
   always_ff @(posedge clk_i) begin
-    if (read_fire) begin
-      s1_job_q <= job_i;
-    end
+    s1_job_q <= issue_q;
     if (s1_valid_q) begin
       s2_job_q <= s1_job_q;
       s2_old_q <= word;
@@ -169,13 +218,11 @@ module dhn_atomic_alu #(
     end
   end
 
-  // Write stage: the new value joins the write queue, the old one the result
-  // queue
+  // Write stage: the new value heads for the buffer write, the old one for
+  // the AtomicData
   logic [WordW-1:0] new_value;
   write_t write_push;
   result_t result_push;
-  logic write_push_ready;
-  logic result_push_ready;
 
   always_comb begin
     case (s3_job_q.op)
@@ -204,9 +251,33 @@ module dhn_atomic_alu #(
     result_push.value = s3_old_q;
   end
 
-  // Buffer writes
-  logic   write_valid;
+  // Buffer writes. A job goes straight to the output register when the queue
+  // is empty and the register is free, so the queue adds no cycle.
+  logic write_queued;
+  logic write_push_valid;
+  logic write_push_ready;
+  logic write_load;
+  logic write_out_valid_q;
+  logic write_out_leave;
+  logic wr_valid_q;
+  logic [IdxW-1:0] wr_idx_q;
+  logic wr_beat_q;
+  logic [MaskW-1:0] wr_mask_q;
+  logic [BeatW-1:0] wr_data_q;
+  logic [HomeTxnW-1:0] write_txn_q;
+  logic done_valid_q;
+  logic [HomeTxnW-1:0] done_txn_q;
   write_t write_head;
+  write_t write_next;
+  logic [CountW-1:0] write_count;
+  logic unused_write_count;
+
+  assign unused_write_count = ^write_count;
+  assign write_out_leave = write_out_valid_q && (!wr_valid_q || buf_wr_ready_i);
+  assign write_load = !write_out_valid_q || write_out_leave;
+  assign write_taken = write_load && (write_queued || s3_valid_q);
+  assign write_push_valid = s3_valid_q && (write_queued || !write_load);
+  assign write_next = write_queued ? write_head : write_push;
 
   dhn_fifo #(
       .T    (write_t),
@@ -215,30 +286,70 @@ module dhn_atomic_alu #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(s3_valid_q),
+      .push_valid_i(write_push_valid),
       .push_ready_o(write_push_ready),
       .push_data_i (write_push),
-      .pop_valid_o (write_valid),
-      .pop_ready_i (done_valid_o),
+      .pop_valid_o (write_queued),
+      .pop_ready_i (write_load),
       .pop_data_o  (write_head),
       .count_o     (write_count)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_out_valid_q <= 1'b0;
+      wr_valid_q <= 1'b0;
+      done_valid_q <= 1'b0;
+    end else begin
+      if (write_load) begin
+        write_out_valid_q <= write_taken;
+        wr_valid_q <= write_taken && write_next.write;
+      end
+      done_valid_q <= write_out_leave;
+    end
+  end
+
   // The value is repeated across the flit and the mask picks its lanes
-  assign buf_wr_valid_o = write_valid && write_head.write;
-  assign buf_wr_idx_o = write_head.buf_line;
-  assign buf_wr_beat_o = write_head.offset[LineOffW-1];
-  assign buf_wr_data_o = write_head.wide ? {(BeatW / WordW) {write_head.value}}
-      : {(BeatW / HalfW) {write_head.value[HalfW-1:0]}};
-  assign buf_wr_mask_o = write_head.wide ? (MaskW'(8'hff) << (8 * write_head.offset[4:3]))
-      : (MaskW'(4'hf) << (4 * write_head.offset[4:2]));
+  always_ff @(posedge clk_i) begin
+    if (write_taken) begin
+      wr_idx_q <= write_next.buf_line;
+      wr_beat_q <= write_next.offset[LineOffW-1];
+      wr_data_q <= write_next.wide ? {(BeatW / WordW) {write_next.value}}
+          : {(BeatW / HalfW) {write_next.value[HalfW-1:0]}};
+      wr_mask_q <= write_next.wide ? (MaskW'(8'hff) << (8 * write_next.offset[4:3]))
+          : (MaskW'(4'hf) << (4 * write_next.offset[4:2]));
+      write_txn_q <= write_next.home_txn;
+    end
+    if (write_out_leave) begin
+      done_txn_q <= write_txn_q;
+    end
+  end
 
-  assign done_valid_o = write_valid && (!write_head.write || buf_wr_ready_i);
-  assign done_home_txn_o = write_head.home_txn;
+  assign buf_wr_valid_o = wr_valid_q;
+  assign buf_wr_idx_o = wr_idx_q;
+  assign buf_wr_beat_o = wr_beat_q;
+  assign buf_wr_mask_o = wr_mask_q;
+  assign buf_wr_data_o = wr_data_q;
+  assign done_valid_o = done_valid_q;
+  assign done_home_txn_o = done_txn_q;
 
-  // AtomicData
-  logic result_valid;
+  // AtomicData, with the same bypass of its queue
+  logic result_queued;
+  logic result_push_valid;
+  logic result_push_ready;
+  logic result_load;
+  logic dat_valid_q;
+  dat_flit_t dat_flit_q;
   result_t result_head;
+  result_t result_next;
+  logic [CountW-1:0] result_count;
+  logic unused_result_count;
+
+  assign unused_result_count = ^result_count;
+  assign result_load = !dat_valid_q || dat_ready_i;
+  assign result_taken = result_load && (result_queued || s3_valid_q);
+  assign result_push_valid = s3_valid_q && (result_queued || !result_load);
+  assign result_next = result_queued ? result_head : result_push;
 
   dhn_fifo #(
       .T    (result_t),
@@ -247,38 +358,73 @@ module dhn_atomic_alu #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(s3_valid_q),
+      .push_valid_i(result_push_valid),
       .push_ready_o(result_push_ready),
       .push_data_i (result_push),
-      .pop_valid_o (result_valid),
-      .pop_ready_i (dat_ready_i),
+      .pop_valid_o (result_queued),
+      .pop_ready_i (result_load),
       .pop_data_o  (result_head),
       .count_o     (result_count)
   );
 
-  always_comb begin
-    dat_flit_o = '0;
-    dat_flit_o.node = result_head.tgt;
-    dat_flit_o.op = DatAtomicData;
-    dat_flit_o.txn = result_head.txn;
-    dat_flit_o.home_txn = result_head.home_txn;
-    dat_flit_o.state = StI;
-    dat_flit_o.err = result_head.err;
-    dat_flit_o.data = BeatW'(result_head.value);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_valid_q <= 1'b0;
+    end else if (result_load) begin
+      dat_valid_q <= result_taken;
+    end
   end
 
-  assign dat_valid_o = result_valid;
-  assign busy_o = s1_valid_q || s2_valid_q || s3_valid_q || write_valid || result_valid;
+  always_ff @(posedge clk_i) begin
+    if (result_taken) begin
+      dat_flit_q <= '0;
+      dat_flit_q.node <= result_next.tgt;
+      dat_flit_q.op <= DatAtomicData;
+      dat_flit_q.txn <= result_next.txn;
+      dat_flit_q.home_txn <= result_next.home_txn;
+      dat_flit_q.state <= StI;
+      dat_flit_q.err <= result_next.err;
+      dat_flit_q.data <= BeatW'(result_next.value);
+    end
+  end
+
+  assign dat_valid_o = dat_valid_q;
+  assign dat_flit_o  = dat_flit_q;
+
+  // Work left for the next cycle, from the same next-state terms as the flops
+  logic busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= write_held_d != '0 || result_held_d != '0
+          || (write_load ? write_taken : write_out_valid_q)
+          || (result_load ? result_taken : dat_valid_q) || write_out_leave;
+    end
+  end
+
+  assign busy_o = busy_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
+  logic [2:0] in_pipe;
+  assign in_pipe = 3'(skid_valid_q) + 3'(issue_valid_q) + 3'(s1_valid_q) + 3'(s2_valid_q)
+      + 3'(s3_valid_q);
+
   a_read_returns: assert property (s1_valid_q |-> buf_rd_data_valid_i);
   a_read_expected: assert property (buf_rd_data_valid_i |-> s1_valid_q);
-  a_write_room: assert property (s3_valid_q |-> write_push_ready);
-  a_result_room: assert property (s3_valid_q |-> result_push_ready);
+  a_write_room: assert property (write_push_valid |-> write_push_ready);
+  a_result_room: assert property (result_push_valid |-> result_push_ready);
+  a_write_held: assert property (32'(write_held_q) == 32'(in_pipe) + 32'(write_count));
+  a_result_held: assert property (32'(result_held_q) == 32'(in_pipe) + 32'(result_count));
+  a_rd_copy: assert property (rd_idle_q == !issue_valid_q);
+  a_accept_skid_empty: assert property (accept |-> !skid_valid_q);
+  a_busy: assert property (busy_o == (in_pipe != '0 || write_count != '0 || result_count != '0
+    || write_out_valid_q || dat_valid_q || done_valid_q));
   a_job_atomic: assert property (job_valid_i |-> is_atomic(job_i.op));
   a_job_line_range: assert property (job_valid_i |-> 32'(job_i.buf_line) < CFG.BufLines);
   a_rd_stable: assert property (buf_rd_valid_o && !buf_rd_ready_i

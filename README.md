@@ -180,7 +180,7 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
 | Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
 | Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree for 70 rows, and `make mutant-m09`, `make mutant-m65` and `make mutant-m66` for the three rows put back since |
-| Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 8, 10 and 16 | `make formal` in the CI run of the present tree |
+| Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 11, 10 and 16 | `make formal` in the CI run of the present tree |
 | Lint, test and elab time | about 10 minutes | 1,463 s on 8 cores shared with other work, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
 | CI time, all six steps | half an hour | 1,782 s on 8 cores shared with other work, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18` | `make regress` |
