@@ -4,7 +4,8 @@
 // single-flit AtomicData) and each flit joins a short output queue. A read is
 // issued only while the queue has a slot kept for its data, because the buffer
 // returns read data without a handshake. Jobs come from the POC and from the
-// memory master's handed-off reads, taken round-robin.
+// memory master's handed-off reads, and the turn between them is settled at
+// the previous edge, so neither ready waits on a valid.
 module dhn_dat_egress #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::dat_job_t,
@@ -45,40 +46,71 @@ module dhn_dat_egress #(
   localparam int unsigned FlitDepth = 3;
   localparam int unsigned FlitCountW = $clog2(FlitDepth + 1);
 
-  // Job queue
+  // Job queue, behind the register of the job being read
   job_t head;
+  job_t head_q;
   logic head_valid;
   logic head_done;
+  logic head_load;
+  logic head_taken;
+  logic job_queued;
+  logic job_push_valid;
+  logic job_pop;
+  job_t job_head;
   logic [$clog2(JobDepth+1)-1:0] job_fill;
-  logic unused_job_fill;
-
-  assign unused_job_fill = ^job_fill;
-
-  // Job arbitration
-  logic [1:0] job_req;
-  logic [1:0] job_gnt;
-  logic job_winner;
-  logic job_any;
   logic job_push_ready;
+
+  // Job turn. Only the source that holds the turn sees a ready. The turn
+  // moves to a source that is left waiting, and to each in turn when both
+  // are, so a new job of the other source waits at most one cycle. The two
+  // readies are flops of their own, set from the turn and the queue room of
+  // the next cycle, so that neither waits on the fan-out of the job select.
+  logic turn_mem_q;
+  logic turn_mem_d;
+  logic job_ready_q;
+  logic mem_ready_q;
+  logic poc_waiting;
+  logic mem_waiting;
+  logic job_any;
+  logic job_room_d;
   job_t job;
 
-  assign job_req = {mem_job_valid_i, job_valid_i} & {2{job_push_ready}};
+  assign job_ready_o = job_ready_q;
+  assign mem_job_ready_o = mem_ready_q;
+  assign job_any = (job_valid_i && job_ready_q) || (mem_job_valid_i && mem_ready_q);
+  assign job = turn_mem_q ? mem_job_i : job_i;
+  assign poc_waiting = job_valid_i && !job_ready_q;
+  assign mem_waiting = mem_job_valid_i && !mem_ready_q;
 
-  dhn_rr_arb #(
-      .N(2)
-  ) u_job_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (job_req),
-      .advance_i(job_any),
-      .gnt_o    (job_gnt),
-      .gnt_idx_o(job_winner),
-      .valid_o  (job_any)
-  );
+  always_comb begin
+    turn_mem_d = turn_mem_q;
+    if (poc_waiting && mem_waiting) begin
+      turn_mem_d = !turn_mem_q;
+    end else if (poc_waiting || mem_waiting) begin
+      turn_mem_d = mem_waiting;
+    end
+  end
 
-  assign job = job_winner ? mem_job_i : job_i;
-  assign job_ready_o = job_gnt[0];
-  assign mem_job_ready_o = job_gnt[1];
+  assign job_room_d = 32'(job_fill) + 32'(job_push_valid) - 32'(job_pop) < JobDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_mem_q  <= 1'b0;
+      job_ready_q <= 1'b0;
+      mem_ready_q <= 1'b0;
+    end else begin
+      turn_mem_q  <= turn_mem_d;
+      job_ready_q <= job_room_d && !turn_mem_d;
+      mem_ready_q <= job_room_d && turn_mem_d;
+    end
+  end
+
+  // A job goes straight to the head register when the queue is empty and the
+  // register is free, so the queue adds no cycle
+  assign head_load = !head_valid || head_done;
+  assign head_taken = head_load && (job_queued || job_any);
+  assign job_push_valid = job_any && (job_queued || !head_load);
+  assign job_pop = head_load && job_queued;
 
   dhn_fifo #(
       .T    (job_t),
@@ -87,14 +119,30 @@ module dhn_dat_egress #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(job_any),
+      .push_valid_i(job_push_valid),
       .push_ready_o(job_push_ready),
       .push_data_i (job),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_done),
-      .pop_data_o  (head),
+      .pop_valid_o (job_queued),
+      .pop_ready_i (job_pop),
+      .pop_data_o  (job_head),
       .count_o     (job_fill)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid <= 1'b0;
+    end else if (head_load) begin
+      head_valid <= head_taken;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_taken) begin
+      head_q <= job_queued ? job_head : job;
+    end
+  end
+
+  assign head = head_q;
 
   // Buffer reads
   logic beat_q;
@@ -156,14 +204,27 @@ module dhn_dat_egress #(
   assign free_valid_o = free_valid_q;
   assign free_idx_o   = free_idx_q;
 
-  // Output queue
+  // Output queue, behind a register that drives DAT out. A flit goes straight
+  // to the register when the queue is empty and the register is free.
   dat_flit_t flit;
   logic flit_push_ready;
+  logic flit_queued;
+  logic flit_push_valid;
+  logic flit_load;
+  logic flit_taken;
+  logic dat_valid_q;
+  dat_flit_t dat_flit_q;
+  dat_flit_t flit_head;
+  logic [FlitCountW-1:0] queue_count;
 
   always_comb begin
     flit = header_q;
     flit.data = buf_rd_data_i;
   end
+
+  assign flit_load = !dat_valid_q || dat_ready_i;
+  assign flit_taken = flit_load && (flit_queued || buf_rd_data_valid_i);
+  assign flit_push_valid = buf_rd_data_valid_i && (flit_queued || !flit_load);
 
   dhn_fifo #(
       .T    (dat_flit_t),
@@ -172,14 +233,32 @@ module dhn_dat_egress #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(buf_rd_data_valid_i),
+      .push_valid_i(flit_push_valid),
       .push_ready_o(flit_push_ready),
       .push_data_i (flit),
-      .pop_valid_o (dat_valid_o),
-      .pop_ready_i (dat_ready_i),
-      .pop_data_o  (dat_flit_o),
-      .count_o     (flit_count)
+      .pop_valid_o (flit_queued),
+      .pop_ready_i (flit_load),
+      .pop_data_o  (flit_head),
+      .count_o     (queue_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_valid_q <= 1'b0;
+    end else if (flit_load) begin
+      dat_valid_q <= flit_taken;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flit_taken) begin
+      dat_flit_q <= flit_queued ? flit_head : flit;
+    end
+  end
+
+  assign flit_count  = queue_count;
+  assign dat_valid_o = dat_valid_q;
+  assign dat_flit_o  = dat_flit_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -196,7 +275,9 @@ module dhn_dat_egress #(
   a_rd_stable: assert property (buf_rd_valid_o && !buf_rd_ready_i
     |=> buf_rd_valid_o && $stable(buf_rd_idx_o) && $stable(buf_rd_beat_o));
   a_rd_return: assert property (buf_rd_data_valid_i == inflight_q);
-  a_no_overflow: assert property (buf_rd_data_valid_i |-> flit_push_ready);
+  a_no_overflow: assert property (flit_push_valid |-> flit_push_ready);
+  a_one_job_port: assert property (!(job_ready_o && mem_job_ready_o));
+  a_job_room: assert property (job_push_valid |-> job_push_ready);
   a_single_beat0: assert property (read_fire && head.single_flit |-> !beat_q);
   a_dat_stable: assert property (dat_valid_o && !dat_ready_i
     |=> dat_valid_o && $stable(dat_flit_o));
