@@ -2,8 +2,10 @@
 //
 // The queue turns each burst into one line request and keeps the response
 // orders, and the data paths move W and R beats through the data buffer. The
-// gate opens the cycle after the port reports work, and the ready signals
-// stay low while it is closed, so no handshake is ever missed.
+// port reports work from a register, and the gate opens the cycle after it.
+// The ready signals rise only after two cycles of work, which the gate is
+// known to follow, so no handshake is ever missed and the gate's enable
+// reaches nothing but the gate.
 module dhn_io_port #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type axi_req_t = dhn_pkg::io_axi_req_t,
@@ -20,8 +22,8 @@ module dhn_io_port #(
     input logic                         test_en_i,
     input logic [dhn_pkg::SliceIdW-1:0] slice_id_i,
 
-    // Ports open after the init walk, and the clock gate
-    input  logic enable_i,
+    // Ports open the cycle after the init walk ends, and the clock gate
+    input  logic init_done_i,
     input  logic clock_on_i,
     output logic work_o,
 
@@ -64,7 +66,6 @@ module dhn_io_port #(
 
   // Gated clock
   logic port_clk;
-  logic open;
 
   dhn_clock_gate u_gate (
       .clk_i    (clk_i),
@@ -73,7 +74,29 @@ module dhn_io_port #(
       .clk_o    (port_clk)
   );
 
-  assign open = enable_i && (clock_on_i || test_en_i);
+  // Work and the open flag, on the free-running clock. The gate is on in
+  // every cycle that follows a cycle of work_o, and work_o follows the work of
+  // the cycle before, so two cycles of work mean that the gate is on now and
+  // in the next cycle, when the state that a handshake starts is first seen.
+  // The port opens only after the init walk and after two such cycles.
+  logic work;
+  logic work_q;
+  logic open_q;
+  logic shut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_q <= 1'b0;
+      open_q <= 1'b0;
+      shut_q <= 1'b1;
+    end else begin
+      work_q <= work;
+      open_q <= init_done_i && work && work_q;
+      shut_q <= !(init_done_i && work && work_q);
+    end
+  end
+
+  assign work_o = work_q;
 
   // Queue and data paths
   logic                               queue_busy;
@@ -126,7 +149,8 @@ module dhn_io_port #(
       .clk_i             (port_clk),
       .rst_ni            (rst_ni),
       .slice_id_i        (slice_id_i),
-      .enable_i          (open),
+      .enable_i          (open_q),
+      .ready_enable_i    (!shut_q),
       .axi_req_i         (axi_req_i),
       .aw_ready_o        (aw_ready),
       .ar_ready_o        (ar_ready),
@@ -173,7 +197,8 @@ module dhn_io_port #(
   ) u_data (
       .clk_i            (port_clk),
       .rst_ni           (rst_ni),
-      .enable_i         (open),
+      .enable_i         (open_q),
+      .ready_enable_i   (!shut_q),
       .axi_req_i        (axi_req_i),
       .w_ready_o        (w_ready),
       .r_valid_o        (r_valid),
@@ -209,8 +234,8 @@ module dhn_io_port #(
       .busy_o           (data_busy)
   );
 
-  // Work for the next cycle: a transfer offered, or anything still in flight
-  assign work_o = axi_req_i.aw_valid || axi_req_i.ar_valid || axi_req_i.w_valid || queue_busy
+  // Work: a transfer offered, or anything still in flight
+  assign work = axi_req_i.aw_valid || axi_req_i.ar_valid || axi_req_i.w_valid || queue_busy
       || data_busy;
 
 `ifndef SYNTHESIS
@@ -224,7 +249,7 @@ module dhn_io_port #(
         && !line_req_ready_i);
   a_no_handshake_gated: assert property (!(clock_on_i || test_en_i)
     |-> !aw_ready && !ar_ready && !w_ready);
-  a_closed_before_init: assert property (!enable_i |-> !aw_ready && !ar_ready && !w_ready);
+  a_closed: assert property (!open_q |-> !aw_ready && !ar_ready && !w_ready);
   // verilog_format: on
 `endif
 

@@ -22,6 +22,7 @@ module dhn_io_queue #(
     input logic                         rst_ni,
     input logic [dhn_pkg::SliceIdW-1:0] slice_id_i,
     input logic                         enable_i,
+    input logic                         ready_enable_i,
 
     // AXI address channels and B
     input  axi_req_t axi_req_i,
@@ -104,27 +105,38 @@ module dhn_io_queue #(
   ptr_t read_q;
   ptr_t tail_q;
 
-  // Burst acceptance, AR and AW taking turns when both wait
-  logic room;
+  // Burst acceptance. One address channel holds the turn and sees the ready,
+  // and the turn passes to a channel left waiting, so AR and AW take turns
+  // when both wait. Turn and room are settled at the previous edge, so no
+  // ready waits on a valid.
   ptr_t held_q;
   logic b_answered;
-  logic pick_ar;
-  logic aw_first_q;
+  logic ar_turn_q;
+  logic ar_turn_d;
+  logic room_d;
+  logic ar_ok_q;
+  logic aw_ok_q;
+  logic ar_shut_q;
+  logic aw_shut_q;
+  logic ar_waiting;
+  logic aw_waiting;
   logic ar_fire;
   logic aw_fire;
   logic accept;
   burst_t incoming;
 
-  // A slot frees when its response is queued, which can be several beats
-  // before the master takes it. We count bursts separately until their B or
-  // last R handshake, so the port never holds more than Slots unanswered.
-  assign room = (tail_q - head_q) != PtrW'(Slots) && held_q != PtrW'(Slots);
-  assign pick_ar = axi_req_i.ar_valid && !(axi_req_i.aw_valid && aw_first_q);
-  assign ar_ready_o = enable_i && room && pick_ar;
-  assign aw_ready_o = enable_i && room && !pick_ar;
-  assign ar_fire = ar_ready_o && axi_req_i.ar_valid;
-  assign aw_fire = aw_ready_o && axi_req_i.aw_valid;
+  // The readies leave from copies of the flags and of the open flag that
+  // drive nothing else, so that they do not wait on the fan-out of the
+  // handshakes. The copies are kept inverted because synthesis merges flops
+  // with equal inputs.
+  assign ar_ready_o = ready_enable_i && !ar_shut_q;
+  assign aw_ready_o = ready_enable_i && !aw_shut_q;
+  assign ar_fire = enable_i && ar_ok_q && axi_req_i.ar_valid;
+  assign aw_fire = enable_i && aw_ok_q && axi_req_i.aw_valid;
   assign accept = ar_fire || aw_fire;
+  assign ar_waiting = axi_req_i.ar_valid && !ar_fire;
+  assign aw_waiting = axi_req_i.aw_valid && !aw_fire;
+  assign ar_turn_d = (ar_waiting != aw_waiting) ? ar_waiting : ar_turn_q;
   always_comb begin
     if (ar_fire) begin
       incoming = dhn_io_pkg::burst_of(
@@ -155,11 +167,20 @@ module dhn_io_queue #(
   logic rsv_skip;
   logic rsv_take;
 
-  assign rsv_slot  = rsv_q[SlotW-1:0];
-  assign rsv_open  = rsv_q != tail_q;
-  assign rsv_skip  = rsv_open && burst_q[rsv_slot].refusal != RespOkay;
-  assign rsv_req_o = rsv_open && !rsv_skip;
-  assign rsv_take  = rsv_req_o && rsv_gnt_i;
+  // The request leaves from a flop, set from the next pointer and the slot
+  // it will point to, which may be the burst that is accepted now
+  logic rsv_req_q;
+  ptr_t rsv_d;
+  logic rsv_refused_d;
+
+  assign rsv_slot = rsv_q[SlotW-1:0];
+  assign rsv_open = rsv_q != tail_q;
+  assign rsv_skip = rsv_open && burst_q[rsv_slot].refusal != RespOkay;
+  assign rsv_req_o = rsv_req_q;
+  assign rsv_take = rsv_req_o && rsv_gnt_i;
+  assign rsv_d = rsv_q + PtrW'(rsv_skip || rsv_take);
+  assign rsv_refused_d = (accept && rsv_d == tail_q) ? incoming.refusal != RespOkay
+      : burst_q[rsv_d[SlotW-1:0]].refusal != RespOkay;
 
   // Line requests, in request order, from a register
   logic [SlotW-1:0] issue_slot;
@@ -309,10 +330,23 @@ module dhn_io_queue #(
       && head_q != issue_q && head_q != wdata_q && head_q != release_q && head_q != bresp_q
       && head_q != read_q;
 
+  // A slot frees when its response is queued, which can be several beats
+  // before the master takes it. We count bursts separately until their B or
+  // last R handshake, so the port never holds more than Slots unanswered.
+  ptr_t head_d;
+  ptr_t tail_d;
+  ptr_t held_d;
+
+  assign head_d = head_q + PtrW'(head_free);
+  assign tail_d = tail_q + PtrW'(accept);
+  assign held_d = held_q + PtrW'(accept) - PtrW'(b_answered) - PtrW'(r_answered_i);
+  assign room_d = (tail_d - head_d) != PtrW'(Slots) && held_d != PtrW'(Slots);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
       rsv_q <= '0;
+      rsv_req_q <= 1'b0;
       issue_q <= '0;
       wdata_q <= '0;
       release_q <= '0;
@@ -320,18 +354,27 @@ module dhn_io_queue #(
       read_q <= '0;
       tail_q <= '0;
       held_q <= '0;
-      aw_first_q <= 1'b0;
+      ar_turn_q <= 1'b0;
+      ar_ok_q <= 1'b0;
+      aw_ok_q <= 1'b1;
+      ar_shut_q <= 1'b1;
+      aw_shut_q <= 1'b0;
     end else begin
-      if (head_free) head_q <= head_q + 1'b1;
-      if (rsv_skip || rsv_take) rsv_q <= rsv_q + 1'b1;
+      head_q <= head_d;
+      rsv_q <= rsv_d;
+      rsv_req_q <= rsv_d != tail_d && !rsv_refused_d;
       if (issue_skip || issue_load) issue_q <= issue_q + 1'b1;
       if (wdata_skip || w_take_i) wdata_q <= wdata_q + 1'b1;
       if (release_skip || release_take) release_q <= release_q + 1'b1;
       if (bresp_skip || bresp_take) bresp_q <= bresp_q + 1'b1;
       if (read_skip || r_take_i) read_q <= read_q + 1'b1;
-      if (accept) tail_q <= tail_q + 1'b1;
-      held_q <= held_q + PtrW'(accept) - PtrW'(b_answered) - PtrW'(r_answered_i);
-      if (axi_req_i.ar_valid && axi_req_i.aw_valid && accept) aw_first_q <= ar_fire;
+      tail_q <= tail_d;
+      held_q <= held_d;
+      ar_turn_q <= ar_turn_d;
+      ar_ok_q <= room_d && ar_turn_d;
+      aw_ok_q <= room_d && !ar_turn_d;
+      ar_shut_q <= !(room_d && ar_turn_d);
+      aw_shut_q <= !(room_d && !ar_turn_d);
     end
   end
 
@@ -425,6 +468,12 @@ module dhn_io_queue #(
     && behind(head_q, read_q));
   a_accept_free: assert property (accept |-> !valid_q[tail_q[SlotW-1:0]]);
   a_held_bound: assert property (held_q <= PtrW'(Slots));
+  a_room: assert property ((ar_ok_q || aw_ok_q)
+    == ((tail_q - head_q) != PtrW'(Slots) && held_q != PtrW'(Slots)));
+  a_turn: assert property (!(ar_ok_q && aw_ok_q) && (!ar_ok_q || ar_turn_q) && (!aw_ok_q || !ar_turn_q));
+  a_ready_copies: assert property (ar_shut_q == !ar_ok_q && aw_shut_q == !aw_ok_q
+    && ready_enable_i == enable_i);
+  a_rsv_req: assert property (rsv_req_q == (rsv_open && !rsv_skip));
   a_held_answer: assert property (held_q == '0 |-> !b_answered && !r_answered_i);
   a_read_done_expected: assert property (read_done_valid_i
     |-> valid_q[read_done_i.slot] && !burst_q[read_done_i.slot].write && !done_q[read_done_i.slot]);

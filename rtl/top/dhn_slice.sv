@@ -752,7 +752,7 @@ module dhn_slice #(
         .rst_ni            (rst_n),
         .test_en_i         (test_en_i),
         .slice_id_i        (slice_id_i),
-        .enable_i          (io_open_q),
+        .init_done_i       (init_done),
         .clock_on_i        (cg_enable[1+port]),
         .work_o            (io_work[port]),
         .axi_req_i         (io_req[port]),
