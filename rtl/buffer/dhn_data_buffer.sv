@@ -6,6 +6,8 @@
 // line picked ahead for F5 the second lowest, the back-invalidation tracker
 // the highest, and each I/O port keeps one line staged for itself. A take is
 // only registered in its cycle and leaves the free vector at the next edge.
+// The offers of a cycle are found at the edge before it, from the next free
+// vector, so every offer leaves from a flop.
 module dhn_data_buffer #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter int unsigned NumWritePorts = 2,
@@ -149,15 +151,30 @@ module dhn_data_buffer #(
   logic [2:0] unreserved_settle;
   logic [2:0] free_at_least;
   logic [1:0] room;
+  logic agent_take;
+  logic [NumIo-1:0] io_settle_d;
 
   assign settling = (agent_settle_q ? agent_settle_line_q : '0)
       | (ahead_settle_q ? ahead_settle_line_q : '0);
-  assign free_now = free_q & ~settling;
   assign stage_now = stage_valid_q & ~io_settle_q;
   assign vector_settle = 2'(agent_settle_q) + 2'(ahead_settle_q);
   assign unreserved_settle = 3'(vector_settle) + 3'(io_settle_q[0]) + 3'(io_settle_q[1]);
-  assign free_at_least = 3'(free_at_least_q >> vector_settle);
-  assign room = 2'(agent_room_q >> unreserved_settle);
+
+  // Offer flops, loaded at the edge from the next state below
+  logic [Lines-1:0] free_now_q;
+  logic [2:0] free_at_least_now_q;
+  logic [1:0] room_now_q;
+  logic [CountW-1:0] unreserved_now_q;
+  logic [Lines-1:0] lowest_onehot_q;
+  logic [Lines-1:0] second_onehot_q;
+  logic [Lines-1:0] highest_onehot_q;
+  logic [IdxW-1:0] lowest_idx_q;
+  logic [IdxW-1:0] second_idx_q;
+  logic [IdxW-1:0] highest_idx_q;
+
+  assign free_now = free_now_q;
+  assign free_at_least = free_at_least_now_q;
+  assign room = room_now_q;
 
   logic [Lines-1:0] lowest_onehot;
   logic [Lines-1:0] second_onehot;
@@ -166,12 +183,12 @@ module dhn_data_buffer #(
   logic [ IdxW-1:0] second_idx;
   logic [ IdxW-1:0] highest_idx;
 
-  assign lowest_onehot = free_now & ~prefix_below(free_now);
-  assign second_onehot = free_now & prefix_below(free_now) & ~two_below(free_now);
-  assign highest_onehot = free_now & ~prefix_above(free_now);
-  assign lowest_idx = encode(lowest_onehot);
-  assign second_idx = encode(second_onehot);
-  assign highest_idx = encode(highest_onehot);
+  assign lowest_onehot = lowest_onehot_q;
+  assign second_onehot = second_onehot_q;
+  assign highest_onehot = highest_onehot_q;
+  assign lowest_idx = lowest_idx_q;
+  assign second_idx = second_idx_q;
+  assign highest_idx = highest_idx_q;
 
   // Offers. The agent port is offered the lowest free line whether or not it
   // asks, and one line is always left beside it for the BI tracker, which
@@ -268,9 +285,9 @@ module dhn_data_buffer #(
       ahead_settle_q <= 1'b0;
       io_settle_q <= '0;
     end else begin
-      agent_settle_q <= agent_rsv_req_i && agent_offer;
+      agent_settle_q <= agent_take;
       ahead_settle_q <= ahead_load;
-      io_settle_q <= io_rsv_req_i & stage_now;
+      io_settle_q <= io_settle_d;
     end
   end
 
@@ -296,6 +313,20 @@ module dhn_data_buffer #(
   assign ahead_idx_o   = ahead_idx_q;
 
   // Staged I/O lines
+  logic [NumIo-1:0] stage_valid_d;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumIo; port++) begin
+      if (refill && refill_port == 1'(port)) begin
+        stage_valid_d[port] = 1'b1;
+      end else if (io_settle_q[port]) begin
+        stage_valid_d[port] = 1'b0;
+      end else begin
+        stage_valid_d[port] = stage_valid_q[port];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
@@ -304,17 +335,74 @@ module dhn_data_buffer #(
         stage_idx_q[port] <= '0;
       end
     end else begin
+      stage_valid_q <= stage_valid_d;
       for (int unsigned port = 0; port < NumIo; port++) begin
         if (refill && refill_port == 1'(port)) begin
-          stage_valid_q[port] <= 1'b1;
-          stage_idx_q[port]   <= refill_idx;
-        end else if (io_settle_q[port]) begin
-          stage_valid_q[port] <= 1'b0;
+          stage_idx_q[port] <= refill_idx;
         end
       end
       if (refill) begin
         refill_turn_q <= !refill_port;
       end
+    end
+  end
+
+  // Offers of the next cycle. The lines that the agent port and the line
+  // picked ahead take now settle in the next cycle, and the I/O stages that
+  // are taken now are out of the offers until they are refilled.
+  logic [Lines-1:0] settling_d;
+  logic [Lines-1:0] free_now_d;
+  logic [1:0] vector_settle_d;
+  logic [2:0] unreserved_settle_d;
+  logic [CountW-1:0] free_count_now_d;
+  logic [CountW-1:0] unreserved_now_d;
+  logic [Lines-1:0] lowest_onehot_d;
+  logic [Lines-1:0] second_onehot_d;
+  logic [Lines-1:0] highest_onehot_d;
+
+  assign agent_take = agent_rsv_req_i && agent_offer;
+  assign settling_d = (agent_take ? lowest_onehot : '0) | (ahead_load ? second_onehot : '0);
+  assign free_now_d = free_d & ~settling_d;
+  assign io_settle_d = io_rsv_req_i & stage_now;
+  assign vector_settle_d = 2'(agent_take) + 2'(ahead_load);
+  assign unreserved_settle_d = 3'(vector_settle_d) + 3'(io_settle_d[0]) + 3'(io_settle_d[1]);
+  assign free_count_now_d = vector_count_d - CountW'(vector_settle_d);
+  assign unreserved_now_d = unreserved_d - CountW'(unreserved_settle_d);
+  assign lowest_onehot_d = free_now_d & ~prefix_below(free_now_d);
+  assign second_onehot_d = free_now_d & prefix_below(free_now_d) & ~two_below(free_now_d);
+  assign highest_onehot_d = free_now_d & ~prefix_above(free_now_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_now_q <= '1;
+      unreserved_now_q <= CountW'(Lines);
+      for (int unsigned flag = 0; flag < 3; flag++) begin
+        free_at_least_now_q[flag] <= Lines > flag;
+      end
+      for (int unsigned flag = 0; flag < 2; flag++) begin
+        room_now_q[flag] <= Lines > CFG.AgentBufFloor + flag;
+      end
+      lowest_onehot_q <= Lines'(1);
+      second_onehot_q <= (Lines > 1) ? Lines'(2) : '0;
+      highest_onehot_q <= Lines'(1) << (Lines - 1);
+      lowest_idx_q <= '0;
+      second_idx_q <= (Lines > 1) ? IdxW'(1) : '0;
+      highest_idx_q <= IdxW'(Lines - 1);
+    end else begin
+      free_now_q <= free_now_d;
+      unreserved_now_q <= unreserved_now_d;
+      for (int unsigned flag = 0; flag < 3; flag++) begin
+        free_at_least_now_q[flag] <= 32'(free_count_now_d) > flag;
+      end
+      for (int unsigned flag = 0; flag < 2; flag++) begin
+        room_now_q[flag] <= 32'(unreserved_now_d) > CFG.AgentBufFloor + flag;
+      end
+      lowest_onehot_q <= lowest_onehot_d;
+      second_onehot_q <= second_onehot_d;
+      highest_onehot_q <= highest_onehot_d;
+      lowest_idx_q <= encode(lowest_onehot_d);
+      second_idx_q <= encode(second_onehot_d);
+      highest_idx_q <= encode(highest_onehot_d);
     end
   end
 
@@ -324,7 +412,7 @@ module dhn_data_buffer #(
   assign bi_rsv_idx_o = highest_idx;
   assign io_rsv_gnt_o = stage_now;
   assign io_rsv_idx_o = stage_idx_q;
-  assign unreserved_o = unreserved_q - CountW'(unreserved_settle);
+  assign unreserved_o = unreserved_now_q;
 
   // Flit banks
 
@@ -441,6 +529,17 @@ module dhn_data_buffer #(
       agent_room_q[flag] == (32'(unreserved_q) > CFG.AgentBufFloor + flag));
   end
   a_settling_free: assert property ((settling & ~free_q) == '0);
+  a_free_now: assert property (free_now == (free_q & ~settling));
+  a_free_at_least_now: assert property (free_at_least == 3'(free_at_least_q >> vector_settle));
+  a_room_now: assert property (room == 2'(agent_room_q >> unreserved_settle));
+  a_unreserved_now: assert property (unreserved_o == unreserved_q - CountW'(unreserved_settle));
+  a_lowest_now: assert property (lowest_onehot == (free_now & ~prefix_below(free_now))
+    && lowest_idx == encode(lowest_onehot));
+  a_second_now: assert property (
+    second_onehot == (free_now & prefix_below(free_now) & ~two_below(free_now))
+    && second_idx == encode(second_onehot));
+  a_highest_now: assert property (highest_onehot == (free_now & ~prefix_above(free_now))
+    && highest_idx == encode(highest_onehot));
   a_settling_distinct: assert property (
     agent_settle_q && ahead_settle_q |-> (agent_settle_line_q & ahead_settle_line_q) == '0);
   a_agent_settle_onehot: assert property (agent_settle_q |-> $onehot(agent_settle_line_q));
