@@ -247,21 +247,21 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +428
      - ``apb_req_i`` to ``u_regs.rdata_q`` (22)
    * - ``dhn_data_buffer``
-     - 3,778
-     - 115
+     - 5,635
+     - 464
      - 8
-     - 2,204
-     - +751
-     - +1,061
+     - 2,489
+     - -548
+     - +727
      - ``wr_beat_i`` to ``wr_ready_o`` (6)
    * - ``dhn_dat_egress``
-     - 4,731
-     - 987
+     - 6,201
+     - 1,313
      - 0
-     - 684
-     - +888
-     - +1,362
-     - ``job_valid_i`` to ``mem_job_ready_o`` (4)
+     - 935
+     - +64
+     - +1,307
+     - ``head_valid`` to ``buf_rd_valid_o`` (3)
    * - ``dhn_mem_master``
      - 41,407
      - 7,776
@@ -303,21 +303,21 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - +876
      - ``buf_query_txn_i`` to ``buf_query_idx_o`` (14)
    * - ``dhn_atomic_alu``
-     - 8,811
-     - 1,521
+     - 10,246
+     - 2,057
      - 0
-     - 1,209
-     - +729
-     - +1,100
-     - ``job_valid_i`` to ``job_ready_o`` (8)
+     - 1,498
+     - +118
+     - +1,015
+     - ``buf_wr_data_o`` register to its port (2)
    * - ``dhn_io_port``
-     - 14,531
-     - 2,637
+     - 16,763
+     - 3,229
      - 0
-     - 2,002
-     - +647
-     - +889
-     - ``clock_on_i`` to ``axi_rsp_o`` (10)
+     - 2,371
+     - +100
+     - +923
+     - ``u_data.r_valid_o`` register to ``axi_rsp_o`` (4)
 
 Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
 
@@ -358,21 +358,21 @@ Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
      - +161
      - ``apb_req_i`` to ``u_regs.rdata_q`` (27)
    * - ``dhn_data_buffer``
-     - 3,778
-     - 115
+     - 5,635
+     - 464
      - 8
-     - 2,204
-     - +751
-     - +1,061
+     - 2,489
+     - -548
+     - +727
      - ``wr_beat_i`` to ``wr_ready_o`` (6)
    * - ``dhn_dat_egress``
-     - 4,731
-     - 987
+     - 6,201
+     - 1,313
      - 0
-     - 684
-     - +888
-     - +1,362
-     - ``job_valid_i`` to ``mem_job_ready_o`` (4)
+     - 935
+     - +64
+     - +1,307
+     - ``head_valid`` to ``buf_rd_valid_o`` (3)
    * - ``dhn_mem_master``
      - 41,407
      - 7,776
@@ -414,23 +414,36 @@ Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
      - +771
      - ``buf_query_txn_i`` to ``buf_query_idx_o`` (16)
    * - ``dhn_atomic_alu``
-     - 8,811
-     - 1,521
+     - 10,246
+     - 2,057
      - 0
-     - 1,209
-     - +729
-     - +1,100
-     - ``job_valid_i`` to ``job_ready_o`` (8)
+     - 1,498
+     - +118
+     - +1,015
+     - ``buf_wr_data_o`` register to its port (2)
    * - ``dhn_io_port``
-     - 14,531
-     - 2,637
+     - 16,763
+     - 3,229
      - 0
-     - 2,002
-     - +647
-     - +889
-     - ``clock_on_i`` to ``axi_rsp_o`` (10)
+     - 2,371
+     - +100
+     - +923
+     - ``u_data.r_valid_o`` register to ``axi_rsp_o`` (4)
 
-Every unit meets timing at synthesis in both builds except two in Pointer.
+The rows of ``dhn_data_buffer``, ``dhn_dat_egress``, ``dhn_atomic_alu`` and
+``dhn_io_port`` are from ``make synth-<unit>`` at commit ``4492518``, against
+the composed port budgets of the Constraints section. The other rows are
+from earlier runs against the earlier budgets of 20% for each neighbour. The
+ALU, the egress and the I/O port have no path from an input to an output and
+every output leaves from a register. The data buffer's remaining misses are
+all on its handshakes. Its write and read grants come from round-robin
+arbiters over the same cycle's requests (``wr_beat_i`` to ``wr_ready_o``,
+-548 ps, and ``rd_beat_i`` to ``rd_ready_o``, -374 ps), the BI grant answers
+its request (``bi_rsv_req_i`` to ``bi_rsv_gnt_o``, -304 ps), and read data
+leaves the macros through the bank select (-28 ps). These need explicit
+splits or a change of the port protocol (README, Known issues).
+
+In the earlier runs every unit met timing at synthesis in both builds except two in Pointer.
 The POC's path from ``result_i`` to ``mem_job_o`` misses its port budgets by
 3 ps. That is the path of the F5 memory job, and the whole slice times it
 without budgets (Whole slice). Power and maintenance misses by 42 ps from

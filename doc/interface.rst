@@ -1275,9 +1275,10 @@ A port holds at most ``IoBufMax`` (8) bursts that have not been answered,
 refused ones included, and keeps ``aw_ready`` and ``ar_ready`` low while it
 is full. A write is answered at its B handshake and a read at the handshake
 of its last R beat, so a response that is waiting for ``b_ready`` or
-``r_ready`` still holds its place. When both AR and AW are offered it takes them in turn. While
-CLOCK_GATE.IO0 (IO1) is set, a port with nothing in flight takes a new
-burst one cycle after its valid rises.
+``r_ready`` still holds its place. When both AR and AW are offered it takes them in turn. A port
+with nothing in flight takes a new burst two cycles after its valid rises,
+whether or not CLOCK_GATE.IO0 (IO1) is set, and a burst may wait one cycle
+more while the other address channel holds the turn.
 
 An R beat carries the whole aligned 32-byte half of the line that holds the
 transfer, so lanes outside the transfer carry line data too. A write applies
@@ -1489,8 +1490,9 @@ starts as follows.
        cycle NumSets/NumBanks + 1 and no later than cycle NumSets/NumBanks +
        32 (1,025 to 1,056 at full size), provided every bit of
        ``way_power_good_i`` is high from cycle 1. The other ReqLinkDepth - 1
-       credits follow on consecutive cycles, and the I/O ports raise their
-       ready signals in the same cycle as the first REQ credit.
+       credits follow on consecutive cycles, and an I/O port takes a burst
+       that it was offered during the init walk in the same cycle as the
+       first REQ credit.
    * - Memory port
      - The slice starts no memory transaction before the init walk ends.
 

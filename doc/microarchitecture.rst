@@ -597,7 +597,10 @@ read shifted by the number of lines still settling, so the next offer is
 already another line. A request from another unit therefore ends in the
 buffer at a flop, and no offer, count or flag waits on it. This matters most
 for the allocation stage, whose request comes after the POC's I/O pick, CAM
-and region compare.
+and region compare. The offers themselves, the free lines with the settling
+ones masked out, the shifted flags and the unreserved count are found at the
+edge before, from the next free vector and the takes of the cycle, and held
+in flops, so every offer and index leaves the buffer from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -896,18 +899,30 @@ The ALU (``dhn_atomic_alu``) is four stages deep and takes one job a cycle.
    * - Write
      - Choose the new value and queue the buffer write and the AtomicData.
 
+Every port of the ALU leaves from a register, because the unit budgets give
+an output only the clock-to-output of a flop. The job ready is a room flag
+settled at the edge before, so it never waits on the job's valid or on the
+buffer's read grant. A taken job goes to an issue register that drives the
+buffer read, or to a one-job skid behind it while the read waits for its
+grant, and the ready stays low while the skid is full. The write and its
+completion, and the AtomicData, leave from output registers that a result
+enters straight from the write stage when its queue is empty. Against the
+first version the read leaves a cycle later and ``done_valid_o`` two cycles
+later, and the ALU still takes one job a cycle.
+
 We sized the compute stage for one 64-bit add, which fills a stage at the
 slow corner. Synthesis of the ALU alone (``make synth-dhn_atomic_alu``, slow
-corner, before placement) leaves 1,032 ps of slack on the path from the
-operands to the sum, and 734 ps on its worst path, from ``job_valid_i``
-through the buffer read grant to ``job_ready_o``.
+corner, before placement) leaves about 1,000 ps of slack on the path from
+the operands to the sum, and the worst port path has +118 ps (Synthesis and
+layout, Results).
 
 The buffer write repeats the new value across the flit and enables only the
 operand's 4 or 8 bytes, so nothing shifts the data. Read data comes back from
-the buffer without a handshake, so a read is issued only while both output
-queues (five slots each) have room for every job already in flight. Jobs to
-different lines overlap freely. Two jobs never touch the same line, because
-each belongs to its own entry, and an entry holds the line's hazard.
+the buffer without a handshake, so a job is taken only while both output
+queues (five slots each) have room for it and every job between the intake
+and the output registers. Jobs to different lines overlap freely. Two jobs
+never touch the same line, because each belongs to its own entry, and an
+entry holds the line's hazard.
 
 The old value leaves as a one-flit AtomicData straight from the ALU, zero
 extended for 32 bits, and shares the DAT link with the egress through a
@@ -1003,10 +1018,15 @@ finishes first. B's entry waits until A's has been released, so no request
 can see the new Y before the new X.
 
 An R beat reads the whole 32-byte half of the line that holds it, one buffer
-read a beat, into a four-beat FIFO whose room is counted before the read. A
-W beat is written from a one-beat stage under its strobes, limited to the
-beat's own byte lanes, and the slot's 64-bit strobe mask collects them. Both
-paths keep one beat a cycle, so a port moves at most half a line a cycle.
+read a beat, from a request register. Its data lands in a stage and goes to
+the R output register, or to a four-beat FIFO behind it, whose room is
+counted when the beat enters the request register. A W beat is written from
+a one-beat stage under its strobes, limited to the beat's own byte lanes,
+and the slot's 64-bit strobe mask collects them. A one-beat skid behind the
+stage takes a beat while the stage waits for the buffer, so W ready comes
+from registers alone. It also waits a cycle after a write's last beat, while
+the queue moves to the next write. Both paths keep one beat a cycle within a
+burst, so a port moves at most half a line a cycle.
 The real limit is the eight bursts a port may hold. A read is held from its
 AR handshake to its last R beat and a write from its AW handshake to its B,
 and each burst needs one memory round trip, which averages about 104 cycles
@@ -1015,14 +1035,23 @@ bursts in flight allow at most about 0.07 lines a cycle. Test
 ``measure_io_rate`` of ``make measure`` measured 0.068 lines a cycle for
 back-to-back full-line reads (about 118 cycles held each) and 0.063 for
 writes (about 127 cycles, because the W beats come before the line request
-and the release before the B). Both figures are from the present tree.
+and the release before the B). Both figures are from the tree before the
+port's ready paths were registered, which adds a cycle to each R beat and to
+the first burst after an idle spell, and has not been measured since.
 
-The port reports work (a valid on AW, W or AR, or anything in flight) one
-cycle ahead, and ``dhn_pm`` registers it into the gate enable. The ready
-signals are low while the gate is closed, so an idle gated port takes a new
-burst one cycle after its valid rises. In the cycle before the ports open
-after the init walk both gates are held open, so the first ready comes with
-the first REQ credit.
+The port reports work (a valid on AW, W or AR, or anything in flight) from a
+register, ``work_o``, and ``dhn_pm`` registers that into the gate enable. The
+gate is therefore on in every cycle whose work_o of the cycle before was set.
+The ports' readies rise only when the port has had work in each of the two
+cycles before and the init walk has ended, all held in registers on the free
+clock, so neither the gate enable nor the test enable reaches ``axi_rsp_o``.
+Two cycles of work mean that the gate is on in the cycle of a handshake and
+in the cycle after it, when the burst first shows as work of its own. An
+idle gated port therefore takes a new burst two cycles after its valid
+rises. One address channel holds a registered turn and sees the ready, and
+the turn passes to the other channel when that one is left waiting. The
+ports' valids are offered during the init walk in the test of the first
+transfer, so the first ready still comes with the first REQ credit.
 
 Power and maintenance
 =====================

@@ -218,8 +218,8 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | The whole slice misses 575 MHz at synthesis | none | The last whole-slice runs, `make synth SYN_UNITS=dhn_slice`, gave -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints (Full-map had three attempts, at -1,090, -891 and -313 ps). Their failing paths ran from the pipeline's F5 registers through the POC's result handling, output pick and CompAck spare claim into the memory master, and from the POC's I/O pick into the data buffer's reservation counts. The present RTL cuts both: the memory master takes the F5 read itself from the pipeline's registers, the POC takes the F5 result a cycle late, the region filter registers its lookup from the ingress's allocation register, and the data buffer registers every take. The whole slice has not been synthesized on the present RTL, so whether it meets the clock is not known. In the unit runs after these changes the Full-map POC gives +179 ps and the data buffer +611 ps against the earlier budgets, and the pipeline and the memory master have not been synthesized again (Synthesis and layout, Whole slice). |
-| Layout is not complete | none | Four units (`dhn_atomic_alu`, `dhn_dat_egress`, `dhn_io_port`, `dhn_victim_bi`) have a layout of their present RTL with the composed port budgets, each routed with no DRC violation and positive hold, and each misses setup on a path that runs through the unit from an input to an output, which still needs an explicit split. The other rows are from the earlier budgets. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
-| The composed port budgets are not complete | none | `syn/port_splits.tcl` gives explicit splits only to the connections of the ingress, the pipeline and the memory master. Against the default (inputs at 25% of the clock, outputs by 15%), the unit runs on the earlier RTL missed on combinational outputs and feed-through paths in the POC (-1,851 ps), region filter (-818), victim selection (-1,091), snoop engine (-805), I/O port (-571), data buffer (-553), ALU (-489), DAT egress (-330) and memory master (-128 at the AXI port). Three loops still cross more than one unit boundary in a cycle: power and maintenance's walk request through the pipeline and back as `walk_ready_o`, the POC's `op_valid_o` through the pipeline and back as `op_ready_o`, and the pipeline's victim entries through victim selection and back into `bi_alloc_o`. The POC and BI memory jobs still share one pick in the memory master, so the POC's job ready depends on the BI tracker's valid. |
+| Layout is not complete | none | Four units (`dhn_atomic_alu`, `dhn_dat_egress`, `dhn_io_port`, `dhn_victim_bi`) have a layout with the composed port budgets, each routed with no DRC violation and positive hold, and each missed setup on a path that runs through the unit from an input to an output. The ALU, the DAT egress and the I/O port have since lost every such path and have not been laid out again, and `dhn_victim_bi` still needs an explicit split. The other rows are from the earlier budgets. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
+| The composed port budgets are not complete | none | `syn/port_splits.tcl` gives explicit splits only to the connections of the ingress, the pipeline and the memory master. Against the default (inputs at 25% of the clock, outputs by 15%), the unit runs on the earlier RTL missed on combinational outputs and feed-through paths in the POC (-1,851 ps), region filter (-818), victim selection (-1,091), snoop engine (-805), I/O port (-571), data buffer (-553), ALU (-489), DAT egress (-330) and memory master (-128 at the AXI port). The ALU, the DAT egress and the I/O port now drive every output from a register and meet the default budgets (+118, +64 and +100 ps in `make synth-<unit>`). The data buffer's offers leave from flops, but it still misses by 548 ps, because its write and read grants answer a requester's valid in the same cycle through round-robin arbiters, its BI grant answers the tracker's request, and read data leaves the macros through the bank select. Each of these needs an explicit split, and the grants are also a round trip through the buffer and back in one cycle, which only a change of the buffer's port protocol with the memory master removes. Three loops still cross more than one unit boundary in a cycle: power and maintenance's walk request through the pipeline and back as `walk_ready_o`, the POC's `op_valid_o` through the pipeline and back as `op_ready_o`, and the pipeline's victim entries through victim selection and back into `bi_alloc_o`. The POC and BI memory jobs still share one pick in the memory master, so the POC's job ready depends on the BI tracker's valid. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs on the present tree were not repeated after this change, except `top_full_bandwidth_short` (0.451). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
