@@ -1,0 +1,556 @@
+  // Meeting points of the interface specification (included in dhn_top_tests)
+
+  // Port log of one line: REQ flits, snoops and the slice's answers
+  typedef enum int {
+    SpecReq,
+    SpecSnoop,
+    SpecComp,
+    SpecWbGrant,
+    SpecCompData,
+    SpecAtomicData
+  } spec_event_e;
+
+  typedef struct {
+    spec_event_e kind;
+    longint at;
+    int agent;
+    int home_txn;
+    int op;
+    line_state_e state;
+  } spec_event_t;
+
+  bit spec_watch = 1'b0;
+  line_t spec_line;
+  spec_event_t spec_events[$];
+
+  always @(posedge clk) begin
+    if (spec_watch && dhn_tb_top.rst_n) begin
+      if (dhn_tb_top.req_valid && addr_line(dhn_tb_top.req_flit.addr) == spec_line) begin
+        spec_events.push_back('{SpecReq, cycle, int'(dhn_tb_top.req_flit.src), -1, int'(dhn_tb_top.req_flit.op), StI});
+      end
+      if (dhn_tb_top.snp_valid && addr_line(dhn_tb_top.snp_flit.addr) == spec_line) begin
+        spec_events.push_back('{SpecSnoop, cycle, int'(dhn_tb_top.snp_flit.tgt), int'(dhn_tb_top.snp_flit.home_txn),
+                                int'(dhn_tb_top.snp_flit.op), StI});
+      end
+      if (dhn_tb_top.rsp_out_valid && dhn_tb_top.rsp_out_flit.op inside {RspComp, RspWbGrant}) begin
+        spec_events.push_back('{(dhn_tb_top.rsp_out_flit.op == RspComp) ? SpecComp : SpecWbGrant, cycle,
+                                int'(dhn_tb_top.rsp_out_flit.node), int'(dhn_tb_top.rsp_out_flit.home_txn),
+                                int'(dhn_tb_top.rsp_out_flit.op), line_state_e'(dhn_tb_top.rsp_out_flit.state)});
+      end
+      if (dhn_tb_top.dat_out_valid && !dhn_tb_top.dat_out_flit.beat
+          && dhn_tb_top.dat_out_flit.op inside {DatCompData, DatAtomicData}) begin
+        spec_events.push_back('{(dhn_tb_top.dat_out_flit.op == DatCompData) ? SpecCompData : SpecAtomicData, cycle,
+                                int'(dhn_tb_top.dat_out_flit.node), int'(dhn_tb_top.dat_out_flit.home_txn),
+                                int'(dhn_tb_top.dat_out_flit.op), line_state_e'(dhn_tb_top.dat_out_flit.state)});
+      end
+    end
+  end
+
+  function automatic void spec_watch_line(line_t line);
+    spec_events.delete();
+    spec_line = line;
+    spec_watch = 1'b1;
+  endfunction
+
+  // Cycle of an agent's first REQ flit of the watched line, or -1
+  function automatic longint spec_req_at(int agent, req_op_e op);
+    foreach (spec_events[index]) begin
+      if (spec_events[index].kind == SpecReq && spec_events[index].agent == agent && spec_events[index].op == int'(op)) begin
+        return spec_events[index].at;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int spec_count(spec_event_e kind, int agent, longint since);
+    int count = 0;
+    foreach (spec_events[index]) begin
+      count += (spec_events[index].kind == kind && spec_events[index].agent == agent && spec_events[index].at > since);
+    end
+    return count;
+  endfunction
+
+  function automatic string spec_log();
+    string text = "";
+    foreach (spec_events[index]) begin
+      text = {text, $sformatf(" [%0d %s a%0d t%0d op%0d %s]", spec_events[index].at, spec_events[index].kind.name(),
+                              spec_events[index].agent, spec_events[index].home_txn, spec_events[index].op,
+                              state_name(spec_events[index].state))};
+    end
+    return text;
+  endfunction
+
+  // Leaving requests keep their place. An Evict or WriteBackFull accepted
+  // ahead of another agent's request of the line is served first, so the
+  // later request never snoops the leaver, a WriteBackFull from the owner
+  // gets WbGrant, and the later request finds the line without it. In the
+  // queued form C's ReadShared keeps the line busy behind a snoop that A
+  // holds, and A's request and B's then wait in line order behind it.
+  typedef enum int {
+    FollowReadShared,
+    FollowReadUnique,
+    FollowMakeUnique,
+    FollowAtomic
+  } follow_e;
+
+  function automatic req_op_e follow_op(follow_e follow);
+    case (follow)
+      FollowReadShared: return ReqReadShared;
+      FollowReadUnique: return ReqReadUnique;
+      FollowMakeUnique: return ReqMakeUnique;
+      default: return ReqAtomicAdd;
+    endcase
+  endfunction
+
+  function automatic void push_follow(follow_e follow, int agent, line_t line);
+    case (follow)
+      FollowReadShared: push_load(agent, line);
+      FollowReadUnique: push_read_unique(agent, line);
+      FollowMakeUnique: push_store_full(agent, line, {$urandom, $urandom});
+      default: push_atomic(agent, line, 8 * $urandom_range(7, 0), ReqAtomicAdd, {$urandom, $urandom});
+    endcase
+  endfunction
+
+  int unsigned leaver_first_cases[string];
+
+  task automatic leaving_case(bit dirty, follow_e follow, bit queued, int unsigned gap);
+    int a = 0;
+    int b = 1;
+    int c = 2;
+    line_t line = fresh();
+    req_op_e leave = dirty ? ReqWriteBackFull : ReqEvict;
+    string when = $sformatf("%s then %s%s, gap %0d", leave.name(), follow.name(), queued ? " behind a held snoop" : "",
+                            gap);
+    longint leave_at;
+    longint follow_at;
+    int waited = 0;
+
+    fixed_mesh(2);
+    if (dirty) store(a, line);
+    else load(a, line);
+    spec_watch_line(line);
+    if (queued) begin
+      hold_snoops[a] = 1'b1;
+      push_load(c, line);
+      while (spec_count(SpecSnoop, a, 0) == 0 && waited++ < 2000) cycles(1);
+      tb_check(waited < 2000, $sformatf("%s: C's ReadShared sent no snoop to A", when));
+    end
+    push_evict(a, line);
+    cycles(gap);
+    push_follow(follow, b, line);
+    waited = 0;
+    while ((spec_req_at(a, leave) < 0 || spec_req_at(b, follow_op(follow)) < 0) && waited++ < 2000) cycles(1);
+    leave_at = spec_req_at(a, leave);
+    follow_at = spec_req_at(b, follow_op(follow));
+    tb_check(leave_at >= 0 && follow_at >= 0, $sformatf("%s: REQ flits seen in cycles %0d and %0d", when, leave_at,
+                                                        follow_at));
+    if (queued) begin
+      cycles(20);
+      hold_snoops[a] = 1'b0;
+    end
+    settle();
+    spec_watch = 1'b0;
+
+    // The order at the REQ port decides, and only A first is judged here.
+    // The other order is a crossing, which the reference model checks.
+    if (leave_at >= 0 && follow_at > leave_at) begin
+      string key = $sformatf("%s %s %0d", leave.name(), follow.name(), queued);
+      int late_snoops = spec_count(SpecSnoop, a, leave_at);
+      leaver_first_cases[key] = leaver_first_cases.exists(key) ? leaver_first_cases[key] + 1 : 1;
+      tb_check(late_snoops == 0, $sformatf(
+               "%s: A's %s was accepted in cycle %0d, B's %s in cycle %0d, yet A got %0d snoops of the line after its own request:%s",
+               when, leave.name(), leave_at, follow_op(follow).name(), follow_at, late_snoops, spec_log()));
+      if (dirty) begin
+        tb_check(spec_count(SpecWbGrant, a, leave_at) == 1 && spec_count(SpecComp, a, leave_at) == 0, $sformatf(
+                 "%s: A's WriteBackFull, accepted ahead of B's request while A owned the line, got %0d WbGrant and %0d Comp:%s",
+                 when, spec_count(SpecWbGrant, a, leave_at), spec_count(SpecComp, a, leave_at), spec_log()));
+      end
+      if (follow inside {FollowReadShared, FollowReadUnique}) begin
+        bit unique_copy = holders.exists(line) && holders[line].unique_copy[b];
+        bit expect_unique = !(queued && follow == FollowReadShared);
+        tb_check(unique_copy == expect_unique, $sformatf("%s: B holds the line %s, expected %s:%s", when,
+                                                         unique_copy ? "unique" : "shared",
+                                                         expect_unique ? "UC" : "SC", spec_log()));
+      end
+    end
+    load(c, line);
+    clean('{line});
+  endtask
+
+  task automatic test_leaving_first();
+    leaver_first_cases.delete();
+    for (int queued = 0; queued < 2; queued++) begin
+      for (int dirty = 0; dirty < 2; dirty++) begin
+        for (int follow = 0; follow < 4; follow++) begin
+          for (int unsigned gap = 0; gap < 4; gap++) leaving_case(dirty[0], follow_e'(follow), queued[0], gap);
+        end
+      end
+    end
+    for (int queued = 0; queued < 2; queued++) begin
+      for (int dirty = 0; dirty < 2; dirty++) begin
+        for (int follow = 0; follow < 4; follow++) begin
+          req_op_e leave = dirty[0] ? ReqWriteBackFull : ReqEvict;
+          follow_e kind = follow_e'(follow);
+          string key = $sformatf("%s %s %0d", leave.name(), kind.name(), queued);
+          tb_check(leaver_first_cases.exists(key), $sformatf("no case of %s had the leaver's flit first", key));
+        end
+      end
+    end
+    check_invariants("after leaving requests ahead of other agents");
+    fixed_mesh(1);
+  endtask
+
+  // A back-invalidation victim whose only holder has an upgrade or an Evict
+  // in flight. The holder R keeps the BI's snoop back until its own request
+  // is in, so the BI goes ahead of a request that has not been looked up,
+  // and the request finds no entry: a CleanUnique is served as ReadUnique
+  // on I, a MakeUnique snoops nobody, and the Evict gets Comp with nothing
+  // to remove. A sweep without the hold then lets the two race.
+  typedef enum int {
+    PendingCleanUnique,
+    PendingMakeUnique,
+    PendingEvict
+  } pending_e;
+
+  function automatic string pending_row(pending_e kind);
+    case (kind)
+      PendingCleanUnique: return "CleanUnique as ReadUnique I";
+      PendingMakeUnique: return "MakeUnique";
+      default: return "Evict not holder";
+    endcase
+  endfunction
+
+  function automatic req_op_e pending_op(pending_e kind);
+    case (kind)
+      PendingCleanUnique: return ReqCleanUnique;
+      PendingMakeUnique: return ReqMakeUnique;
+      default: return ReqEvict;
+    endcase
+  endfunction
+
+  task automatic push_pending(pending_e kind, int agent, line_t line);
+    case (kind)
+      PendingCleanUnique: push_store(agent, line, 8 * $urandom_range(7, 0), {$urandom, $urandom});
+      PendingMakeUnique: push_store_full(agent, line, {$urandom, $urandom});
+      default: push_evict(agent, line);
+    endcase
+  endtask
+
+  task automatic victim_pending_case(pending_e kind, bit held, int offset);
+    int holder = 3 % NumAgents;
+    int other = 4 % NumAgents;
+    int set = $urandom_range(CFG.NumSets - 1, 0);
+    string when = $sformatf("victim with a %s in flight, %s, offset %0d", pending_op(kind).name(),
+                            held ? "BI snoop held" : "racing", offset);
+    line_t victim;
+    line_t newcomer;
+    line_t others[$];
+    longint row_before = row_count(pending_row(kind));
+    longint bi_before;
+    int waited = 0;
+
+    restart();
+    fixed_mesh(2);
+    victim = fresh(set);
+    make_shared(victim, holder, other);
+    push_evict(other, victim);
+    settle();
+    for (int way = 1; way < CFG.NumWays; way++) begin
+      others.push_back(fresh(set));
+      load(1 % NumAgents, others[$]);
+      load(2 % NumAgents, others[$]);
+    end
+    newcomer = fresh(set);
+    tb_check(holders.exists(victim) && holders[victim].valid == (MaxAgents'(1) << holder)
+             && !holders[victim].unique_copy[holder], $sformatf("%s: the holder does not hold the line alone in SC", when));
+    ref_model::close_finished_bi();
+    bi_before = ref_model::bi_checked;
+
+    if (held) begin
+      hold_snoops[holder] = 1'b1;
+      push_load(1 % NumAgents, newcomer);
+      wait_snoop_to(holder, victim, when);
+      push_pending(kind, holder, victim);
+      wait_request_from(holder, pending_op(kind), victim, when);
+      cycles(20);
+      hold_snoops[holder] = 1'b0;
+    end else if (offset < 0) begin
+      push_pending(kind, holder, victim);
+      cycles(-offset);
+      push_load(1 % NumAgents, newcomer);
+    end else begin
+      push_load(1 % NumAgents, newcomer);
+      cycles(offset);
+      push_pending(kind, holder, victim);
+    end
+    settle();
+    ref_model::close_finished_bi();
+    // An Evict that is looked up first frees the way, so the newcomer then
+    // needs no victim
+    if (held || kind != PendingEvict) begin
+      tb_check(ref_model::bi_checked > bi_before, $sformatf("%s: no BI entry was checked", when));
+    end
+
+    if (held) begin
+      expect_row(pending_row(kind), row_before);
+      if (kind == PendingEvict) begin
+        tb_check(!holders.exists(victim), $sformatf("%s: the line is still held", when));
+      end else begin
+        tb_check(holders.exists(victim) && holders[victim].valid == (MaxAgents'(1) << holder)
+                 && holders[victim].dirty[holder], $sformatf("%s: the holder does not own the line dirty", when));
+      end
+    end
+    load(2 % NumAgents, victim);
+    clean(others);
+    clean('{victim, newcomer});
+    check_invariants(when);
+  endtask
+
+  task automatic test_victim_pending();
+    longint waiting_before = ref_model::crossing_count("BI with a request waiting");
+    for (int kind = 0; kind < 3; kind++) begin
+      victim_pending_case(pending_e'(kind), 1'b1, 0);
+      for (int offset = -4; offset <= 6; offset++) victim_pending_case(pending_e'(kind), 1'b0, offset);
+    end
+    expect_crossing("BI with a request waiting", waiting_before);
+    fixed_mesh(1);
+  endtask
+
+  // A drain stopped by software, with a flush asked for meanwhile. One set
+  // holds entries whose CompAcks are owed, so the drain passes over the
+  // entry in its way and waits REVISIT_WAIT for it. The flush must wait
+  // behind the drain, because the walks run one at a time in the order
+  // asked. Setting the way's bit again stops the drain: the way is not
+  // powered off, keeps its entries, takes allocations again, and the flush
+  // then runs.
+  bit power_watch = 1'b0;
+  int power_watch_way;
+  int unsigned power_rises;
+  longint bi_snoop_lines[line_t];
+
+  always @(posedge clk) begin
+    if (power_watch && dhn_tb_top.rst_n) begin
+      if (dhn_tb_top.way_power_off[power_watch_way] === 1'b1) power_rises++;
+      if (dhn_tb_top.snp_valid && int'(dhn_tb_top.snp_flit.home_txn) >= int'(BiTxnBase)
+          && int'(dhn_tb_top.snp_flit.home_txn) < int'(BiTxnBase + CFG.BiEntries)) begin
+        if (!bi_snoop_lines.exists(addr_line(dhn_tb_top.snp_flit.addr))) begin
+          bi_snoop_lines[addr_line(dhn_tb_top.snp_flit.addr)] = cycle;
+        end
+      end
+    end
+  end
+
+  localparam int unsigned DrainRevisit = 8000;
+
+  task automatic drain_stopped_run(int way);
+    int reader = NumAgents - 1;
+    int held_set = $urandom_range(CFG.NumSets - 1, 0);
+    line_t lines[$];
+    line_t held_lines[$];
+    int entry_way[line_t];
+    longint drains_before;
+    longint drains_after;
+    longint bi_before;
+    longint bi_after;
+    longint flush_asked;
+    logic [ApbDataW-1:0] data;
+    int unsigned early_bis = 0;
+    int filled_set;
+    string when = $sformatf("drain of way %0d stopped by software", way);
+
+    restart();
+    fixed_mesh(2);
+    apb_write_reg(RegRevisitWait, DrainRevisit);
+
+    // Every way of every set, each line owned by one agent other than the reader
+    for (int set = 0; set < CFG.NumSets; set++) begin
+      for (int index = 0; index < CFG.NumWays; index++) begin
+        line_t line = fresh(set);
+        if (set == held_set) held_lines.push_back(line);
+        else lines.push_back(line);
+        push_load((set + index) % (NumAgents - 1), line);
+      end
+    end
+    settle();
+
+    // The reader's forwarded reads of the held set keep their entries until
+    // their CompAcks
+    hold_acks[reader] = 1'b1;
+    foreach (held_lines[index]) push_load(reader, held_lines[index]);
+    foreach (held_lines[index]) wait_holds(reader, held_lines[index], when);
+    cycles(50);
+    foreach (lines[index]) entry_way[lines[index]] = line_way(lines[index]);
+    foreach (held_lines[index]) entry_way[held_lines[index]] = line_way(held_lines[index]);
+    tb_check(u_invariants.narrow_valid(held_set, way), $sformatf("%s: the held set has no entry in the way", when));
+    counter_read(CounterWayDrains, drains_before);
+
+    // Drain, then a flush behind it
+    power_rises = 0;
+    power_watch_way = way;
+    bi_snoop_lines.delete();
+    power_watch = 1'b1;
+    apb_write_reg(RegWayEnable, AllWays & ~(32'h1 << way));
+    cycles(600);
+    apb_read(RegStatus, data);
+    tb_check(data[2], $sformatf("%s: STATUS %08h shows no drain with a CompAck owed in the way", when, data));
+    apb_read(RegWayStatus, data);
+    tb_check(data[16+way] && !data[way], $sformatf("%s: WAY_STATUS %08h while the way drains", when, data));
+    tb_check(u_invariants.narrow_valid(held_set, way), $sformatf("%s: the drain took an entry whose CompAck is owed",
+                                                                when));
+    foreach (lines[index]) begin
+      if (entry_way[lines[index]] == way) begin
+        tb_check(bi_snoop_lines.exists(lines[index]), $sformatf("%s: line %0h of the way was not back-invalidated",
+                                                                when, lines[index]));
+      end
+    end
+
+    flush_asked = cycle;
+    apb_write_reg(RegCtrl, 32'h1);
+    cycles(400);
+    apb_read(RegStatus, data);
+    tb_check(data[1] && data[2], $sformatf("%s: STATUS %08h with a flush asked for behind the drain", when, data));
+    foreach (bi_snoop_lines[line]) begin
+      if (bi_snoop_lines[line] >= flush_asked && entry_way.exists(line) && entry_way[line] != way) begin
+        if (early_bis++ < 4) begin
+          tb_error($sformatf("%s: line %0h of way %0d was back-invalidated %0d cycles after the flush was asked for, while the drain still ran",
+                             when, line, entry_way[line], bi_snoop_lines[line] - flush_asked));
+        end
+      end
+    end
+
+    // Setting the bit again stops the drain
+    apb_write_reg(RegWayEnable, AllWays);
+    cycles(200);
+    apb_read(RegStatus, data);
+    tb_check(!data[2], $sformatf("%s: STATUS %08h, DRAIN_BUSY 200 cycles after the way was enabled again", when, data));
+    apb_read(RegWayStatus, data);
+    tb_check(data[way] && !data[16+way], $sformatf("%s: WAY_STATUS %08h after the way was enabled again", when, data));
+    apb_read(RegWayEnable, data);
+    tb_check(data == AllWays, $sformatf("%s: WAY_ENABLE %08h", when, data));
+    tb_check(u_invariants.narrow_valid(held_set, way), $sformatf("%s: the stopped drain lost the held entry", when));
+
+    // The flush passes over the held entries until their CompAcks
+    hold_acks[reader] = 1'b0;
+    apb_poll(RegStatus, 32'h0, StatusFlushBusy | StatusDrainBusy, 8000);
+    power_watch = 1'b0;
+    tb_check(power_rises == 0, $sformatf("%s: way_power_off_o[%0d] was high for %0d cycles", when, way, power_rises));
+    counter_read(CounterWayDrains, drains_after);
+    tb_check(drains_after == drains_before, $sformatf("%s: WAY_DRAINS went from %0d to %0d", when, drains_before,
+                                                      drains_after));
+    quiet_check($sformatf("%s, after the flush", when));
+    check_directory_empty($sformatf("%s, after the flush", when));
+
+    // The way takes allocations: a set filled to every way takes no victim
+    filled_set = (held_set + 1) % CFG.NumSets;
+    counter_read(CounterBiEntries, bi_before);
+    for (int index = 0; index < CFG.NumWays; index++) load(index % NumAgents, fresh(filled_set));
+    counter_read(CounterBiEntries, bi_after);
+    tb_check(bi_after == bi_before, $sformatf("%s: filling one set to %0d lines took %0d victims", when, CFG.NumWays,
+                                              bi_after - bi_before));
+    tb_check(u_invariants.narrow_valid(filled_set, way), $sformatf("%s: the way took no allocation", when));
+    quiet_check($sformatf("%s, after the allocations", when));
+    fixed_mesh(1);
+  endtask
+
+  task automatic test_drain_stopped();
+    drain_stopped_run(CFG.NumWays - 1);
+    drain_stopped_run(0);
+    apb_write_reg(RegRevisitWait, 32'h40);
+  endtask
+
+  // A CTRL.SKIP_DISABLE write takes effect within 4 cycles of its access
+  // phase. Atomics of lines that no register covers read neither array
+  // while region skipping is on, and at least the narrow array while it is
+  // off, which NO_ARRAY of the atomics class shows. Each trial sends one
+  // atomic at a swept distance from the write. A flit accepted 4 or more
+  // cycles after the access phase must see the new value, and one accepted
+  // well before it the old one.
+  localparam int unsigned CounterNoArrayAtomic = CounterNoArray + 6;
+
+  bit skip_watch = 1'b0;
+  longint skip_write_at;
+  longint skip_req_at;
+  line_t skip_line;
+
+  always @(posedge clk) begin
+    if (skip_watch && dhn_tb_top.rst_n) begin
+      if (dhn_tb_top.apb_req.sel && dhn_tb_top.apb_req.enable && dhn_tb_top.apb_req.write && dhn_tb_top.apb_rsp.ready
+          && dhn_tb_top.apb_req.addr == RegCtrl) begin
+        skip_write_at = cycle;
+      end
+      if (dhn_tb_top.req_valid && addr_line(dhn_tb_top.req_flit.addr) == skip_line) skip_req_at = cycle;
+    end
+  end
+
+  int unsigned skip_judged_after;
+  int unsigned skip_judged_before;
+
+  // The atomic goes offset cycles after the write starts, or -offset before
+  task automatic skip_trial(bit skip, int offset);
+    longint no_array_before;
+    longint no_array_after;
+    longint distance;
+    bit skipped;
+    skip_line = fresh();
+    skip_write_at = -1;
+    skip_req_at = -1;
+    counter_read(CounterNoArrayAtomic, no_array_before);
+    skip_watch = 1'b1;
+    fork
+      begin
+        if (offset < 0) cycles(-offset);
+        apb_write_reg(RegCtrl, skip ? 32'h2 : 32'h0);
+      end
+      begin
+        if (offset > 0) cycles(offset);
+        push_atomic((offset + 32) % NumAgents, skip_line, 0, ReqAtomicAdd, 64'h1);
+      end
+    join
+    settle();
+    skip_watch = 1'b0;
+    counter_read(CounterNoArrayAtomic, no_array_after);
+    distance = skip_req_at - skip_write_at;
+    skipped = (no_array_after - no_array_before == 1);
+    tb_check(skip_write_at >= 0 && skip_req_at >= 0 && no_array_after - no_array_before <= 1,
+             $sformatf("SKIP_DISABLE %0d trial: write in cycle %0d, REQ flit in cycle %0d, NO_ARRAY grew by %0d", skip,
+                       skip_write_at, skip_req_at, no_array_after - no_array_before));
+    if (distance >= 4) begin
+      skip_judged_after++;
+      tb_check(skipped != skip, $sformatf(
+               "SKIP_DISABLE written to %0d, atomic accepted %0d cycles after the access phase %s both arrays",
+               skip, distance, skipped ? "skipped" : "did not skip"));
+    end else if (distance <= -8) begin
+      skip_judged_before++;
+      tb_check(skipped == skip, $sformatf(
+               "SKIP_DISABLE written to %0d, atomic accepted %0d cycles before the access phase %s both arrays",
+               skip, -distance, skipped ? "skipped" : "did not skip"));
+    end
+  endtask
+
+  task automatic test_skip_timing();
+    skip_judged_after = 0;
+    skip_judged_before = 0;
+    fixed_mesh(1);
+    for (int offset = -16; offset <= 12; offset++) begin
+      skip_trial(1'b1, offset);
+      skip_trial(1'b0, offset);
+    end
+    apb_write_reg(RegCtrl, 32'h0);
+    load(0, fresh());
+    $display("SKIP_DISABLE timing: %0d trials after the write, %0d before it", skip_judged_after, skip_judged_before);
+    tb_check(skip_judged_after >= 8 && skip_judged_before >= 4, $sformatf(
+             "SKIP_DISABLE timing: only %0d trials after and %0d before the write were judged", skip_judged_after,
+             skip_judged_before));
+  endtask
+
+  task automatic run_spec(input string name, output bit known);
+    known = 1'b1;
+    // One fork per test, as in run()
+    case (name)
+      "leaving_first": fork test_leaving_first(); join
+      "victim_pending": fork test_victim_pending(); join
+      "drain_stopped": fork test_drain_stopped(); join
+      "skip_timing": fork test_skip_timing(); join
+      default: known = 1'b0;
+    endcase
+  endtask
