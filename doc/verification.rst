@@ -552,6 +552,59 @@ and fail when their target is missed.
        transaction with their own line's data, each line must be read from
        memory once, and a BI snoop must show the victim (design review
        DR-26). Both builds.
+   * - ``leaving_first``
+     - An Evict from a UC owner or a WriteBackFull from a UD owner, and
+       another agent's ReadShared, ReadUnique, MakeUnique or AtomicAdd of
+       the same line sent 0 to 3 cycles apart, on an idle line and queued
+       behind a third agent's ReadShared whose snoop the owner holds. Where
+       the leaving request's REQ flit came first, it must be served first:
+       its agent gets no snoop of the line after that flit, a WriteBackFull
+       gets WbGrant, and a later ReadShared or ReadUnique is granted UC (SC
+       for a ReadShared behind the held one). The same pairs in the other
+       order must reach the crossings of the WriteBackFull with SnpUnique
+       and SnpMakeInvalid and of the Evict with SnpUniqueFwd. The reference
+       model does not hold Evicts and WriteBackFulls to the line order, so
+       these checks are the test's own. Both builds.
+   * - ``victim_pending``
+     - The only holder of a back-invalidation victim, in SC, has a
+       CleanUnique, a MakeUnique or an Evict in flight. With the BI snoop
+       held at the holder until its request is in, the request must be
+       served after the BI, as CleanUnique as ReadUnique on I, MakeUnique
+       with no snoop, or Evict of a line not held, and the holder must then
+       own the line dirty or not hold it. A sweep of offsets without the
+       hold lets the two race. Both builds.
+   * - ``drain_stopped``
+     - Every way of every set is filled and one set's entries keep their
+       CompAcks owed, so a drain of the top way, and then of way 0, waits
+       for its revisit with REVISIT_WAIT at 8,000. A flush asked for meanwhile must
+       show FLUSH_BUSY and back-invalidate nothing outside the draining way
+       while the drain runs. Setting the way's bit again must clear
+       DRAIN_BUSY within 200 cycles, put the way back in WAY_STATUS.ENABLED,
+       keep its held entry and never raise its ``way_power_off_o`` bit or
+       count in WAY_DRAINS. After the CompAcks the flush must empty the
+       directory, and a set filled to every way must take no victim and
+       use the way. Both builds.
+   * - ``skip_timing``
+     - CTRL.SKIP_DISABLE written to 1 and back to 0 with an AtomicAdd of an
+       uncovered line sent from 16 cycles before to 12 after the write.
+       The atomic reads neither array only while region skipping is on,
+       which the NO_ARRAY counter of the atomics class shows. One accepted
+       4 or more cycles after the access phase must see the new value, one
+       accepted 8 or more before it the old value. Both builds.
+   * - ``io_turns``
+     - 480 reads and full or half-line writes over 24 lines on both I/O
+       ports, with 24 bursts queued per port so that each port stays full
+       and both AR and AW wait for every free place, and agent stores to the
+       same lines in the middle round. A port must not take AR twice while
+       AW is offered through the first of them, or the reverse, and each
+       port must see at least 20 such contested handshakes. Both builds.
+   * - ``io_wake``
+     - A full-line read and a full-line write offered alone on each I/O
+       port after 300 idle cycles, with the port's CLOCK_GATE bit set and
+       then clear. With the bit set the GATED counter of the port must count
+       at least 200 of those cycles and the burst must be taken no later
+       than one cycle after its valid rises. With the bit clear the counter
+       must not move. Both builds.
 
 Seed sweep
 ==========
@@ -633,6 +686,18 @@ among the test's lines. The specification allows any valid entry with the
 fewest holders as the victim, so the step now flushes first, checks that
 filling the empty set allocates no BI entry (counter BI_ENTRIES), and
 expects the drain to take one of its lines in a single BI entry.
+
+A short seed check was run on the tree of the tests above (the RTL of
+commit ``8e4e02f``) with ``make test-top_full_mix_seed1`` and ``make
+test-top_ptr_mix`` at ``SEED=3`` and ``SEED=4``. ``SEED`` sets only
+Verilator's seed, which changes the random initial state and not the
+traffic, because each row gives its own ``+seed``, so each was also run
+with ``PLUSARGS=+seed=3`` or ``+seed=4``, which comes ahead of the row's own
+and changes the traffic as in the sweep. Seven of the eight runs passed.
+``top_ptr_mix`` with ``+seed=3`` stops on the POC assertion
+``a_held_unshared`` on Verilator seeds 1, 3 and 4, and is kept as
+``top_ptr_mix_seed3`` (README, Known issues). The Pointer mix passed seeds
+5 to 11 and 13 from the same binary.
 
 Cover points
 ============

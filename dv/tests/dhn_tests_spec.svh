@@ -113,14 +113,14 @@
 
   int unsigned leaver_first_cases[string];
 
-  task automatic leaving_case(bit dirty, follow_e follow, bit queued, int unsigned gap);
+  task automatic leaving_case(bit dirty, follow_e follow, bit queued, int unsigned gap, bit follower_first = 1'b0);
     int a = 0;
     int b = 1;
     int c = 2;
     line_t line = fresh();
     req_op_e leave = dirty ? ReqWriteBackFull : ReqEvict;
-    string when = $sformatf("%s then %s%s, gap %0d", leave.name(), follow.name(), queued ? " behind a held snoop" : "",
-                            gap);
+    string when = follower_first ? $sformatf("%s then %s, gap %0d", follow.name(), leave.name(), gap)
+        : $sformatf("%s then %s%s, gap %0d", leave.name(), follow.name(), queued ? " behind a held snoop" : "", gap);
     longint leave_at;
     longint follow_at;
     int waited = 0;
@@ -135,9 +135,15 @@
       while (spec_count(SpecSnoop, a, 0) == 0 && waited++ < 2000) cycles(1);
       tb_check(waited < 2000, $sformatf("%s: C's ReadShared sent no snoop to A", when));
     end
-    push_evict(a, line);
-    cycles(gap);
-    push_follow(follow, b, line);
+    if (follower_first) begin
+      push_follow(follow, b, line);
+      cycles(gap);
+      push_evict(a, line);
+    end else begin
+      push_evict(a, line);
+      cycles(gap);
+      push_follow(follow, b, line);
+    end
     waited = 0;
     while ((spec_req_at(a, leave) < 0 || spec_req_at(b, follow_op(follow)) < 0) && waited++ < 2000) cycles(1);
     leave_at = spec_req_at(a, leave);
@@ -178,6 +184,9 @@
   endtask
 
   task automatic test_leaving_first();
+    longint crossing_unique_before = ref_model::crossing_count("ReqWriteBackFull SnpUnique");
+    longint crossing_invalid_before = ref_model::crossing_count("ReqWriteBackFull SnpMakeInvalid");
+    longint crossing_forward_before = ref_model::crossing_count("ReqEvict SnpUniqueFwd");
     leaver_first_cases.delete();
     for (int queued = 0; queued < 2; queued++) begin
       for (int dirty = 0; dirty < 2; dirty++) begin
@@ -186,6 +195,16 @@
         end
       end
     end
+    // The other order, a crossing: the later Evict or WriteBackFull meets
+    // the earlier request's snoop or finds the line taken
+    for (int dirty = 0; dirty < 2; dirty++) begin
+      for (int follow = 0; follow < 4; follow++) begin
+        for (int unsigned gap = 0; gap < 4; gap++) leaving_case(dirty[0], follow_e'(follow), 1'b0, gap, 1'b1);
+      end
+    end
+    expect_crossing("ReqWriteBackFull SnpUnique", crossing_unique_before);
+    expect_crossing("ReqWriteBackFull SnpMakeInvalid", crossing_invalid_before);
+    expect_crossing("ReqEvict SnpUniqueFwd", crossing_forward_before);
     for (int queued = 0; queued < 2; queued++) begin
       for (int dirty = 0; dirty < 2; dirty++) begin
         for (int follow = 0; follow < 4; follow++) begin
@@ -543,6 +562,159 @@
              skip_judged_before));
   endtask
 
+  // An I/O port offered AR and AW together takes them in turn. A channel
+  // that is offered all through a handshake of the other must win the
+  // next one, so two AR handshakes with AW offered all the while between
+  // them, or the reverse, break the rule. Both ports run a mix of reads and
+  // writes deep enough to keep them full, so that both channels wait for
+  // each free place.
+  bit turn_watch = 1'b0;
+  bit turn_ar_passed[2];
+  bit turn_aw_passed[2];
+  int unsigned turn_contests[2];
+  int unsigned turn_faults[2];
+
+  function automatic void turn_step(int port, logic ar_valid, logic ar_ready, logic aw_valid, logic aw_ready);
+    bit ar_taken = ar_valid && ar_ready;
+    bit aw_taken = aw_valid && aw_ready;
+    if (ar_taken && aw_valid && !aw_taken) begin
+      turn_contests[port]++;
+      if (turn_aw_passed[port]) begin
+        turn_faults[port]++;
+        if (turn_faults[port] <= 4) begin
+          tb_error($sformatf("io%0d took a second AR while AW was offered through the first, in cycle %0d", port,
+                             cycle));
+        end
+      end
+      turn_aw_passed[port] = 1'b1;
+    end
+    if (aw_taken && ar_valid && !ar_taken) begin
+      turn_contests[port]++;
+      if (turn_ar_passed[port]) begin
+        turn_faults[port]++;
+        if (turn_faults[port] <= 4) begin
+          tb_error($sformatf("io%0d took a second AW while AR was offered through the first, in cycle %0d", port,
+                             cycle));
+        end
+      end
+      turn_ar_passed[port] = 1'b1;
+    end
+    if (!aw_valid || aw_taken) turn_aw_passed[port] = 1'b0;
+    if (!ar_valid || ar_taken) turn_ar_passed[port] = 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (turn_watch && dhn_tb_top.rst_n) begin
+      turn_step(0, dhn_tb_top.io0_req.ar_valid, dhn_tb_top.io0_rsp.ar_ready, dhn_tb_top.io0_req.aw_valid,
+                dhn_tb_top.io0_rsp.aw_ready);
+      turn_step(1, dhn_tb_top.io1_req.ar_valid, dhn_tb_top.io1_rsp.ar_ready, dhn_tb_top.io1_req.aw_valid,
+                dhn_tb_top.io1_rsp.aw_ready);
+    end
+  end
+
+  task automatic test_io_turns();
+    line_t lines[$];
+    for (int index = 0; index < 24; index++) lines.push_back(fresh());
+    foreach (lines[index]) push_load(index % NumAgents, lines[index]);
+    settle();
+    turn_watch = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      for (int burst = 0; burst < 160; burst++) begin
+        int port = burst % 2;
+        line_t line = lines[$urandom_range(lines.size() - 1, 0)];
+        int id = $urandom_range(15, 0);
+        if ($urandom_range(1, 0) != 0) begin
+          void'(io_write_submit(port, line, 0, ($urandom_range(1, 0) != 0) ? LineBytes : 32, id));
+        end else begin
+          void'(io_read_submit(port, line, id));
+        end
+      end
+      if (round == 1) foreach (lines[index]) push_store((index + 1) % NumAgents, lines[index], 0, {$urandom, $urandom});
+      io_wait_all();
+      settle();
+    end
+    turn_watch = 1'b0;
+    $display("I/O turns: %0d and %0d contested handshakes on ports 0 and 1", turn_contests[0], turn_contests[1]);
+    tb_check(turn_contests[0] >= 20 && turn_contests[1] >= 20, $sformatf(
+             "I/O turns: only %0d and %0d handshakes with the other channel offered", turn_contests[0],
+             turn_contests[1]));
+    foreach (lines[index]) load(index % NumAgents, lines[index]);
+    check_invariants("after I/O reads and writes offered together");
+  endtask
+
+  // A burst meeting a stopped port clock. While CLOCK_GATE.IO0 (IO1) is
+  // set, an idle port stops its clock, and a new burst is taken one cycle
+  // after its valid rises. Each port is left idle until its GATED counter
+  // shows the clock stopped, then a read or a write is offered alone.
+  localparam logic [ApbAddrW-1:0] RegClockGateSpec = 12'h040;
+  localparam int unsigned CounterGatedIo = 41;
+
+  bit wake_watch = 1'b0;
+  logic wake_valid_q[2][2];
+  longint wake_rise[2][2];
+  longint wake_take[2][2];
+
+  function automatic void wake_step(int port, int channel, logic valid, logic ready);
+    if (valid && !wake_valid_q[port][channel]) wake_rise[port][channel] = cycle;
+    if (valid && ready && wake_take[port][channel] < 0) wake_take[port][channel] = cycle;
+    wake_valid_q[port][channel] = valid;
+  endfunction
+
+  always @(posedge clk) begin
+    if (wake_watch && dhn_tb_top.rst_n) begin
+      wake_step(0, 0, dhn_tb_top.io0_req.ar_valid, dhn_tb_top.io0_rsp.ar_ready);
+      wake_step(0, 1, dhn_tb_top.io0_req.aw_valid, dhn_tb_top.io0_rsp.aw_ready);
+      wake_step(1, 0, dhn_tb_top.io1_req.ar_valid, dhn_tb_top.io1_rsp.ar_ready);
+      wake_step(1, 1, dhn_tb_top.io1_req.aw_valid, dhn_tb_top.io1_rsp.aw_ready);
+    end
+  end
+
+  task automatic wake_case(int port, bit write, bit gated);
+    longint gated_before;
+    longint gated_after;
+    resp_err_e resp;
+    logic [7:0] data[$];
+    int channel = write ? 1 : 0;
+    string when = $sformatf("io%0d %s with CLOCK_GATE.IO%0d = %0d", port, write ? "write" : "read", port, gated);
+    line_t line = fresh();
+    apb_write_reg(RegClockGateSpec, gated ? 32'hF : (32'hF & ~(32'h2 << port)));
+    settle();
+    counter_read(CounterGatedIo + port, gated_before);
+    cycles(300);
+    counter_read(CounterGatedIo + port, gated_after);
+    if (gated) begin
+      tb_check(gated_after - gated_before >= 200, $sformatf("%s: GATED counted %0d of about 300 idle cycles", when,
+                                                            gated_after - gated_before));
+    end else begin
+      tb_check(gated_after == gated_before, $sformatf("%s: GATED counted %0d cycles", when,
+                                                      gated_after - gated_before));
+    end
+    wake_rise[port][channel] = -1;
+    wake_take[port][channel] = -1;
+    wake_watch = 1'b1;
+    if (write) io_wait(io_write_submit(port, line, 0, LineBytes), resp, data);
+    else io_wait(io_read_submit(port, line), resp, data);
+    wake_watch = 1'b0;
+    tb_check(resp == RespOkay, $sformatf("%s: answered %0d", when, resp));
+    tb_check(wake_rise[port][channel] >= 0 && wake_take[port][channel] >= wake_rise[port][channel]
+             && wake_take[port][channel] - wake_rise[port][channel] <= 1, $sformatf(
+             "%s: valid rose in cycle %0d and the burst was taken in cycle %0d, expected at most one cycle later",
+             when, wake_rise[port][channel], wake_take[port][channel]));
+    $display("%s: taken %0d cycles after valid rose", when, wake_take[port][channel] - wake_rise[port][channel]);
+  endtask
+
+  task automatic test_io_wake();
+    fixed_mesh(1);
+    for (int port = 0; port < 2; port++) begin
+      for (int gated = 1; gated >= 0; gated--) begin
+        wake_case(port, 1'b0, gated[0]);
+        wake_case(port, 1'b1, gated[0]);
+      end
+    end
+    apb_write_reg(RegClockGateSpec, 32'hF);
+    load(0, fresh());
+  endtask
+
   task automatic run_spec(input string name, output bit known);
     known = 1'b1;
     // One fork per test, as in run()
@@ -551,6 +723,8 @@
       "victim_pending": fork test_victim_pending(); join
       "drain_stopped": fork test_drain_stopped(); join
       "skip_timing": fork test_skip_timing(); join
+      "io_turns": fork test_io_turns(); join
+      "io_wake": fork test_io_wake(); join
       default: known = 1'b0;
     endcase
   endtask
