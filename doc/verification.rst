@@ -571,8 +571,10 @@ and fail when their target is missed.
        held at the holder until its request is in, the request must be
        served after the BI, as CleanUnique as ReadUnique on I, MakeUnique
        with no snoop, or Evict of a line not held, and the holder must then
-       own the line dirty or not hold it. A sweep of offsets without the
-       hold lets the two race. Both builds.
+       own the line dirty or not hold it. The same runs with the BI made by
+       a flush and by a drain of the victim's way. A sweep of offsets
+       without the hold lets an allocation's BI and the request race. Both
+       builds.
    * - ``drain_stopped``
      - Every way of every set is filled and one set's entries keep their
        CompAcks owed, so a drain of the top way, and then of way 0, waits
@@ -605,6 +607,13 @@ and fail when their target is missed.
        at least 200 of those cycles and the burst must be taken no later
        than one cycle after its valid rises. With the bit clear the counter
        must not move. Both builds.
+   * - ``io_reserved``
+     - Every agent entry and CompAck slot waits for a held CompAck and the
+       request queue is full, as in ``queue_retry``. Two reads and two
+       writes (one full, one partial) offered at once on each I/O port must
+       all be answered within 6,000 cycles while every CompAck is still
+       held, because each port has a transaction entry of its own, and no
+       agent request may be served meanwhile. Both builds.
 
 Seed sweep
 ==========

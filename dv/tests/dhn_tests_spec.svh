@@ -255,11 +255,36 @@
     endcase
   endtask
 
-  task automatic victim_pending_case(pending_e kind, bit held, int offset);
+  // What makes the BI entry: an allocation into the full set, a flush, or
+  // a drain of the victim's way
+  typedef enum int {
+    TakenByVictim,
+    TakenByFlush,
+    TakenByDrain
+  } taker_e;
+
+  int pending_drained_way = -1;
+
+  task automatic take_victim(taker_e taker, line_t victim, line_t newcomer);
+    case (taker)
+      TakenByVictim: push_load(1 % NumAgents, newcomer);
+      TakenByFlush: apb_write_reg(RegCtrl, 32'h1);
+      default: begin
+        pending_drained_way = line_way(victim);
+        if (pending_drained_way < 0) begin
+          tb_error($sformatf("line %0h has no way to drain", victim));
+          pending_drained_way = 0;
+        end
+        apb_write_reg(RegWayEnable, AllWays & ~(32'h1 << pending_drained_way));
+      end
+    endcase
+  endtask
+
+  task automatic victim_pending_case(pending_e kind, bit held, int offset, taker_e taker = TakenByVictim);
     int holder = 3 % NumAgents;
     int other = 4 % NumAgents;
     int set = $urandom_range(CFG.NumSets - 1, 0);
-    string when = $sformatf("victim with a %s in flight, %s, offset %0d", pending_op(kind).name(),
+    string when = $sformatf("%s with a %s in flight, %s, offset %0d", taker.name(), pending_op(kind).name(),
                             held ? "BI snoop held" : "racing", offset);
     line_t victim;
     line_t newcomer;
@@ -287,7 +312,7 @@
 
     if (held) begin
       hold_snoops[holder] = 1'b1;
-      push_load(1 % NumAgents, newcomer);
+      take_victim(taker, victim, newcomer);
       wait_snoop_to(holder, victim, when);
       push_pending(kind, holder, victim);
       wait_request_from(holder, pending_op(kind), victim, when);
@@ -301,6 +326,13 @@
       push_load(1 % NumAgents, newcomer);
       cycles(offset);
       push_pending(kind, holder, victim);
+    end
+    settle();
+    if (taker == TakenByFlush) apb_poll(RegStatus, 32'h0, StatusFlushBusy, 4000);
+    if (taker == TakenByDrain) begin
+      wait_power_off(pending_drained_way, 1'b1, 20000, when);
+      apb_write_reg(RegWayEnable, AllWays);
+      apb_poll(RegWayStatus, AllWays, AllWays, 4000);
     end
     settle();
     ref_model::close_finished_bi();
@@ -330,6 +362,8 @@
     for (int kind = 0; kind < 3; kind++) begin
       victim_pending_case(pending_e'(kind), 1'b1, 0);
       for (int offset = -4; offset <= 6; offset++) victim_pending_case(pending_e'(kind), 1'b0, offset);
+      victim_pending_case(pending_e'(kind), 1'b1, 0, TakenByFlush);
+      victim_pending_case(pending_e'(kind), 1'b1, 0, TakenByDrain);
     end
     expect_crossing("BI with a request waiting", waiting_before);
     fixed_mesh(1);
@@ -715,6 +749,54 @@
     load(0, fresh());
   endtask
 
+  // The I/O ports' own entries meeting a full POC. Every agent entry and
+  // CompAck slot waits for a held CompAck and the request queue is full, so
+  // no agent request can move. Each port still has one entry of its own, so
+  // two reads and two writes offered on each port must all complete, one
+  // after another, while every CompAck is still held.
+  task automatic test_io_reserved();
+    int handles[$];
+    line_t lines[$];
+    longint step;
+    int unsigned waited = 0;
+    bit done = 1'b0;
+    fixed_mesh(1);
+    fill_queue(0, "I/O beside a full POC");
+    step = cycle;
+    for (int port = 0; port < 2; port++) begin
+      for (int index = 0; index < 4; index++) begin
+        line_t line = fresh();
+        lines.push_back(line);
+        if (index < 2) handles.push_back(io_read_submit(port, line, index));
+        else handles.push_back(io_write_submit(port, line, 0, (index == 2) ? LineBytes : 24, index));
+      end
+    end
+    while (!done && waited < 6000) begin
+      cycles(10);
+      waited += 10;
+      done = 1'b1;
+      foreach (handles[index]) done &= io_job_done[handles[index]];
+    end
+    tb_check(done, $sformatf("I/O beside a full POC: %0d of %0d bursts answered in %0d cycles with every agent CompAck held",
+                             io_jobs_open, handles.size(), waited));
+    tb_check(events_of(EvGrant, -1, step) == 0 && events_of(EvSnoop, -1, step) == 0,
+             "I/O beside a full POC: an agent request was served while every entry waited for its CompAck");
+    $display("I/O beside a full POC: eight bursts answered within %0d cycles", waited);
+    release_holds();
+    foreach (handles[index]) begin
+      resp_err_e resp;
+      logic [7:0] data[$];
+      io_wait(handles[index], resp, data);
+      tb_check(resp == RespOkay, $sformatf("I/O beside a full POC: burst %0d answered %0d", index, resp));
+    end
+    settle();
+    foreach (lines[index]) load(index % NumAgents, lines[index]);
+    u_invariants.check("after I/O beside a full POC");
+    clean(queue_lines);
+    queue_lines.delete();
+    port_watch = 1'b0;
+  endtask
+
   task automatic run_spec(input string name, output bit known);
     known = 1'b1;
     // One fork per test, as in run()
@@ -725,6 +807,7 @@
       "skip_timing": fork test_skip_timing(); join
       "io_turns": fork test_io_turns(); join
       "io_wake": fork test_io_wake(); join
+      "io_reserved": fork test_io_reserved(); join
       default: known = 1'b0;
     endcase
   endtask
