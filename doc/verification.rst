@@ -614,6 +614,18 @@ and fail when their target is missed.
        all be answered within 6,000 cycles while every CompAck is still
        held, because each port has a transaction entry of its own, and no
        agent request may be served meanwhile. Both builds.
+   * - ``handoff_takers``
+     - A read of A served from memory hands its line to the CompAck table
+       while its CompData waits in the mesh and memory takes 200 cycles.
+       Another agent's AtomicAdd, CleanUnique or Evict, or an I/O full or
+       partial write, is sent 0, 60 or 240 cycles after A's request (I/O
+       writes from 60, because an I/O burst accepted before A is served
+       may go either way), with the line in I, in S with two sharers, and
+       in Pointer also coarse. Where the other request reached the slice
+       after A's, the line must get no snoop, no second memory read, no
+       memory write and no answer to the other request until A's CompAck,
+       and an atomic or I/O write must leave A without the line. Both
+       builds.
 
 Seed sweep
 ==========

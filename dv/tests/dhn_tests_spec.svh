@@ -797,6 +797,159 @@
     port_watch = 1'b0;
   endtask
 
+  // Writers and atomics behind a handed-off read. A's read of a line is
+  // served from memory, so its line goes to the CompAck table, and A's
+  // CompData waits in the mesh. Another agent's atomic, CleanUnique or
+  // Evict, or an I/O full or partial write, arrives before or after A's
+  // grant. It must get no snoop, memory access or answer before A's
+  // CompAck. The line starts in I, in S with B and C, and in Pointer also
+  // coarse with five more holders.
+  typedef enum int {
+    TakerAtomic,
+    TakerIoFull,
+    TakerIoPartial,
+    TakerCleanUnique,
+    TakerEvict
+  } owed_taker_e;
+
+  function automatic int mem_count(bit read, line_t line, longint since, longint stop_at);
+    int count = 0;
+    foreach (mem_events[index]) begin
+      count += (mem_events[index].read == read && mem_events[index].line == line && mem_events[index].at >= since
+                && mem_events[index].at < stop_at);
+    end
+    return count;
+  endfunction
+
+  function automatic longint spec_first(spec_event_e kind, int agent, longint since);
+    foreach (spec_events[index]) begin
+      if (spec_events[index].kind == kind && spec_events[index].agent == agent && spec_events[index].at >= since) begin
+        return spec_events[index].at;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic owed_taker_case(owed_taker_e taker, int base, int unsigned delay);
+    line_t line = fresh();
+    int a = 0;
+    int b = 1;
+    int c = 2;
+    int handle = -1;
+    int home_txn;
+    longint sent;
+    longint ack;
+    longint snooped;
+    longint answered = -1;
+    resp_err_e resp;
+    logic [7:0] bytes[$];
+    string when = $sformatf("%s behind a handed-off read, base %0d, delay %0d", taker.name(), base, delay);
+
+    fixed_mesh(1);
+    if (base >= 1) make_shared(line, b, c);
+    if (base == 2) for (int agent = 3; agent < 8; agent++) load(agent, line);
+    watch_handoff();
+    spec_watch_line(line);
+    dhn_tb_top.u_mem.fixed_latency = 200;
+    hold_dat_in[a] = 1'b1;
+    sent = cycle;
+    push_load(a, line);
+    cycles(delay);
+    case (taker)
+      TakerAtomic: push_atomic(b, line, 8 * $urandom_range(7, 0), ReqAtomicAdd, {$urandom, $urandom});
+      TakerIoFull: handle = io_write_submit(0, line, 0, LineBytes);
+      TakerIoPartial: handle = io_write_submit(1, line, 4 * $urandom_range(8, 1), 20);
+      TakerCleanUnique: push_store(b, line, 8 * $urandom_range(7, 0), {$urandom, $urandom});
+      default: push_evict(c, line);
+    endcase
+    wait_grant(a, sent, home_txn);
+    tb_check(in_table(home_txn), $sformatf("%s: A's CompData names home_txn %0d", when, home_txn));
+    cycles(150);
+
+    // An agent request sent with A's may reach the REQ port first, and is
+    // then served first. That order is left to the reference model.
+    if (taker inside {TakerAtomic, TakerCleanUnique, TakerEvict}) begin
+      longint taker_at = spec_req_at((taker == TakerEvict) ? c : b, (taker == TakerAtomic) ? ReqAtomicAdd
+                                     : (taker == TakerEvict) ? ReqEvict : ReqCleanUnique);
+      longint read_at = spec_req_at(a, ReqReadShared);
+      tb_check(taker_at >= 0 && read_at >= 0, $sformatf("%s: REQ flits in cycles %0d and %0d", when, read_at, taker_at));
+      if (taker_at < read_at) begin
+        $display("%s: the other request reached the REQ port first, not judged", when);
+        dhn_tb_top.u_mem.fixed_latency = 1;
+        hold_dat_in[a] = 1'b0;
+        settle();
+        spec_watch = 1'b0;
+        stop_watch();
+        dhn_tb_top.u_mem.fixed_latency = 0;
+        clean('{line});
+        return;
+      end
+    end
+    owed_judged++;
+    tb_check(first_event(EvSnoop, -1, sent, line) < 0, $sformatf("%s: the line was snooped while A's CompData waited:%s",
+                                                               when, spec_log()));
+    tb_check(mem_count(1'b1, line, sent, cycle) == 1 && !mem_write_issued.exists(line), $sformatf(
+             "%s: %0d memory reads and %0d writes of the line while A's CompData waited", when,
+             mem_count(1'b1, line, sent, cycle), mem_write_issued.exists(line)));
+    tb_check(spec_first(SpecAtomicData, b, sent) < 0 && spec_first(SpecComp, b, sent) < 0
+             && spec_first(SpecCompData, b, sent) < 0 && spec_first(SpecComp, c, sent) < 0
+             && (handle < 0 || !io_job_done[handle]), $sformatf("%s: answered while A's CompData waited:%s", when,
+                                                                 spec_log()));
+    dhn_tb_top.u_mem.fixed_latency = 1;
+    hold_dat_in[a] = 1'b0;
+    if (handle >= 0) begin
+      io_wait(handle, resp, bytes);
+      tb_check(resp == RespOkay, $sformatf("%s: the I/O write answered %0d", when, resp));
+    end
+    settle();
+    ack = first_event(EvCompAck, a, sent);
+    snooped = first_event(EvSnoop, -1, sent, line);
+    case (taker)
+      TakerAtomic: answered = spec_first(SpecAtomicData, b, sent);
+      TakerCleanUnique: begin
+        answered = spec_first(SpecComp, b, sent);
+        if (answered < 0) answered = spec_first(SpecCompData, b, sent);
+      end
+      TakerEvict: answered = spec_first(SpecComp, c, sent);
+      default: answered = mem_write_issued.exists(line) ? mem_write_issued[line] : -1;
+    endcase
+    tb_check(ack >= 0 && (snooped < 0 || snooped > ack) && answered > ack
+             && mem_count(1'b1, line, sent, ack) == 1, $sformatf(
+             "%s: A's CompAck in cycle %0d, first snoop in cycle %0d, the taker served in cycle %0d, %0d memory reads before the CompAck",
+             when, ack, snooped, answered, mem_count(1'b1, line, sent, ack)));
+    if (taker inside {TakerAtomic, TakerIoFull, TakerIoPartial}) begin
+      tb_check(!agent_holds(a, line), $sformatf("%s: A still holds the line", when));
+    end
+    spec_watch = 1'b0;
+    stop_watch();
+    dhn_tb_top.u_mem.fixed_latency = 0;
+    clean('{line});
+  endtask
+
+  int unsigned owed_judged;
+
+  // An I/O burst sent with A's request may be accepted before A is served,
+  // and the order of the two is then free, so I/O writes start at 60 cycles
+  task automatic test_handoff_takers();
+    int unsigned delays[3] = '{0, 60, 240};
+    int bases = CFG.PointerDir ? 3 : 2;
+    owed_judged = 0;
+    for (int base = 0; base < bases; base++) begin
+      for (int taker = 0; taker < 5; taker++) begin
+        // In I neither B nor C holds the line to upgrade or evict
+        if (taker inside {TakerCleanUnique, TakerEvict} && base == 0) continue;
+        foreach (delays[index]) begin
+          if (taker inside {TakerIoFull, TakerIoPartial} && delays[index] == 0) continue;
+          owed_taker_case(owed_taker_e'(taker), base, delays[index]);
+        end
+      end
+    end
+    $display("writers and atomics behind handed-off reads: %0d cases judged", owed_judged);
+    tb_check(owed_judged >= 8 * bases, $sformatf("only %0d cases had the other request after A's", owed_judged));
+    check_invariants("after writers and atomics behind handed-off reads");
+    fixed_mesh(1);
+  endtask
+
   task automatic run_spec(input string name, output bit known);
     known = 1'b1;
     // One fork per test, as in run()
@@ -808,6 +961,7 @@
       "io_turns": fork test_io_turns(); join
       "io_wake": fork test_io_wake(); join
       "io_reserved": fork test_io_reserved(); join
+      "handoff_takers": fork test_handoff_takers(); join
       default: known = 1'b0;
     endcase
   endtask
