@@ -717,8 +717,11 @@ with ``PLUSARGS=+seed=3`` or ``+seed=4``, which comes ahead of the row's own
 and changes the traffic as in the sweep. Seven of the eight runs passed.
 ``top_ptr_mix`` with ``+seed=3`` stops on the POC assertion
 ``a_held_unshared`` on Verilator seeds 1, 3 and 4, and is kept as
-``top_ptr_mix_seed3`` (README, Known issues). The Pointer mix passed seeds
-5 to 11 and 13 from the same binary.
+``top_ptr_mix_seed3`` (README, Known issues). From the same binaries,
+with each row's plusargs and the seed given as ``+seed`` and Verilator seed,
+the Pointer mix then ran seeds 5 to 11, 13 and 14 to 37 and the Full-map
+mix seeds 14 to 37. Every Full-map run passed, and the Pointer mix stopped
+on the same assertion on seeds 19 and 26 and passed the other 30.
 
 Cover points
 ============
