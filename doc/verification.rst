@@ -999,15 +999,15 @@ rows alone. The results are below.
      - ``victim_bi``
      - killed by a failed check
    * - m73
-     - ``dhn_atomic_alu.sv:98``
-     - ``swap_arms``
+     - ``dhn_atomic_alu.sv:122``
+     - ``and_to_or``
      - ``atomic_alu``
-     - killed by assertion ``a_result_room``
+     - killed by assertion ``a_accept_skid_empty``
    * - m74
-     - ``dhn_atomic_alu.sv:100``
+     - ``dhn_atomic_alu.sv:110``
      - ``plus_to_minus``
      - ``atomic_alu``
-     - killed by assertion ``a_rd_stable``
+     - killed by assertion ``a_write_held``
    * - m75
      - ``dhn_atomic_alu.sv:105``
      - ``and_to_or``
@@ -1066,6 +1066,16 @@ the lines granted, so ``unreserved_o`` reads 2 where the testbench expects
 0 once both ports have taken their staged lines. ``make -j2 mutants
 MUTANT_UNITS="bi buffer" MUTANT_JOBS=2`` then ran the 13 rows of the two
 units together, and all 13 were killed.
+
+When the ALU came to drive every port from a register, the lines of m32,
+m73 and m74 went away, and each has a direct successor. m32 now sets the
+AtomicData output register to ones before its fields are loaded, and
+``atomic_alu`` sees the ones in the fields that are not loaded. m73 was a
+swap of the two counts whose larger one set the room, and the room is now
+the flag ``ready_q`` from both counts, so the row turns its second ``&&``
+into ``||``, and ``a_accept_skid_empty`` stops it. m74 turns the plus of the
+write count into a minus, and ``a_write_held`` stops it. Each ran alone with
+``make mutant-<row>``.
 
 m77 was added with the round-robin pick of the memory master's CompData
 jobs. It stops the pick's rotation, which makes the pick lowest-first again,
