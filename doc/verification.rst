@@ -715,13 +715,23 @@ Verilator's seed, which changes the random initial state and not the
 traffic, because each row gives its own ``+seed``, so each was also run
 with ``PLUSARGS=+seed=3`` or ``+seed=4``, which comes ahead of the row's own
 and changes the traffic as in the sweep. Seven of the eight runs passed.
-``top_ptr_mix`` with ``+seed=3`` stops on the POC assertion
-``a_held_unshared`` on Verilator seeds 1, 3 and 4, and is kept as
-``top_ptr_mix_seed3`` (README, Known issues). From the same binaries,
+``top_ptr_mix`` with ``+seed=3`` stopped on the POC assertion
+``a_held_unshared`` on Verilator seeds 1, 3 and 4. From the same binaries,
 with each row's plusargs and the seed given as ``+seed`` and Verilator seed,
 the Pointer mix then ran seeds 5 to 11, 13 and 14 to 37 and the Full-map
 mix seeds 14 to 37. Every Full-map run passed, and the Pointer mix stopped
 on the same assertion on seeds 19 and 26 and passed the other 30.
+
+The cause was an I/O partial write whose entry kept naming its buffer line
+after the release. The port frees its line in the cycle it releases the
+write, and the entry retires a cycle or two later. In seed 3 the buffer had
+no other free line, so the line went straight to the POC's held line for
+region-miss reads while the write's entry still listed it. No unit read the
+stale name, because a released write asks for nothing more, but the entry's
+state was wrong and the assertion was right to stop. The entry now drops the
+line with the release. The run is kept as ``top_ptr_mix_seed3``, and with the
+fix it passes, as do seeds 19 and 26 (``make test-top_ptr_mix
+PLUSARGS=+seed=19``).
 
 Cover points
 ============

@@ -225,7 +225,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
 | Lint, test and elab take about 19 to 24 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine on an earlier tree, and 1,463 s on the present tree on a shared one, against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. The short Pointer bandwidth form `top_ptr_bandwidth_short` has since added a fifth top-level build, the shipped Pointer one, of about 880 CPU seconds (verification document, Build time), and the whole step has not been timed with it. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
-| The Pointer mix stops on a POC assertion on some seeds | `top_ptr_mix_seed3` | `top_ptr_mix` with `+seed=3` (its other plusargs unchanged) stops at simulation time 185203 on the assertion `a_held_unshared` of `dhn_poc`, on Verilator seeds 1, 3 and 4. The same seed passes without I/O traffic (`+io_ops=0`), without atomics (`+atomic_pct=0`), without mesh backpressure (`+stall=0`) and at two requests per agent. Of seeds 3 to 37, seeds 3, 19 and 26 stop on the same assertion and the others pass. The Full-map mix passed seeds 3, 4 and 14 to 37. The cause has not been found. |
 | The reference model lets Evicts and WriteBackFulls change their place in the line order | none | The model checks that agent requests of one line are served in the order of their REQ flits, except Evicts and WriteBackFulls, whose Comp I it cannot place exactly. A slice that served a later request ahead of an accepted Evict or WriteBackFull would pass the random tests. `leaving_first` checks that order at the ports for the cases it builds, and passes on both small builds. |
 | The reference model accepts a broadcast for any request once a wide double-bit error has been injected | none | After an uncorrectable wide injection the model accepts either the normal flow or the damaged-entry broadcast for every later request until the next reset, because it does not track which lines share a partial tag with the damaged way. A broadcast of a line that does not share one would pass the ECC tests. |
 | The tests of the slice timing review pass without the direct read | none | `dr23_direct_stream`, `dr24_region_miss`, `dr25_ar_stall` and `dr26_victim_pair` pass on the RTL in which the POC sends every memory read, which keeps the same rules, so they check the pipeline's direct read and the memory master's credited queue once those are in, but do not show that reads take that path. |
