@@ -1844,325 +1844,89 @@ where the lookup scheduler's index selects one of the 64 entry lines.
 Whole slice
 ===========
 
-``make synth-dhn_slice`` synthesizes the slice from ``rtl/dhn_full.f`` with
-the macros, in both builds, and times it like a unit. Before placement every
-net is ideal, so the unit port budgets play no part inside the slice, and a
-path between two units is timed whole. The slack of each path group goes to
-``summary.txt`` as for a unit, and ``failing_paths.rpt`` and
-``failing_cross_unit.rpt`` list every failing endpoint, the second only those
-whose path starts in one unit and ends in another.
+``make synth-dhn_slice`` synthesizes the slice from ``rtl/dhn_full.f`` or
+``rtl/dhn_ptr.f`` with the macros and times it like a unit. Before placement
+every net is ideal, so the unit port budgets play no part inside the slice,
+and a path between two units is timed whole. The slice's own ports get the
+default budget of ``syn/constraint.sdc`` (inputs arrive at 25% of the clock,
+outputs leave by 15%). The slack of each path group goes to ``summary.txt``
+as for a unit, and ``failing_paths.rpt`` and ``failing_cross_unit.rpt`` list
+every failing endpoint, the second only those whose path starts in one unit
+and ends in another.
 
 The flow's abc mapping of the flattened slice had not finished after 105
 minutes, so the slice keeps its hierarchy (``SYNTH_HIERARCHICAL`` with a keep
 size of 2,000 NAND2 equivalents in ``syn/config.mk``) and abc maps one module
-at a time. The Full-map run below took about 94 minutes with
-``NUM_CORES=2`` on a machine at a load average of 15 to 24 on 8 cores.
+at a time. The runs below took 20 minutes (Full-map) and 27 minutes
+(Pointer) with ``NUM_CORES=6`` on a machine that other builds shared, with a
+peak of 3.8 and 4.4 GB.
 
-Measured by ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` at commit
-``53c0d83`` (slow corner, before placement, data pins only).
+Measured by ``make synth SYN_UNITS=dhn_slice`` at commit ``8e4e02f`` (slow
+corner, before placement, data pins only).
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - Full-map
+     - Pointer
    * - Cells
-     - 590,946
+     - 602,390
+     - 680,470
    * - Flops
-     - 64,788
+     - 65,538
+     - 74,982
    * - Macros
      - 287
-   * - Area (um2, macros included)
-     - 277,964
-   * - Worst slack, ``reg2reg`` (ps)
-     - -1,090
-   * - Worst slack, ``in2reg`` (ps)
-     - +119
-   * - Worst slack, ``reg2out`` (ps)
-     - +493
-   * - Worst slack, ``in2out`` (ps)
-     - +633
-   * - Worst slack, ``to_mem`` (ps)
-     - +416
-   * - Worst slack, ``from_mem`` (ps)
-     - +411
-   * - Failing endpoints, all and crossing units
-     - 8,072 and 5,878
-
-Every one of the 8,072 failing endpoints starts at ``chosen_q`` of the POC's
-I/O pick (``u_poc/u_io``). The worst path (-1,090 ps, 65 levels) runs from
-``chosen_q`` through the CompAck slots, the entry store, a gate in the data
-buffer and the POC output pick, and back into ``spare_q`` of the CompAck
-slots. The CompAck slots and the output pick both changed with the read
-hand-off, and the units' own runs in the tables above predate it. The paths that
-cross units are listed by sink unit below, each with its worst endpoint.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 14 10 56
-
-   * - From, to
-     - Endpoints
-     - Slack
-     - Worst end
-   * - ``u_poc`` to ``u_mem_master``
-     - 5,710
-     - -943
-     - ``read_home_txn_q`` of the read tracker (64 levels)
-   * - ``u_poc`` to ``u_data_buffer``
-     - 102
-     - -413
-     - ``agent_room_q`` (48 levels)
-   * - ``u_poc`` to ``u_victim_bi``
-     - 66
-     - -732
-     - ``mem_job_o`` register (57 levels)
-
-The other 2,194 failing endpoints are inside the POC.
-
-The chain came from F5's use of the line the buffer picks ahead. F5 takes
-that line only when the reservation scheduler's request for the same entry
-is not granted in the cycle, and that grant waits for the allocation stage's
-own request, which waits for the CAM on the allocation line. The memory job,
-the claim of a CompAck spare and the reload of the spares all follow from
-it.
-
-We tried a change that let F5 leave the picked line alone whenever the
-scheduler had the entry selected and the entry still wanted a line, granted
-or not, and found the spare candidates from ``free_q`` alone. With it,
-``make synth SYN_UNITS=dhn_poc SYN_CFGS=DhnFullCfg`` gave +70 ps for the POC
-(201,715 cells, no failing endpoint, ``reg2reg`` +511 ps), and the POC unit
-tests, ``make formal-poc``, the POC mutant rows, 48 top-level tests of the
-small builds, ``top_full_bandwidth_short`` (0.452), the three
-``top_full_tags_*`` runs and ``measure_latency_full`` passed. The whole
-slice with it is the second run below. ``top_full_reset_queue`` failed with
-it at first, with a RetryAck for requests into an empty queue and a
-ReadShared that took 5,887 cycles against its completion bound of 5,231.
-The fault was in the test, not in the RTL. After the traffic between two
-resets an agent sometimes had to write back a dirty line to make room for a
-load of the next queue fill. The test holds WbData with the CompAcks, so
-that WriteBackFull kept its POC entry, the last load of the fill found no
-entry, and every count after it was off by one. The slow ReadShared was
-that last load, which got an entry only when the holds ended and completed
-before the testbench had counted the held answers in its Lc (the README's
-Known issues). The change only moved the
-traffic enough to hit this on the test's own seed, and the RTL without it
-failed the same way on five of twelve other seeds. The fills now start from
-empty caches. The test then passed with the change on its own seed and
-twelve others, and without it on its own seed and the five that had failed.
-The change is in the RTL again.
-
-A second run of ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` with
-that change, at commit ``8d96b42``, gave the figures below. It took about 45
-minutes with ``NUM_CORES=2`` on a machine that ran a layout and a CI run
-beside it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - Cells
-     - 590,438
-   * - Flops
-     - 64,788
-   * - Macros
      - 287
    * - Area (um2, macros included)
-     - 277,978
+     - 279,083
+     - 465,229
    * - Worst slack, ``reg2reg`` (ps)
-     - -891
+     - +82
+     - -149
    * - Worst slack, ``in2reg`` (ps)
-     - +119
+     - +178
+     - +47
    * - Worst slack, ``reg2out`` (ps)
-     - +464
+     - -674
+     - -713
    * - Worst slack, ``in2out`` (ps)
-     - +633
+     - -622
+     - -596
    * - Worst slack, ``to_mem`` (ps)
-     - +422
+     - +380
+     - +348
    * - Worst slack, ``from_mem`` (ps)
-     - +414
+     - +378
+     - +380
    * - Failing endpoints, all and crossing units
-     - 7,737 and 7,701
+     - 827 and 0
+     - 1,249 and 422
 
-The I/O pick is gone from the failing paths. Every failing path now starts
-at the pipeline's F5 result register (``u_sf_pipe.u_lookup/f5_o``) and runs
-60 levels through the POC's result handling into the CompAck slots
-(``spare_q``, ``free_q``) and the entries' ``ack_slot_o`` (1,830 endpoints),
-into the memory master's read tracker (5,710), the data buffer (95) and the
-BI tracker (66). On the worst path the pipeline's decision logic
-(``u_resolve/u_decide``) takes about 1,020 ps from ``f5_o`` to the result
-port, and the POC's result handling, output pick and spare claim take about
-1,600 ps more. Each unit was timed alone with 348 ps for its neighbour, so
-the two shares were never checked together until the slice was. This is
-the second attempt at the slice clock. Its -891 ps is the best figure
-reached.
+In Full-map every path between two registers or macros meets the clock, and
+every failing endpoint is a port of the slice. The worst ports are the I/O
+ports' AXI responses (``io0_rsp_o`` -674 ps, ``io1_rsp_o`` -561), their
+requests (``io0_req_i`` -542, ``io1_req_i`` -461), ``test_en_i`` (-622)
+and ``mem_req_o`` (-128). The worst path runs from the ALU's write FIFO
+through the data buffer's write grant and the I/O port's W ready out on
+``io0_rsp_o``. ``test_en_i`` reached the same outputs through the I/O port's
+enable. Pointer fails on the same ports by similar amounts, and between
+registers on 422 paths from the pipeline's F5 wide register through the
+region decrement (``dec_valid_o``) into the region filter's counts
+(``count_q``, -149 ps, 41 levels).
 
-A register on the F5 result ahead of the memory job would cost a cycle on a
-lookup with no snoop, which takes 9 cycles against a budget of 9. The path
-is cut instead by the pipeline's ``direct_read`` flag (Microarchitecture,
-Filter pipeline), which comes from the F5 registers without the decision
-tables. The POC starts the memory job, the take of the line picked ahead and
-the CompAck claim from that flag alone, and the decision itself now feeds
-only registers in the POC's entries.
+Since that commit the ALU, the DAT egress and the I/O ports drive every
+output from a register, and the I/O port's readies no longer see the clock
+enable or the test enable (Units against the table). The whole slice has
+not been synthesized again since.
 
-A third run of ``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg``, on the
-present RTL with the ``direct_read`` flag, gave the figures below. It took
-about 39 minutes with ``NUM_CORES=1`` on a machine that ran layouts, unit
-synthesis and a CI run beside it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - Cells
-     - 591,031
-   * - Flops
-     - 64,853
-   * - Macros
-     - 287
-   * - Area (um2, macros included)
-     - 277,931
-   * - Worst slack, ``reg2reg`` (ps)
-     - -313
-   * - Worst slack, ``in2reg`` (ps)
-     - +196
-   * - Worst slack, ``reg2out`` (ps)
-     - +493
-   * - Worst slack, ``in2out`` (ps)
-     - +633
-   * - Worst slack, ``to_mem`` (ps)
-     - +375
-   * - Worst slack, ``from_mem`` (ps)
-     - +370
-   * - Failing endpoints, all and crossing units
-     - 3,513 and 3,129
-
-The slice still misses the clock, by 313 ps, on 3,513 endpoints. This is
-the third attempt and the best figure so far. Of the failing paths, 3,058
-start at the pipeline's F5 wide register (``u_sf_pipe.u_lookup/f5_wide_o``),
-454 at the POC's I/O pick and one at the F5 result register. On the worst
-path, ``direct_read`` leaves the pipeline after about 560 ps, and the POC's
-result handling, output pick, spare claim and spare reload take the other
-1,480 ps, so the POC's share is now the whole miss. The next cut belongs
-there, for example a spare reload from registered state only. The paths
-that cross units are listed below by source and sink, each with its worst
-endpoint.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 10 54
-
-   * - From, to
-     - Endpoints
-     - Slack
-     - Worst end (levels)
-   * - ``u_sf_pipe`` to ``u_poc``
-     - 1,425
-     - -313
-     - ``spare_q`` of the CompAck slots (47)
-   * - ``u_poc`` to ``u_data_buffer``
-     - 70
-     - -189
-     - ``agent_room_q``, from the I/O pick (42)
-   * - ``u_sf_pipe`` to ``u_pm``
-     - 1
-     - -143
-     - ``short_q`` of automatic way control, through the victim count (39)
-   * - ``u_sf_pipe`` to ``u_mem_master``
-     - 1,579
-     - -128
-     - ``read_home_txn_q`` of the read tracker (44)
-   * - ``u_sf_pipe`` to ``u_victim_bi``
-     - 54
-     - -100
-     - ``mem_job_o`` register (42)
-
-The other 384 failing endpoints are inside the POC. The path into ``u_pm``
-came with the victim count of automatic way control, which added a 13-bit
-sum and a compare after the pipeline's victim decision. The count now takes
-the victim flag and the settled state from registers, and the unit's own
-synthesis gives its ``pipe_event_i`` input +1,242 ps. The whole slice has
-not been synthesized again since that change, so the figures here still
-contain that endpoint.
-
-``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnPtrCfg`` was run twice. On the
-RTL before the ``direct_read`` flag it gave -1,317 ps on 8,537 endpoints,
-8,228 of them from the POC's I/O pick and 309 from the F5 wide register
-into the region counts (-102 ps). On the present RTL it gave the figures
-below, in about 63 minutes beside the Full-map run.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - Cells
-     - 670,581
-   * - Flops
-     - 74,249
-   * - Macros
-     - 287
-   * - Area (um2, macros included)
-     - 464,219
-   * - Worst slack, ``reg2reg`` (ps)
-     - -285
-   * - Worst slack, ``in2reg`` (ps)
-     - +130
-   * - Worst slack, ``reg2out`` (ps)
-     - +415
-   * - Worst slack, ``in2out`` (ps)
-     - +656
-   * - Worst slack, ``to_mem`` (ps)
-     - +387
-   * - Worst slack, ``from_mem`` (ps)
-     - +395
-   * - Failing endpoints, all and crossing units
-     - 2,936 and 2,414
-
-Of the failing paths, 2,320 start at the F5 wide register and 616 at the
-POC's I/O pick. The worst runs from the I/O pick into the data buffer's
-reservation count.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 10 54
-
-   * - From, to
-     - Endpoints
-     - Slack
-     - Worst end (levels)
-   * - ``u_poc`` to ``u_data_buffer``
-     - 94
-     - -285
-     - ``vector_count_q``, from the I/O pick (44)
-   * - ``u_sf_pipe`` to ``u_poc``
-     - 1,405
-     - -210
-     - ``spare_q`` of the CompAck slots (45)
-   * - ``u_sf_pipe`` to ``u_pm``
-     - 1
-     - -156
-     - ``short_q`` of automatic way control (42)
-   * - ``u_sf_pipe`` to ``u_mem_master``
-     - 821
-     - -123
-     - ``read_home_txn_q`` of the read tracker (47)
-   * - ``u_sf_pipe`` to ``u_victim_bi``
-     - 38
-     - -49
-     - ``mem_job_o`` register (42)
-   * - ``u_sf_pipe`` to ``u_region_filter``
-     - 55
-     - -43
-     - ``count_q``, the region decrement of F5 (40)
-
-The other 522 failing endpoints are inside the POC.
+The earlier runs, before the direct read at F5 and the registered region
+lookup, missed between registers: Full-map by -1,090, -891 and -313 ps and
+Pointer by -285 ps, on paths from the POC's I/O pick into the CompAck slots
+and the data buffer's counts, and from the F5 result register through the
+POC's result handling into the memory master.
 
 Layout
 ======

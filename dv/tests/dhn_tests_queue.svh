@@ -392,6 +392,12 @@
   // released. After each reset an APB read is set up in cycle 1 and the
   // first REQ flit follows the first REQ credit. A last fill shows the reset
   // left no slot, entry or reservation behind.
+  // Each fill starts from empty caches. With caches left full by the traffic
+  // between resets, an agent sometimes wrote back a dirty line to make room
+  // for a load of the fill, and because the WbData is held with the CompAcks
+  // that WriteBackFull kept its POC entry. The last load of the fill then
+  // found no entry, every count after it was off by one, and that load could
+  // complete before the held answers were counted into the completion bound.
   task automatic test_reset_queue();
     logic [ApbDataW-1:0] data;
     for (int round = 0; round < 2; round++) begin
