@@ -216,7 +216,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| The whole slice misses 575 MHz at synthesis | none | The last whole-slice runs, `make synth SYN_UNITS=dhn_slice`, gave -313 ps for Full-map and -285 ps for Pointer against the 1,739 ps clock at the slow corner before placement, on 3,513 and 2,936 endpoints (Full-map had three attempts, at -1,090, -891 and -313 ps). Their failing paths ran from the pipeline's F5 registers through the POC's result handling, output pick and CompAck spare claim into the memory master, and from the POC's I/O pick into the data buffer's reservation counts. The present RTL cuts both: the memory master takes the F5 read itself from the pipeline's registers, the POC takes the F5 result a cycle late, the region filter registers its lookup from the ingress's allocation register, and the data buffer registers every take. The whole slice has not been synthesized on the present RTL, so whether it meets the clock is not known. In the unit runs after these changes the Full-map POC gives +179 ps and the data buffer +611 ps against the earlier budgets, and the pipeline and the memory master have not been synthesized again (Synthesis and layout, Whole slice). |
+| The whole slice misses 575 MHz at synthesis | none | `make synth SYN_UNITS=dhn_slice` at commit 8e4e02f gave -674 ps for Full-map and -713 ps for Pointer against the 1,739 ps clock at the slow corner before placement. In Full-map every path between registers and macros meets the clock (+82 ps), and the 827 failing endpoints are all ports of the slice: the I/O ports' AXI responses and requests, `test_en_i` and `mem_req_o` (-128 ps). Pointer fails on the same ports and, between registers, on 422 paths from the pipeline's F5 wide register through the region decrement into the region filter's counts (-149 ps). The ALU, the DAT egress and the I/O ports have since registered every output, and the whole slice has not been synthesized again. Earlier RTL missed between registers by -1,090, -891 and -313 ps (Full-map) and -285 ps (Pointer) (Synthesis and layout, Whole slice). |
 | Layout is not complete | none | Four units (`dhn_atomic_alu`, `dhn_dat_egress`, `dhn_io_port`, `dhn_victim_bi`) have a layout with the composed port budgets, each routed with no DRC violation and positive hold, and each missed setup on a path that runs through the unit from an input to an output. The ALU, the DAT egress and the I/O port have since lost every such path and have not been laid out again, and `dhn_victim_bi` still needs an explicit split. The other rows are from the earlier budgets. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
 | The composed port budgets are not complete | none | `syn/port_splits.tcl` gives explicit splits only to the connections of the ingress, the pipeline and the memory master. Against the default (inputs at 25% of the clock, outputs by 15%), the unit runs on the earlier RTL missed on combinational outputs and feed-through paths in the POC (-1,851 ps), region filter (-818), victim selection (-1,091), snoop engine (-805), I/O port (-571), data buffer (-553), ALU (-489), DAT egress (-330) and memory master (-128 at the AXI port). The ALU, the DAT egress and the I/O port now drive every output from a register and meet the default budgets (+118, +64 and +100 ps in `make synth-<unit>`). The data buffer's offers leave from flops, but it still misses by 548 ps, because its write and read grants answer a requester's valid in the same cycle through round-robin arbiters, its BI grant answers the tracker's request, and read data leaves the macros through the bank select. Each of these needs an explicit split, and the grants are also a round trip through the buffer and back in one cycle, which only a change of the buffer's port protocol with the memory master removes. Two loops still cross more than one unit boundary in a cycle: power and maintenance's walk request through the pipeline and back as `walk_ready_o`, and the pipeline's victim entries through victim selection and back into `bi_alloc_o`. The pipeline's `op_ready_o` no longer depends on the POC's `op_valid_o` of the same cycle, but it still depends on the walk request, so a path runs from power and maintenance through the pipeline into the POC. The POC and BI memory jobs still share one pick in the memory master, so the POC's job ready depends on the BI tracker's valid. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs on the present tree were not repeated after this change, except `top_full_bandwidth_short` (0.451). |
