@@ -194,7 +194,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
-| `dhn_ingress` | `DhnFullPnrCfg` | 4,064 and 4 macros | every net, no violation | +619, +895 | +45, +18 | earlier RTL and earlier budgets |
+| `dhn_ingress` | `DhnFullPnrCfg` | 3,999 and 4 macros | every net, no violation | +52, +162 | +41, +16 | present RTL and the composed budgets of commit 8e4e02f, 4.7 GB peak |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
 | `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
 | `dhn_victim_bi` | `DhnFullPnrCfg` | 12,345 | every net, no violation | -1,027, -943 | +36, +35 | present RTL and composed budgets, commit d04b539, 5.6 GB peak. Setup misses on `bi_alloc_valid_i` to `bi_free_o`, a path through the unit |
