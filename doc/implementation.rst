@@ -1969,12 +1969,12 @@ violation.
      - Run
    * - ``dhn_ingress``
      - ``DhnFullPnrCfg``
-     - 4,064 and 4 macros
+     - 3,999 and 4 macros
      - every net, no violation
-     - +619, +895
-     - +45, +18
-     - 14.08, 14.78
-     - earlier run, RTL unchanged since
+     - +52, +162
+     - +41, +16
+     - 14.09, 14.80
+     - commit ``8e4e02f`` with its composed budgets, 4.7 GB peak
    * - ``dhn_region_filter``
      - ``DhnFullPnrReducedCfg``
      - 20,412 at synthesis
