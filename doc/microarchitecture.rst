@@ -833,16 +833,30 @@ buffer line from the POC. A SnpRespData flit finds its line through the snoop
 engine's record of the job.
 
 The memory master turns a job into a whole-line AXI transaction in one cycle
-(registered, bypassing an empty queue) with the buffer line as its ID. Jobs
-of the POC and the BI tracker share one round-robin pick, and a read sent
-from F5 is taken beside either of them in the same cycle into a four-place
-queue of its own (``PipeQueueDepth``), which goes first onto the read
-channel and is bypassed when the channel is idle. The pipeline cannot hold
-a read, so the memory master takes one only with a place free in a
-registered count (``pipe_room_q``), and otherwise the read goes through its
-entry. Its tracker fields (``home_txn``, requester, transaction, state) are
-written a cycle after the take, before its first beat can return, to keep
-the F5 registers off the tracker. Read
+(registered, bypassing an empty queue) with the buffer line as its ID. The
+POC and the BI tracker each have a two-place job queue (``JobQueueDepth``),
+and each port's ready is its own queue's room, a register, so neither sender
+waits on the other or on the AXI channels in its cycle. A job that finds its
+queue empty goes straight to a round-robin pick between the two queue heads,
+so an idle master still puts it on the bus in the next cycle. A read sent
+from F5 is taken beside them in the same cycle into a four-place queue of
+its own (``PipeQueueDepth``), which goes first onto the read channel and is
+bypassed when the channel is idle. The pipeline cannot hold a read, so the
+memory master takes one only with a place free in a registered count
+(``pipe_room_q``), and otherwise the read goes through its entry. Its
+tracker fields (``home_txn``, requester, transaction, state) are written a
+cycle after the take, before its first beat can return, to keep the F5
+registers off the tracker. A queued read's fields are written at the pick.
+The POC counts a read as issued once its queue has taken it, so it may hand
+the read off while it still waits there. The hand-off then writes the id's
+fields first, and the pick leaves them in place.
+
+Every AXI output leaves from a register: AR and AW from the channel
+registers, W from a register behind the beat queue that an arriving beat
+enters directly when the queue is empty, and RREADY and BREADY from queue
+flags. The read beat at the buffer's write port sits in a register in the
+same way, and the per-id state is updated through a one-hot copy of its id,
+so the port does not wait behind the id decode. Read
 beats are written into the buffer as they come, in any order. A completion
 goes to the POC or the BI tracker, except for a handed-off read, whose
 CompData the memory master queues itself (see `CompAck table`_). The DAT

@@ -1,9 +1,10 @@
 // AXI4 memory master for whole-line reads and writes through the data buffer.
 //
-// Jobs from the POC and the back-invalidation tracker are taken round-robin,
-// and a read that the filter pipeline sends from F5 is taken beside them into
-// a queue of its own, with the buffer line picked ahead and the CompAck slot
-// kept for that path.
+// Jobs from the POC and the back-invalidation tracker wait in a queue of their
+// own, so each port's ready is its queue's room, and a round-robin pick after
+// the queues feeds the address channels. A read that the filter pipeline sends
+// from F5 is taken beside them into a third queue, with the buffer line picked
+// ahead and the CompAck slot kept for that path.
 // The AXI id of a transfer is its buffer line, and since read data may return
 // in any order and interleaved, we track the beat and the worst response per
 // id. Read beats go straight into the buffer, write beats are read out of it,
@@ -90,6 +91,10 @@ module dhn_mem_master #(
   localparam int unsigned WBeatDepth = 4;
   localparam int unsigned RespDepth = 2;
   localparam int unsigned PipeQueueDepth = 4;
+  localparam int unsigned JobQueueDepth = 2;
+  localparam int unsigned NumSources = 2;
+  localparam int unsigned SrcPoc = 0;
+  localparam int unsigned SrcBi = 1;
   localparam int unsigned NumChannels = 2;
   localparam int unsigned ChRead = 0;
   localparam int unsigned ChWrite = 1;
@@ -152,11 +157,18 @@ module dhn_mem_master #(
     end
   end
 
-  // Job arbitration
+  // Job queues, one per source. A port's ready is its own queue's room, and a
+  // job that finds its queue empty goes to the pick in the same cycle.
   logic [NumChannels-1:0] addr_push_ready;
   logic write_queue_ready;
-  logic [1:0] job_req;
-  logic [1:0] job_gnt;
+  logic [NumSources-1:0] source_valid;
+  job_t source_job[NumSources];
+  logic [NumSources-1:0] source_room;
+  logic [NumSources-1:0] source_accept;
+  logic [NumSources-1:0] candidate_valid;
+  job_t candidate[NumSources];
+  logic [NumSources-1:0] job_req;
+  logic [NumSources-1:0] job_gnt;
   logic job_winner;
   logic job_any;
   job_t job;
@@ -166,15 +178,52 @@ module dhn_mem_master #(
     return write ? (addr_ready[ChWrite] && write_ready) : addr_ready[ChRead];
   endfunction
 
-  assign job_req[0] = poc_job_valid_i && job_fits(
-      poc_job_i.write, addr_push_ready, write_queue_ready
-  );
-  assign job_req[1] = bi_job_valid_i && job_fits(
-      bi_job_i.write, addr_push_ready, write_queue_ready
-  );
+  assign source_valid[SrcPoc] = poc_job_valid_i;
+  assign source_valid[SrcBi] = bi_job_valid_i;
+  assign source_job[SrcPoc] = poc_job_i;
+  assign source_job[SrcBi] = bi_job_i;
 
+  for (genvar src = 0; src < NumSources; src++) begin : g_source
+    job_t head;
+    logic head_valid;
+    logic push_ready;
+    logic push;
+    logic pop;
+    logic [$clog2(JobQueueDepth+1)-1:0] fill;
+    logic unused_fill;
+
+    assign unused_fill = ^fill;
+
+    assign source_room[src] = running_q && push_ready;
+    assign source_accept[src] = source_valid[src] && source_room[src];
+    assign candidate_valid[src] = head_valid || source_accept[src];
+    assign candidate[src] = head_valid ? head : source_job[src];
+    assign job_req[src] = candidate_valid[src] && job_fits(
+        candidate[src].write, addr_push_ready, write_queue_ready
+    );
+    assign pop = head_valid && job_gnt[src];
+    assign push = source_accept[src] && (head_valid || !job_gnt[src]);
+
+    dhn_fifo #(
+        .T    (job_t),
+        .Depth(JobQueueDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(push),
+        .push_ready_o(push_ready),
+        .push_data_i (source_job[src]),
+        .pop_valid_o (head_valid),
+        .pop_ready_i (pop),
+        .pop_data_o  (head),
+        .count_o     (fill)
+    );
+  end
+
+  // Pick after the queues
   dhn_rr_arb #(
-      .N(2)
+      .N(NumSources)
   ) u_job_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -185,9 +234,9 @@ module dhn_mem_master #(
       .valid_o  (job_any)
   );
 
-  assign poc_job_ready_o = job_gnt[0];
-  assign bi_job_ready_o = job_gnt[1];
-  assign job = job_winner ? bi_job_i : poc_job_i;
+  assign poc_job_ready_o = source_room[SrcPoc];
+  assign bi_job_ready_o = source_room[SrcBi];
+  assign job = candidate[job_winner];
 
   logic [NumChannels-1:0] job_take;
   logic [SlotW-1:0] job_slot;
@@ -408,12 +457,20 @@ module dhn_mem_master #(
 
   assign late_slot = SlotW'(late_i.buf_line);
 
+  // A read can be handed off while it waits in its queue. Its id then has
+  // the hand-off's fields already, and the pick keeps them.
+  logic job_handed_early;
+
+  assign job_handed_early = handed_q[job_slot];
+
   always_ff @(posedge clk_i) begin
     if (job_take[ChRead]) begin
-      read_home_txn_q[job_slot] <= job.home_txn;
-      handed_tgt_q[job_slot] <= job.tgt;
-      handed_txn_q[job_slot] <= job.txn;
-      handed_state_q[job_slot] <= job.state;
+      if (!job_handed_early) begin
+        read_home_txn_q[job_slot] <= job.home_txn;
+        handed_tgt_q[job_slot] <= job.tgt;
+        handed_txn_q[job_slot] <= job.txn;
+        handed_state_q[job_slot] <= job.state;
+      end
       read_line_q[job_slot] <= job.line;
     end
     if (pipe_new_valid_q) begin
@@ -440,14 +497,23 @@ module dhn_mem_master #(
   logic [IdxW-1:0] r_idx;
   logic [SlotW-1:0] r_slot;
   read_beat_t r_entry;
-  read_beat_t r_head;
-  logic r_head_valid;
+  read_beat_t r_queue_head;
+  logic r_queue_valid;
   logic r_pop;
+  logic r_queue_push;
+  logic r_queue_pop;
+  logic r_valid_q;
+  read_beat_t r_head;
+  logic [Lines-1:0] r_head_onehot_q;
+  logic r_load;
+  read_beat_t r_next;
   logic [$clog2(RespDepth+1)-1:0] r_fill;
 
   assign r_idx  = IdxW'(mem_rsp_i.r.id);
   assign r_slot = SlotW'(mem_rsp_i.r.id);
   assign r_push = mem_rsp_i.r_valid && r_push_ready && running_q;
+  assign r_queue_push = r_push && !(r_load && !r_queue_valid);
+  assign r_queue_pop = r_load && r_queue_valid;
 
   always_comb begin
     r_entry.idx = r_idx;
@@ -474,14 +540,36 @@ module dhn_mem_master #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(r_push),
+      .push_valid_i(r_queue_push),
       .push_ready_o(r_push_ready),
       .push_data_i (r_entry),
-      .pop_valid_o (r_head_valid),
-      .pop_ready_i (r_pop),
-      .pop_data_o  (r_head),
+      .pop_valid_o (r_queue_valid),
+      .pop_ready_i (r_queue_pop),
+      .pop_data_o  (r_queue_head),
       .count_o     (r_fill)
   );
+
+  // The beat at the buffer's write port sits in a register, and a beat that
+  // finds the queue empty goes straight into it. Its id is also kept one-hot
+  // for the per-id state, which keeps the decode's fan-out off the port.
+  assign r_load = !r_valid_q || r_pop;
+  assign r_next = r_queue_valid ? r_queue_head : r_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_head_onehot_q <= '0;
+    end else if (r_load) begin
+      r_valid_q <= r_queue_valid || r_push;
+      r_head_onehot_q <= Lines'(1) << SlotW'(r_next.idx);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_load) begin
+      r_head <= r_next;
+    end
+  end
 
   // Write responses
   logic b_push_ready;
@@ -516,21 +604,20 @@ module dhn_mem_master #(
   // beat's buffer write may already be waiting with valid asserted.
   logic [HomeTxnW-1:0] b_home_txn;
   logic [SlotW-1:0] b_slot;
-  logic [SlotW-1:0] r_head_slot;
   logic b_to_bi;
   logic r_to_bi;
   logic r_done;
 
   assign b_slot = SlotW'(b_head.idx);
-  assign r_head_slot = SlotW'(r_head.idx);
   assign b_home_txn = write_home_txn_q[b_slot];
   logic r_handed;
 
   assign b_to_bi = 32'(b_home_txn) >= BiTxnBase;
-  assign r_handed = handed_q[r_head_slot] || (late_valid_i && late_slot == r_head_slot);
+  assign r_handed = (handed_q & r_head_onehot_q) != '0
+      || (late_valid_i && r_head_onehot_q[late_slot]);
   assign r_to_bi = !r_handed && 32'(r_head.home_txn) >= BiTxnBase;
 
-  assign buf_wr_valid_o = r_head_valid;
+  assign buf_wr_valid_o = r_valid_q;
   assign buf_wr_idx_o = r_head.idx;
   assign buf_wr_beat_o = r_head.beat;
   assign buf_wr_mask_o = '1;
@@ -626,10 +713,12 @@ module dhn_mem_master #(
       ready_err_q <= '0;
       dat_valid_q <= 1'b0;
     end else begin
-      if (handed_clear) begin
-        handed_q[r_head_slot] <= 1'b0;
-        ready_q[r_head_slot] <= 1'b1;
-        ready_err_q[r_head_slot] <= r_head.err;
+      for (int unsigned id = 0; id < Lines; id++) begin
+        if (handed_clear && r_head_onehot_q[id]) begin
+          handed_q[id] <= 1'b0;
+          ready_q[id] <= 1'b1;
+          ready_err_q[id] <= r_head.err;
+        end
       end
       if (handed_set) begin
         handed_q[job_slot] <= 1'b1;
@@ -637,7 +726,7 @@ module dhn_mem_master #(
       if (pipe_new_valid_q && pipe_new_q.handoff) begin
         handed_q[pipe_new_slot_q] <= 1'b1;
       end
-      if (late_valid_i && !(r_done && late_slot == r_head_slot)) begin
+      if (late_valid_i && !(r_done && r_head_onehot_q[late_slot])) begin
         handed_q[late_slot] <= 1'b1;
       end
       if (dat_load) begin
@@ -672,6 +761,14 @@ module dhn_mem_master #(
   logic handoff_err_valid_q;
   resp_err_e handoff_err_q;
   logic [LineW-1:0] handoff_err_line_q;
+  logic [LineW-1:0] r_head_line;
+
+  always_comb begin
+    r_head_line = '0;
+    for (int unsigned id = 0; id < Lines; id++) begin
+      r_head_line |= r_head_onehot_q[id] ? read_line_q[id] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -682,7 +779,7 @@ module dhn_mem_master #(
       handoff_err_valid_q <= handed_clear && r_head.err inside {RespSlvErr, RespDecErr};
       if (handed_clear) begin
         handoff_err_q <= r_head.err;
-        handoff_err_line_q <= read_line_q[r_head_slot];
+        handoff_err_line_q <= r_head_line;
       end
     end
   end
@@ -751,6 +848,20 @@ module dhn_mem_master #(
 
   assign w_entry = '{data: buf_rd_data_i, strb: w_inflight_strb_q, last: w_inflight_last_q};
 
+  // W goes out from a register behind the beat queue, and a beat that finds
+  // the queue empty and the register free goes straight into the register
+  logic w_valid_q;
+  mem_w_t w_q;
+  logic w_load;
+  logic w_bypass;
+  logic w_push;
+  logic w_pop;
+
+  assign w_load = !w_valid_q || mem_rsp_i.w_ready;
+  assign w_bypass = w_load && !w_head_valid;
+  assign w_push = buf_rd_data_valid_i && !w_bypass;
+  assign w_pop = w_load && w_head_valid;
+
   dhn_fifo #(
       .T    (mem_w_t),
       .Depth(WBeatDepth)
@@ -758,14 +869,28 @@ module dhn_mem_master #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(buf_rd_data_valid_i),
+      .push_valid_i(w_push),
       .push_ready_o(w_push_ready),
       .push_data_i (w_entry),
       .pop_valid_o (w_head_valid),
-      .pop_ready_i (mem_rsp_i.w_ready),
+      .pop_ready_i (w_pop),
       .pop_data_o  (w_head),
       .count_o     (w_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else if (w_load) begin
+      w_valid_q <= w_head_valid || buf_rd_data_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_q <= w_head_valid ? w_head : w_entry;
+    end
+  end
 
   // Unused queue fills, the one-hot pick, and hand-off fields that the read's
   // id already has
@@ -782,8 +907,8 @@ module dhn_mem_master #(
     mem_req_o.ar_valid = ax_valid_q[ChRead];
     mem_req_o.aw = ax_q[ChWrite];
     mem_req_o.aw_valid = ax_valid_q[ChWrite];
-    mem_req_o.w = w_head;
-    mem_req_o.w_valid = w_head_valid;
+    mem_req_o.w = w_q;
+    mem_req_o.w_valid = w_valid_q;
     mem_req_o.r_ready = r_push_ready && running_q;
     mem_req_o.b_ready = b_push_ready && running_q;
   end
@@ -793,7 +918,23 @@ module dhn_mem_master #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  // Transfers that are outstanding, per id
+  logic [SlotW-1:0] r_head_slot;
+  assign r_head_slot = SlotW'(r_head.idx);
+  a_r_onehot: assert property (r_valid_q |-> r_head_onehot_q == Lines'(1) << r_head_slot);
+
+  // Transfers that are outstanding, per id, from the cycle their job is taken
+  // into a queue
+  logic [NumSources-1:0] accept_read;
+  logic [NumSources-1:0] accept_write;
+  logic [SlotW-1:0] accept_slot[NumSources];
+  logic [NumSources-1:0] queued;
+  for (genvar src = 0; src < NumSources; src++) begin : g_accept
+    assign queued[src] = g_source[src].head_valid;
+    assign accept_read[src] = source_accept[src] && !source_job[src].write;
+    assign accept_write[src] = source_accept[src] && source_job[src].write;
+    assign accept_slot[src] = SlotW'(source_job[src].buf_line);
+  end
+
   logic [Lines-1:0] read_busy_q;
   logic [Lines-1:0] write_busy_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -801,19 +942,23 @@ module dhn_mem_master #(
       read_busy_q <= '0;
       write_busy_q <= '0;
     end else begin
-      if (job_take[ChRead]) read_busy_q[job_slot] <= 1'b1;
+      for (int unsigned src = 0; src < NumSources; src++) begin
+        if (accept_read[src]) read_busy_q[accept_slot[src]] <= 1'b1;
+        if (accept_write[src]) write_busy_q[accept_slot[src]] <= 1'b1;
+      end
       if (pipe_take) read_busy_q[pipe_slot] <= 1'b1;
       if (r_done) read_busy_q[r_head_slot] <= 1'b0;
-      if (job_take[ChWrite]) write_busy_q[job_slot] <= 1'b1;
       if (b_done) write_busy_q[b_slot] <= 1'b0;
     end
   end
 
   // home_txn of every read in flight, kept apart from the tracker, which
-  // takes a read from F5 a cycle late
+  // takes a read from F5 a cycle late and a queued read at its pick
   logic [HomeTxnW-1:0] busy_txn_q[Lines];
   always_ff @(posedge clk_i) begin
-    if (job_take[ChRead]) busy_txn_q[job_slot] <= job.home_txn;
+    for (int unsigned src = 0; src < NumSources; src++) begin
+      if (accept_read[src]) busy_txn_q[accept_slot[src]] <= source_job[src].home_txn;
+    end
     if (pipe_take) busy_txn_q[pipe_slot] <= pipe_home_txn;
     if (late_valid_i) busy_txn_q[late_slot] <= late_i.home_txn;
   end
@@ -828,12 +973,17 @@ module dhn_mem_master #(
   endfunction
 
   // No AXI id or home_txn is issued twice while busy
-  a_read_txn_free: assert property (job_take[ChRead] |-> !txn_busy(job.home_txn));
+  a_read_txn_free: assert property (accept_read[SrcPoc] |-> !txn_busy(poc_job_i.home_txn));
+  a_bi_read_txn_free: assert property (accept_read[SrcBi] |-> !txn_busy(bi_job_i.home_txn)
+    && !(accept_read[SrcPoc] && poc_job_i.home_txn == bi_job_i.home_txn));
+  a_accept_ids_differ: assert property (source_accept == '1
+    |-> accept_slot[SrcPoc] != accept_slot[SrcBi]);
   a_pipe_id_free: assert property (pipe_take |-> !read_busy_q[pipe_slot]
-    && !(job_take[ChRead] && job_slot == pipe_slot) && !ready_q[pipe_slot]
+    && !(source_accept[SrcPoc] && accept_slot[SrcPoc] == pipe_slot)
+    && !(source_accept[SrcBi] && accept_slot[SrcBi] == pipe_slot) && !ready_q[pipe_slot]
     && !(dat_valid_q && dat_job_q.buf_line == pipe_line_i));
   a_pipe_txn_free: assert property (pipe_take |-> !txn_busy(pipe_home_txn)
-    && !(job_take[ChRead] && job.home_txn == pipe_home_txn));
+    && !(accept_read[SrcPoc] && poc_job_i.home_txn == pipe_home_txn));
   a_late_txn_free: assert property (late_valid_i |-> !txn_busy(late_i.home_txn));
   a_pipe_room: assert property (pipe_push |-> pipe_push_ready);
   a_pipe_txn_range: assert property (pipe_take |-> 32'(pipe_home_txn) < BiTxnBase
@@ -846,13 +996,21 @@ module dhn_mem_master #(
   a_bi_job_stable: assert property (bi_job_valid_i && !bi_job_ready_o
     |=> bi_job_valid_i && $stable(bi_job_i));
   a_job_line_range: assert property (job_any |-> 32'(job.buf_line) < Lines);
-  a_read_id_free: assert property (job_take[ChRead] |-> !read_busy_q[job_slot]);
-  a_write_id_free: assert property (job_take[ChWrite] |-> !write_busy_q[job_slot]);
+  a_read_id_free: assert property (accept_read[SrcPoc] |-> !read_busy_q[accept_slot[SrcPoc]]);
+  a_bi_read_id_free: assert property (accept_read[SrcBi] |-> !read_busy_q[accept_slot[SrcBi]]);
+  a_write_id_free: assert property (accept_write[SrcPoc] |-> !write_busy_q[accept_slot[SrcPoc]]);
+  a_bi_write_id_free: assert property (accept_write[SrcBi] |-> !write_busy_q[accept_slot[SrcBi]]);
+  a_picked_read_busy: assert property (job_take[ChRead] && queued[job_winner]
+    |-> read_busy_q[job_slot]);
+  a_picked_write_busy: assert property (job_take[ChWrite] && queued[job_winner]
+    |-> write_busy_q[job_slot]);
+  a_handed_early_late: assert property (job_take[ChRead] && job_handed_early |-> !job.handoff);
   a_poc_txn: assert property (poc_job_valid_i |-> 32'(poc_job_i.home_txn) < BiTxnBase
     || (poc_job_i.handoff && 32'(poc_job_i.home_txn) >= CompAckTxnBase));
   a_late_in_flight: assert property (late_valid_i |-> read_busy_q[late_slot]
     && !handed_q[late_slot] && late_i.handoff && 32'(late_i.home_txn) >= CompAckTxnBase);
-  a_late_not_new: assert property (late_valid_i && job_take[ChRead] |-> late_slot != job_slot);
+  a_late_not_new: assert property (late_valid_i |-> !(accept_read[SrcPoc]
+    && late_slot == accept_slot[SrcPoc]) && !(accept_read[SrcBi] && late_slot == accept_slot[SrcBi]));
   a_bi_no_handoff: assert property (bi_job_valid_i |-> !bi_job_i.handoff);
   a_handoff_read_only: assert property (poc_job_valid_i && poc_job_i.handoff |-> !poc_job_i.write);
 
@@ -862,8 +1020,8 @@ module dhn_mem_master #(
   a_ready_id_idle: assert property ((ready_q & read_busy_q) == '0);
   a_dat_job_stable: assert property (dat_job_valid_o && !dat_job_ready_i
     |=> dat_job_valid_o && $stable(dat_job_o));
-  a_read_id_ready_free: assert property (job_take[ChRead] |-> !ready_q[job_slot]
-    && !(dat_valid_q && dat_job_q.buf_line == IdxW'(job_slot)));
+  a_read_id_ready_free: assert property (accept_read[SrcPoc] |-> !ready_q[accept_slot[SrcPoc]]
+    && !(dat_valid_q && dat_job_q.buf_line == IdxW'(accept_slot[SrcPoc])));
   a_bi_txn: assert property (bi_job_valid_i |-> 32'(bi_job_i.home_txn) >= BiTxnBase);
 
   // AXI outputs hold until taken
@@ -885,7 +1043,7 @@ module dhn_mem_master #(
 
   // Internal queues and buffer ports
   a_r_no_overflow: assert property (r_push |-> r_push_ready);
-  a_w_no_overflow: assert property (buf_rd_data_valid_i |-> w_push_ready);
+  a_w_no_overflow: assert property (w_push |-> w_push_ready);
   a_buf_wr_stable: assert property (buf_wr_valid_o && !buf_wr_ready_i
     |=> buf_wr_valid_o && $stable(buf_wr_idx_o) && $stable(buf_wr_beat_o)
         && $stable(buf_wr_data_o));

@@ -196,11 +196,13 @@ module tb_dhn_mem_master;
   bit line_busy[Lines];
   bit addr_busy[NumAddrs];
   logic [LineW-1:0] addr_pool[NumAddrs];
-  int unsigned write_order[$];
-  int unsigned write_beat_next = 0;
+  int unsigned w_beats_owed = 0;
   int unsigned cycle = 0;
   bit poc_job_taken = 0;
   bit bi_job_taken = 0;
+  bit poc_ready_before = 0;
+  bit bi_ready_before = 0;
+  int unsigned both_taken = 0;
 
   // F5 side: the line picked ahead and the CompAck slot kept for F5 reads are
   // registers that are refilled at the edge after pipe_sent, as the data
@@ -281,8 +283,7 @@ module tb_dhn_mem_master;
     foreach (jobs[txn]) jobs[txn].active = 0;
     foreach (line_busy[line]) line_busy[line] = 0;
     foreach (addr_busy[index]) addr_busy[index] = 0;
-    write_order.delete();
-    write_beat_next = 0;
+    w_beats_owed = 0;
     reads.delete();
     aws.delete();
     wbeats.delete();
@@ -499,6 +500,8 @@ module tb_dhn_mem_master;
     mem_job_t job;
 
     // Jobs hold until taken
+    poc_ready_before = poc_job_ready;
+    bi_ready_before = bi_job_ready;
     if (poc_job_taken) poc_job_valid = 0;
     if (bi_job_taken) bi_job_valid = 0;
     poc_job_taken = 0;
@@ -634,16 +637,21 @@ module tb_dhn_mem_master;
       int unsigned txn = poc_job.handoff ? poc_job.home_txn - CompAckTxnBase : poc_job.home_txn;
       jobs[txn].accepted = 1;
       jobs[txn].accept_cycle = cycle;
-      if (poc_job.write) write_order.push_back(txn);
+      if (poc_job.write) w_beats_owed += 2;
       poc_job_taken = 1;
     end
     if (bi_job_valid && bi_job_ready) begin
       jobs[bi_job.home_txn].accepted = 1;
       jobs[bi_job.home_txn].accept_cycle = cycle;
-      if (bi_job.write) write_order.push_back(bi_job.home_txn);
+      if (bi_job.write) w_beats_owed += 2;
       bi_job_taken = 1;
     end
-    check(!(poc_job_ready && bi_job_ready), "both jobs taken in one cycle");
+    if (poc_job_valid && poc_job_ready && bi_job_valid && bi_job_ready) both_taken++;
+
+    // Each job port's ready comes from its own queue, so this cycle's inputs
+    // never change it
+    check(poc_job_ready == poc_ready_before && bi_job_ready == bi_ready_before,
+          "a job ready changed with the inputs of its cycle");
 
     // F5 side. The take is announced a cycle later, and the line and the slot
     // registers go stale for that cycle.
@@ -793,27 +801,28 @@ module tb_dhn_mem_master;
       check(writes_at_bus <= CFG.MaxWrites, $sformatf("%0d writes outstanding", writes_at_bus));
     end
     if (mem_req.w_valid && mem_rsp.w_ready) begin
-      check(write_order.size() > 0, "W beat without a write job");
-      if (write_order.size() > 0) begin
-        int unsigned head = write_order[0];
-        check(mem_req.w.last == (write_beat_next == 1), "W last");
-        check(mem_req.w.data == buffer_line[jobs[head].buf_line][write_beat_next*FlitW+:FlitW],
-              $sformatf("W data beat %0d txn %0d", write_beat_next, head));
-        check(mem_req.w.strb == jobs[head].strb[write_beat_next*FlitBytes+:FlitBytes], $sformatf(
-              "W strobes beat %0d txn %0d", write_beat_next, head));
-        if (write_beat_next == 1) void'(write_order.pop_front());
-        write_beat_next = 1 - write_beat_next;
-      end
+      check(w_beats_owed > 0, "W beat without a write job");
+      if (w_beats_owed > 0) w_beats_owed--;
       wbeats.push_back(mem_req.w);
     end
+
+    // W carries the lines in AW order, so each pair of beats belongs to the
+    // oldest AW without data
     while (aws.size() > 0 && wbeats.size() >= 2) begin
       pending_aw_t aw = aws.pop_front();
       logic [LineBits-1:0] data;
       logic [LineBytes-1:0] strb;
       mem_w_t first = wbeats.pop_front();
       mem_w_t second = wbeats.pop_front();
+      int aw_txn = find_job(aw.id, 1, 1);
       data = {second.data, first.data};
       strb = {second.strb, first.strb};
+      check(!first.last && second.last, $sformatf("W last for id %0d", aw.id));
+      check(aw_txn >= 0, $sformatf("AW id %0d without a job", aw.id));
+      if (aw_txn >= 0) begin
+        check(data == buffer_line[jobs[aw_txn].buf_line], $sformatf("W data txn %0d", aw_txn));
+        check(strb == jobs[aw_txn].strb, $sformatf("W strobes txn %0d", aw_txn));
+      end
       memory[aw.addr] = merge(memory_line(aw.addr), data, strb);
       bresps.push_back('{id: aw.id, due: cycle + $urandom_range(max_latency), resp: random_resp()
                        });
@@ -983,6 +992,7 @@ module tb_dhn_mem_master;
           "reads from F5: %0d offered, %0d taken, %0d refused (%0d for room), %0d beside a POC job, %0d beside a BI job",
           pipe_offered, pipe_taken, pipe_refused, pipe_credit_refused, pipe_beside_poc,
           pipe_beside_bi));
+    check(both_taken > 100, $sformatf("POC and BI jobs taken in one cycle %0d times", both_taken));
 
     // Coverage of the cases this test is for
     check(max_reads_at_bus == CFG.MaxReads, $sformatf("read limit reached %0d", max_reads_at_bus));
@@ -1001,6 +1011,7 @@ module tb_dhn_mem_master;
     $display("hand-offs %0d at issue and %0d in flight, %0d CompData sent", handed_at_issue,
              handed_late, handed_sent);
     $display("a ready CompData was overtaken at most %0d times", most_overtaken);
+    $display("POC and BI jobs taken in one cycle %0d times", both_taken);
     $display("reads from F5: %0d offered, %0d taken, %0d refused (%0d for room), %0d beside a POC job, %0d beside a BI job",
              pipe_offered, pipe_taken, pipe_refused, pipe_credit_refused, pipe_beside_poc,
              pipe_beside_bi);
