@@ -1112,6 +1112,18 @@ ends there, which is when STATUS.FLUSH_BUSY clears for a flush and when the
 drained ways power off for a drain. Later victims do not delay the end,
 because only the entries present at the snapshot are waited for.
 
+Rows and passes leave the engine through an output register with one spare
+place behind it. The engine issues whenever the spare place is free, which
+is known from a register, and ``walk_ready_i`` only moves the two places.
+The pipeline's ready depends on the walk it is offered, so this keeps the
+pipeline's answer out of the engine's own choices in the same cycle. While
+the pipeline takes a walk every cycle the spare stays empty and a row or set
+goes out every cycle, as before. After the last row of an init or way init
+walk, the three settle cycles count only once both places are empty.
+``init_done_o`` leaves from a flop of its own, a cycle after the engine's
+flag, because the engine's flag also fans out to way control. STATUS.INIT_DONE
+follows that flop, so it still rises with the first REQ credit.
+
 Way control
 -----------
 

@@ -135,6 +135,8 @@ module dhn_pm #(
   logic [CounterIdxW-1:0] counter_index;
   logic counter_high;
   logic [dhn_pkg::ApbDataW-1:0] counter_data;
+  logic init_done_q;
+  logic walk_init_done;
 
   dhn_pm_regs #(
       .CFG      (CFG),
@@ -165,7 +167,7 @@ module dhn_pm #(
       .passes_done_i   (passes_done),
       .walk_damaged_i  (damaged),
       .way_damaged_o   (way_damaged),
-      .init_done_i     (init_done_o),
+      .init_done_i     (init_done_q),
       .flush_busy_i    (flush_busy),
       .flush_done_i    (flush_done),
       .drain_busy_i    (drain_busy),
@@ -260,9 +262,22 @@ module dhn_pm #(
       .passes_done_o   (passes_done),
       .damaged_o       (damaged),
       .walk_done_o     (walk_done),
-      .init_done_o     (init_done_o),
+      .init_done_o     (walk_init_done),
       .work_o          (walk_work)
   );
+
+  // The slice opens from a flop of its own, a cycle after the walk engine
+  // ends, because the engine's flop also fans out to way control and left
+  // too little of the output budget. STATUS.INIT_DONE follows the same flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= walk_init_done;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // Way control and the walk queue
   logic settled;
@@ -274,7 +289,7 @@ module dhn_pm #(
   ) u_ways (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .init_done_i      (init_done_o),
+      .init_done_i      (walk_init_done),
       .want_i           (way_want),
       .power_good_i     (power_good),
       .flush_request_i  (flush_request),
@@ -392,7 +407,7 @@ module dhn_pm #(
 
   // The walk engine must see every handshake it takes part in
   a_walk_clocked: assert property (walk_valid_o && walk_ready_i |-> walk_clock_on_q || test_en_i);
-  a_init_clocked: assert property (!init_done_o |-> walk_clock_on_q || test_en_i);
+  a_init_clocked: assert property (!walk_init_done |-> walk_clock_on_q || test_en_i);
   a_walk_done_clocked: assert property (done_valid_q |-> walk_clock_on_q || test_en_i);
   a_bi_clocked: assert property (bi_alloc_i || bi_valid_i != '0 |-> bi_clock_on_q || test_en_i);
   a_way_state_disjoint: assert property ((way_draining_o & ~way_enable_o) == '0

@@ -4,6 +4,9 @@
 // pass, and each pass moves at most one entry into the BI tracker, so a set is
 // visited again at once while it has entries left to move, and in rounds
 // REVISIT_WAIT cycles apart while an active request holds one of its ways.
+// Walks leave from an output register with a spare place behind it, so the
+// engine issues against the spare's registered state and walk_ready_i only
+// moves the two places.
 module dhn_pm_walk #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     localparam int unsigned NumWays = CFG.NumWays,
@@ -79,9 +82,13 @@ module dhn_pm_walk #(
 
   state_e state_q;
   logic   valid_q;
-  logic   walk_fire;
+  logic   spare_valid_q;
+  logic   room;
+  logic   out_empty;
 
-  assign walk_fire = valid_q && walk_ready_i;
+  // The engine issues while the spare place is free
+  assign room = !spare_valid_q;
+  assign out_empty = !valid_q && !spare_valid_q;
   assign start_ready_o = state_q == Idle;
 
   //--------------------------------------------------------------------------
@@ -91,7 +98,6 @@ module dhn_pm_walk #(
   dhn_pkg::walk_kind_e sweep_kind_q;
   logic [SetW-1:0] set_q;
   logic sweep_done_q;
-  pass_t pass_q;
   logic [SlotW-1:0] pending_q;
   logic [RevisitW-1:0] timer_q;
   logic [SlotW-1:0] round_q;
@@ -105,7 +111,6 @@ module dhn_pm_walk #(
   logic [SlotW-1:0] revisit_count;
 
   logic abort;
-  logic load_free;
   logic [SlotW:0] used;
   logic retry_pick;
   logic revisit_pick;
@@ -118,14 +123,13 @@ module dhn_pm_walk #(
   // A drain whose every way was enabled again stops early
   assign abort = sweeping && sweep_kind_q == dhn_pkg::WalkDrain && pass_ways_i == '0;
 
-  assign load_free = !valid_q || walk_fire;
   assign used = (SlotW + 1)'(pending_q) + (SlotW + 1)'(retry_count) + (SlotW + 1)'(revisit_count);
 
   // Retries wait for a free BI entry, because a pass moves nothing without one
-  assign retry_pick = sweeping && !abort && load_free && retry_valid && bi_free_i;
-  assign revisit_pick = sweeping && !abort && load_free && !retry_pick && revisit_valid
+  assign retry_pick = sweeping && !abort && room && retry_valid && bi_free_i;
+  assign revisit_pick = sweeping && !abort && room && !retry_pick && revisit_valid
       && round_q != '0;
-  assign sweep_pick = sweeping && !abort && load_free && !retry_pick && !revisit_pick
+  assign sweep_pick = sweeping && !abort && room && !retry_pick && !revisit_pick
       && !sweep_done_q && used < (SlotW + 1)'(PassSlots);
   assign load = retry_pick || revisit_pick || sweep_pick;
 
@@ -217,6 +221,7 @@ module dhn_pm_walk #(
   //--------------------------------------------------------------------------
   // Walk state
 
+  logic row_issue;
   logic [RowW-1:0] row_q;
   logic way_walk_q;
   logic [NumWays-1:0] ways_q;
@@ -228,7 +233,6 @@ module dhn_pm_walk #(
   logic walk_done_q;
 
   state_e state_d;
-  logic valid_d;
   logic [RowW-1:0] row_d;
   logic way_walk_d;
   logic [NumWays-1:0] ways_d;
@@ -242,9 +246,10 @@ module dhn_pm_walk #(
   logic passes_done_d;
   logic walk_done_d;
 
+  assign row_issue = state_q == IssueRows && room;
+
   always_comb begin
     state_d = state_q;
-    valid_d = valid_q;
     row_d = row_q;
     way_walk_d = way_walk_q;
     ways_d = ways_q;
@@ -262,28 +267,21 @@ module dhn_pm_walk #(
       WaitPower: begin
         if (power_good_i) begin
           state_d = IssueRows;
-          valid_d = 1'b1;
           ways_d  = '1;
         end
       end
 
       IssueRows: begin
-        if (walk_fire) begin
+        if (row_issue) begin
           row_d = row_q + 1'b1;
           if (row_q == LastRow) begin
             state_d  = Settle;
-            valid_d  = 1'b0;
             settle_d = SettleCycles;
           end
         end
       end
 
       Sweep: begin
-        if (load) begin
-          valid_d = 1'b1;
-        end else if (walk_fire) begin
-          valid_d = 1'b0;
-        end
         if (sweep_pick) begin
           set_d = set_q + 1'b1;
           sweep_done_d = set_q == LastSet;
@@ -295,12 +293,15 @@ module dhn_pm_walk #(
         end
       end
 
+      // The settle count starts once the last walk has left
       Settle: begin
-        settle_d = settle_q - 1'b1;
-        if (settle_q == '0) begin
-          state_d = Fence;
-          queue_fence_d = queue_slots_i;
-          bi_fence_d = bi_valid_i;
+        if (out_empty) begin
+          settle_d = settle_q - 1'b1;
+          if (settle_q == '0) begin
+            state_d = Fence;
+            queue_fence_d = queue_slots_i;
+            bi_fence_d = bi_valid_i;
+          end
         end
       end
 
@@ -316,7 +317,6 @@ module dhn_pm_walk #(
         if (start_valid_i) begin
           if (start_kind_i == dhn_pkg::WalkWayInit) begin
             state_d = IssueRows;
-            valid_d = 1'b1;
             row_d = '0;
             way_walk_d = 1'b1;
             ways_d = start_ways_i;
@@ -334,7 +334,6 @@ module dhn_pm_walk #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WaitPower;
-      valid_q <= 1'b0;
       row_q <= '0;
       way_walk_q <= 1'b0;
       ways_q <= '0;
@@ -349,7 +348,6 @@ module dhn_pm_walk #(
       walk_done_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      valid_q <= valid_d;
       row_q <= row_d;
       way_walk_q <= way_walk_d;
       ways_q <= ways_d;
@@ -365,16 +363,12 @@ module dhn_pm_walk #(
     end
   end
 
-  // Pass payload, passes in flight and damaged ways seen
+  // Passes in flight and damaged ways seen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pass_q <= '0;
       pending_q <= '0;
       damaged_q <= '0;
     end else begin
-      if (load) begin
-        pass_q <= next_pass;
-      end
       pending_q <= pending_q + SlotW'(load) - SlotW'(done_valid_i);
       if (state_q == Idle) begin
         damaged_q <= '0;
@@ -385,21 +379,63 @@ module dhn_pm_walk #(
   end
 
   //--------------------------------------------------------------------------
-  // Outputs
+  // Output register and spare place
+
+  logic issue;
+  dhn_pkg::walk_req_t issue_walk;
+  dhn_pkg::walk_req_t walk_q;
+  dhn_pkg::walk_req_t spare_q;
+  logic out_free;
+
+  assign issue = row_issue || load;
 
   always_comb begin
-    walk_o = '0;
+    issue_walk = '0;
     if (sweeping) begin
-      walk_o.kind = sweep_kind_q;
-      walk_o.row = 16'(pass_q.set);
-      walk_o.ways[NumWays-1:0] = pass_q.ways;
+      issue_walk.kind = sweep_kind_q;
+      issue_walk.row = 16'(next_pass.set);
+      issue_walk.ways[NumWays-1:0] = next_pass.ways;
     end else begin
-      walk_o.kind = way_walk_q ? dhn_pkg::WalkWayInit : dhn_pkg::WalkInit;
-      walk_o.row = 16'(row_q);
-      walk_o.ways[NumWays-1:0] = ways_q;
+      issue_walk.kind = way_walk_q ? dhn_pkg::WalkWayInit : dhn_pkg::WalkInit;
+      issue_walk.row = 16'(row_q);
+      issue_walk.ways[NumWays-1:0] = ways_q;
     end
   end
 
+  assign out_free = !valid_q || walk_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else if (out_free) begin
+      valid_q <= spare_valid_q || issue;
+      spare_valid_q <= 1'b0;
+    end else if (issue) begin
+      spare_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q  <= '0;
+      spare_q <= '0;
+    end else begin
+      if (out_free && spare_valid_q) begin
+        walk_q <= spare_q;
+      end else if (out_free && issue) begin
+        walk_q <= issue_walk;
+      end
+      if (issue && !out_free) begin
+        spare_q <= issue_walk;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Outputs
+
+  assign walk_o = walk_q;
   assign walk_valid_o = valid_q;
   assign init_done_o = init_done_q;
   assign passes_done_o = passes_done_q;
@@ -419,8 +455,13 @@ module dhn_pm_walk #(
   a_init_first: assert property (!init_done_o |-> walk_o.kind == dhn_pkg::WalkInit);
   a_row_range: assert property (walk_valid_o && !sweeping |-> 32'(walk_o.row) < NumRows);
   a_set_range: assert property (walk_valid_o |-> 32'(walk_o.row) < CFG.NumSets);
+  a_kind_matches: assert property (walk_valid_o && walk_o.kind inside {dhn_pkg::WalkFlush,
+      dhn_pkg::WalkDrain} |-> sweeping && walk_o.kind == sweep_kind_q);
   a_way_walk_ways: assert property (walk_valid_o && walk_o.kind == dhn_pkg::WalkWayInit
       |-> walk_o.ways != '0);
+  a_issue_room: assert property (issue |-> !spare_valid_q);
+  a_spare_behind: assert property (spare_valid_q |-> valid_q);
+  a_idle_empty: assert property (state_q inside {Idle, Fence, WaitPower} |-> out_empty);
   a_take_when_idle: assert property (start_valid_i && start_ready_o |=> state_q != Idle);
   a_sweep_kind: assert property (sweeping |-> sweep_kind_q inside {dhn_pkg::WalkFlush,
       dhn_pkg::WalkDrain});

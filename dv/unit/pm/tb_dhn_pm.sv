@@ -625,6 +625,9 @@ module tb_dhn_pm #(
           FirstCreditMax
           ));
     check_init_walk(0);
+    // With ready always high the rows go one a cycle
+    check(walk_cycles.size() == Rows && walk_cycles[$] == walk_cycles[0] + Rows - 1, $sformatf(
+          "init rows in cycles %0d to %0d", walk_cycles[0], walk_cycles[$]));
     check(!walk_valid, "no walk after init");
     read_expect(AddrStatus, 32'h1, "STATUS after init");
     read_expect(AddrWayStatus, 32'h0000FFFF, "WAY_STATUS after init");
@@ -1272,6 +1275,9 @@ module tb_dhn_pm #(
   int unsigned held_passes;
   logic [Ways-1:0] readable_at_pass;
   bit pass_ways_ok = 1'b1;
+  int unsigned pass_run;
+  int unsigned longest_pass_run;
+  int unsigned last_pass_cycle;
   bit model_free;
   bit model_alloc;
   bit occ_alloc;
@@ -1300,6 +1306,9 @@ module tb_dhn_pm #(
       passes.push_back('{set: int'(walk.row), ways: walk.ways[Ways-1:0], kind: walk.kind,
                          due: cycle + PassLatency});
       if ((walk.ways[Ways-1:0] & ~way_enable) != '0) pass_ways_ok = 1'b0;
+      pass_run = (pass_run != 0 && last_pass_cycle + 1 == cycle) ? pass_run + 1 : 1;
+      last_pass_cycle = cycle;
+      if (pass_run > longest_pass_run) longest_pass_run = pass_run;
       if (walk.kind == WalkDrain) begin
         for (int w = 0; w < Ways; w++) if (walk.ways[w]) drain_passes[w]++;
         if (walk.row == 0) drain_walks_seen++;
@@ -2029,6 +2038,9 @@ module tb_dhn_pm #(
     test_carry();
     test_reset_mid_walk();
 
+    $display("longest run of flush and drain passes on consecutive cycles %0d", longest_pass_run);
+    check(longest_pass_run >= Sets, $sformatf(
+          "a sweep with ready always high went one set a cycle (longest run %0d)", longest_pass_run));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "dhn_pm unit test failed");
     $finish;
