@@ -127,8 +127,7 @@ module dhn_pm_walk #(
 
   // Retries wait for a free BI entry, because a pass moves nothing without one
   assign retry_pick = sweeping && !abort && room && retry_valid && bi_free_i;
-  assign revisit_pick = sweeping && !abort && room && !retry_pick && revisit_valid
-      && round_q != '0;
+  assign revisit_pick = sweeping && !abort && room && !retry_pick && revisit_valid && round_q != '0;
   assign sweep_pick = sweeping && !abort && room && !retry_pick && !revisit_pick
       && !sweep_done_q && used < (SlotW + 1)'(PassSlots);
   assign load = retry_pick || revisit_pick || sweep_pick;
