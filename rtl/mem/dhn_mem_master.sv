@@ -791,13 +791,8 @@ module dhn_mem_master #(
   // Write data. A beat is read from the buffer only while the W queue has a
   // slot for it, because read data comes back without a handshake.
   write_entry_t write_entry;
-  write_entry_t write_queue_head;
-  logic write_queue_valid;
-  logic write_queue_push;
-  logic write_queue_pop;
   write_entry_t write_head;
   logic write_head_valid;
-  logic write_head_load;
   logic write_beat_q;
   logic write_head_done;
   logic [$clog2(WriteQueueDepth+1)-1:0] write_fill;
@@ -820,34 +815,14 @@ module dhn_mem_master #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(write_queue_push),
+      .push_valid_i(job_take[ChWrite]),
       .push_ready_o(write_queue_ready),
       .push_data_i (write_entry),
-      .pop_valid_o (write_queue_valid),
-      .pop_ready_i (write_queue_pop),
-      .pop_data_o  (write_queue_head),
+      .pop_valid_o (write_head_valid),
+      .pop_ready_i (write_head_done),
+      .pop_data_o  (write_head),
       .count_o     (write_fill)
   );
-
-  // The write being read out sits in a register, so the buffer's read index
-  // leaves from a flop. A job that finds the queue empty goes straight in.
-  assign write_head_load  = !write_head_valid || write_head_done;
-  assign write_queue_push = job_take[ChWrite] && !(write_head_load && !write_queue_valid);
-  assign write_queue_pop  = write_head_load && write_queue_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_head_valid <= 1'b0;
-    end else if (write_head_load) begin
-      write_head_valid <= write_queue_valid || job_take[ChWrite];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (write_head_load) begin
-      write_head <= write_queue_valid ? write_queue_head : write_entry;
-    end
-  end
 
   assign w_room = 32'(w_count) + 32'(w_inflight_q) < WBeatDepth;
   assign buf_rd_valid_o = write_head_valid && w_room;
@@ -1069,7 +1044,6 @@ module dhn_mem_master #(
   // Internal queues and buffer ports
   a_r_no_overflow: assert property (r_push |-> r_push_ready);
   a_w_no_overflow: assert property (w_push |-> w_push_ready);
-  a_write_job_room: assert property (write_queue_push |-> write_queue_ready);
   a_buf_wr_stable: assert property (buf_wr_valid_o && !buf_wr_ready_i
     |=> buf_wr_valid_o && $stable(buf_wr_idx_o) && $stable(buf_wr_beat_o)
         && $stable(buf_wr_data_o));
