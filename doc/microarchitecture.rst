@@ -856,9 +856,7 @@ registers, W from a register behind the beat queue that an arriving beat
 enters directly when the queue is empty, and RREADY and BREADY from queue
 flags. The read beat at the buffer's write port sits in a register in the
 same way, and the per-id state is updated through a one-hot copy of its id,
-so the port does not wait behind the id decode. The write whose data is
-being read out of the buffer also sits in a register at the head of its
-queue, so the buffer's read index leaves from a flop. Read
+so the port does not wait behind the id decode. Read
 beats are written into the buffer as they come, in any order. A completion
 goes to the POC or the BI tracker, except for a handed-off read, whose
 CompData the memory master queues itself (see `CompAck table`_). The DAT
