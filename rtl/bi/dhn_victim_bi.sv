@@ -4,7 +4,9 @@
 // going round the ways from a rotating start. A victim or walked entry then
 // lives in a tracker entry that reserves a buffer line, snoops every holder
 // with SnpUnique, writes dirty data back and, after the B response, returns
-// its region count, buffer line and tracker slot in one cycle.
+// its region count, buffer line and tracker slot in one cycle. Every output
+// to another unit leaves a register, so the free flag and the completion are
+// worked out a cycle ahead from the next state of the entries.
 module dhn_victim_bi #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type dir_info_t = dhn_pkg::dir_info_t,
@@ -37,6 +39,7 @@ module dhn_victim_bi #(
     // verilator lint_off UNUSEDSIGNAL
     input bi_alloc_t bi_alloc_i,
     // verilator lint_on UNUSEDSIGNAL
+    // Room for an allocation in the cycle after this one
     output logic bi_free_o,
 
     // Tracker state for the POC and the pipeline
@@ -139,45 +142,57 @@ module dhn_victim_bi #(
     assign way_order[w] = WaySelW'(w) - rotate_q;
   end
 
-  // Every pair is compared at once, so the pick is one compare and an AND deep
+  // Every pair is compared at once, so the pick is one compare and an AND
+  // deep. A way's cost and its place after the tie-break start form one key,
+  // which maps shallower than the two compares side by side.
   for (genvar w = 0; w < NumWays; w++) begin : g_victim
     logic [NumWays-1:0] beats;
     for (genvar v = 0; v < NumWays; v++) begin : g_pair
       if (v == w) begin : g_self
         assign beats[v] = 1'b1;
       end else begin : g_other
-        assign beats[v] = !vsel_candidates_i[v] || (way_cost[w] < way_cost[v])
-            || ((way_cost[w] == way_cost[v]) && (way_order[w] < way_order[v]));
+        assign beats[v] = !vsel_candidates_i[v]
+            || ({way_cost[w], way_order[w]} < {way_cost[v], way_order[v]});
       end
     end
     assign victim[w] = vsel_candidates_i[w] && (beats == '1);
   end
 
-  // The increment is folded into the encoder constants to keep an adder off the path
+  // The pick is registered one-hot, without an enable, and encoded behind
+  // the register. The pipeline presents the same entries in both cycles of a
+  // victim's F5 and reads the way only in the second, and never asks in two
+  // cycles running, so the tie-break start can move a cycle after the pick.
+  // The increment is folded into the encoder constants.
+  logic [NumWays-1:0] victim_q;
+  logic vsel_taken_q;
   logic [WaySelW-1:0] rotate_next;
 
   always_comb begin
     victim_index = '0;
     rotate_next  = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
-      victim_index |= victim[w] ? WaySelW'(w) : '0;
-      rotate_next |= victim[w] ? WaySelW'(w + 1) : '0;
+      victim_index |= victim_q[w] ? WaySelW'(w) : '0;
+      rotate_next |= victim_q[w] ? WaySelW'(w + 1) : '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vsel_way_o   <= '0;
+      victim_q     <= '0;
       vsel_found_o <= 1'b0;
+      vsel_taken_q <= 1'b0;
       rotate_q     <= '0;
-    end else if (vsel_valid_i) begin
-      vsel_way_o   <= WayW'(victim_index);
+    end else begin
+      victim_q     <= victim;
       vsel_found_o <= vsel_candidates_i != '0;
-      if (vsel_candidates_i != '0) begin
+      vsel_taken_q <= vsel_valid_i && (vsel_candidates_i != '0);
+      if (vsel_taken_q) begin
         rotate_q <= rotate_next;
       end
     end
   end
+
+  assign vsel_way_o = WayW'(victim_index);
 
   // Tracker entries
 
@@ -192,6 +207,7 @@ module dhn_victim_bi #(
   logic [Entries-1:0] wants_snoop;
   logic [Entries-1:0] wants_write;
   logic [Entries-1:0] finished;
+  logic [Entries-1:0] idle_unless_alloc;
 
   for (genvar i = 0; i < Entries; i++) begin : g_flags
     assign idle[i] = state_q[i] == BiIdle;
@@ -207,7 +223,6 @@ module dhn_victim_bi #(
   // Allocation into the lowest idle entry
   logic [Entries-1:0] idle_below;
   logic [Entries-1:0] alloc_slot;
-  logic [Entries-1:0] idle_above_first;
 
   always_comb begin
     idle_below = '0;
@@ -215,10 +230,6 @@ module dhn_victim_bi #(
   end
 
   assign alloc_slot = bi_alloc_valid_i ? (idle & ~idle_below) : '0;
-  assign idle_above_first = idle & idle_below;
-
-  // Slots freed this cycle are not counted, so the answer errs towards full
-  assign bi_free_o = bi_alloc_valid_i ? (idle_above_first != '0) : (idle != '0);
 
   // Buffer line, snoop job, memory job and completion each serve one entry a cycle
   logic [Entries-1:0] buffer_pick;
@@ -272,19 +283,48 @@ module dhn_victim_bi #(
       .valid_o  (write_any)
   );
 
+  // The completion is picked a cycle ahead, among the entries that will be
+  // done in the next cycle, so that it leaves registers
+  logic [Entries-1:0] finished_next;
+  logic [Entries-1:0] done_next_pick;
+  logic [EntryW-1:0] done_next_index;
+  logic done_next_any;
+  logic [Entries-1:0] done_pick_q;
+  logic [EntryW-1:0] done_index_q;
+  logic done_any_q;
+
   dhn_rr_arb #(
       .N(Entries)
   ) u_done_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (finished),
-      .advance_i(done_any),
-      .gnt_o    (done_pick),
-      .gnt_idx_o(done_index),
-      .valid_o  (done_any)
+      .req_i    (finished_next),
+      .advance_i(done_next_any),
+      .gnt_o    (done_next_pick),
+      .gnt_idx_o(done_next_index),
+      .valid_o  (done_next_any)
   );
 
-  assign buf_rsv_req_o = buffer_any;
+  assign done_pick  = done_pick_q;
+  assign done_index = done_index_q;
+  assign done_any   = done_any_q;
+
+  // The reservation request is registered from the next state
+  logic [Entries-1:0] buffer_next;
+  logic buf_rsv_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_rsv_req_q <= 1'b0;
+    end else begin
+      buf_rsv_req_q <= buffer_next != '0;
+    end
+  end
+
+  assign buf_rsv_req_o = buf_rsv_req_q;
+
+  logic unused_buffer_any;
+  assign unused_buffer_any = buffer_any;
 
   // Fields of the picked entries
   logic [LineW-1:0] snoop_line;
@@ -292,8 +332,8 @@ module dhn_victim_bi #(
   logic [BufW-1:0] snoop_buf;
   logic [LineW-1:0] write_line;
   logic [BufW-1:0] write_buf;
-  logic [RegionW-1:0] done_region;
-  logic [BufW-1:0] done_buf;
+  logic [RegionW-1:0] done_next_region;
+  logic [BufW-1:0] done_next_buf;
   logic [LineW-1:0] failed_line;
   logic [Entries-1:0] write_back;
 
@@ -303,8 +343,8 @@ module dhn_victim_bi #(
     snoop_buf = '0;
     write_line = '0;
     write_buf = '0;
-    done_region = '0;
-    done_buf = '0;
+    done_next_region = '0;
+    done_next_buf = '0;
     failed_line = '0;
     for (int unsigned i = 0; i < Entries; i++) begin
       snoop_line |= line_q[i] & {LineW{snoop_pick[i]}};
@@ -312,8 +352,8 @@ module dhn_victim_bi #(
       snoop_buf |= buf_q[i] & {BufW{snoop_pick[i]}};
       write_line |= line_q[i] & {LineW{write_pick[i]}};
       write_buf |= buf_q[i] & {BufW{write_pick[i]}};
-      done_region |= region_q[i] & {RegionW{done_pick[i]}};
-      done_buf |= buf_q[i] & {BufW{done_pick[i]}};
+      done_next_region |= region_q[i] & {RegionW{done_next_pick[i]}};
+      done_next_buf |= buf_q[i] & {BufW{done_next_pick[i]}};
       failed_line |= line_q[i] & {LineW{write_back[i]}};
     end
   end
@@ -386,6 +426,10 @@ module dhn_victim_bi #(
 
     bi_state_e state_d;
 
+    assign finished_next[i] = state_d == BiDone;
+    assign buffer_next[i] = state_d == BiBuffer;
+    assign idle_unless_alloc[i] = (state_q[i] == BiIdle) || (state_q[i] == BiDone && done_pick[i]);
+
     always_comb begin
       case (state_q[i])
         BiIdle: state_d = alloc_slot[i] ? BiBuffer : BiIdle;
@@ -428,13 +472,65 @@ module dhn_victim_bi #(
     end
   end
 
-  // Completion
-  assign region_dec_valid_o = done_any;
-  assign region_dec_index_o = done_region;
-  assign buf_free_valid_o = done_any;
-  assign buf_free_idx_o = done_buf;
-  assign bi_done_valid_o = done_any;
-  assign bi_done_idx_o = BiW'(done_index);
+  // Completion, registered with its entry's fields. Neither the region nor
+  // the buffer line of an entry changes once it has passed BiBuffer.
+  logic [RegionW-1:0] done_region_q;
+  logic [BufW-1:0] done_buf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pick_q   <= '0;
+      done_index_q  <= '0;
+      done_any_q    <= 1'b0;
+      done_region_q <= '0;
+      done_buf_q    <= '0;
+    end else begin
+      done_pick_q   <= done_next_pick;
+      done_index_q  <= done_next_index;
+      done_any_q    <= done_next_any;
+      done_region_q <= done_next_region;
+      done_buf_q    <= done_next_buf;
+    end
+  end
+
+  assign region_dec_valid_o = done_any_q;
+  assign region_dec_index_o = done_region_q;
+  assign buf_free_valid_o = done_any_q;
+  assign buf_free_idx_o = done_buf_q;
+  assign bi_done_valid_o = done_any_q;
+  assign bi_done_idx_o = BiW'(done_index_q);
+
+  // Free flag
+  //
+  // The pipeline registers this flag and allocates on it a cycle later, so it
+  // must promise room two cycles ahead of the cycle it is computed in. The
+  // allocation of the next cycle is unknown here, but the pipeline can only
+  // make one while the present flag is set. So the flag needs two entries that
+  // will be idle or completing in the next cycle, or one while the present
+  // flag is clear. An entry completing next cycle is idle by the time the
+  // allocation it allows comes. This cycle's allocation arrives late, so it
+  // only selects between the two counts. It always takes an idle entry.
+  localparam int unsigned RoomW = $clog2(Entries + 1);
+  logic [Entries-1:0] room_next;
+  logic [RoomW-1:0] room_count;
+  logic free_unless_alloc;
+  logic free_after_alloc;
+  logic bi_free_q;
+
+  assign room_next = idle_unless_alloc | done_next_pick;
+  assign room_count = RoomW'($countones(room_next));
+  assign free_unless_alloc = (room_count > 1) || (room_count != '0 && !bi_free_q);
+  assign free_after_alloc = (room_count > 2) || (room_count > 1 && !bi_free_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_free_q <= 1'b1;
+    end else begin
+      bi_free_q <= bi_alloc_valid_i ? free_after_alloc : free_unless_alloc;
+    end
+  end
+
+  assign bi_free_o = bi_free_q;
 
   // New entry and writeback error notices
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -464,6 +560,7 @@ module dhn_victim_bi #(
   a_victim_onehot: assert property ($onehot0(victim));
   a_victim_found: assert property ((vsel_candidates_i != '0) == (victim != '0));
   a_victim_candidate: assert property ((victim & ~vsel_candidates_i) == '0);
+  a_vsel_apart: assert property (vsel_valid_i |=> !vsel_valid_i);
   for (genvar w = 0; w < NumWays; w++) begin : g_cost_checks
     a_cost_exact: assert property (vsel_valid_i && vsel_candidates_i[w] |->
         int'(way_cost[w]) == $countones(vsel_entries_i[w].holders[CFG.NumAgents-1:0]));
@@ -473,6 +570,7 @@ module dhn_victim_bi #(
   a_alloc_has_room: assert property (bi_alloc_valid_i |-> idle != '0);
   a_alloc_onehot: assert property ($onehot0(alloc_slot));
   a_free_means_room: assert property (bi_free_o |=> idle != '0);
+  a_free_counts_room: assert property (bi_free_o |-> idle != '0 || done_pick_q != '0);
 
   // Responses only for entries waiting on them
   a_snoop_done_expected: assert property (snoop_done_valid_i |->
@@ -489,6 +587,9 @@ module dhn_victim_bi #(
       mem_job_valid_o && $stable(mem_job_o));
   a_buffer_grant_requested: assert property (buf_rsv_gnt_i |-> buf_rsv_req_o);
   a_done_onehot: assert property ($onehot0(done_pick));
+  a_done_finished: assert property ((done_pick & ~finished) == '0);
+  a_done_any: assert property (done_any == (done_pick != '0));
+  a_buffer_request: assert property (buf_rsv_req_o == (wants_buffer != '0));
   a_buffer_pick: assert property (buf_rsv_gnt_i |-> buffer_pick[buffer_index]);
 
   // A buffer line belongs to one entry at a time

@@ -410,8 +410,8 @@ module victim_bi_checker #(
       ev_alloc++;
     end
 
-    // Victim select
-    vsel_valid   = $urandom_range(1) == 1;
+    // Victim select, never in two cycles running, as the pipeline's F5 hold
+    vsel_valid   = !vsel_pending && $urandom_range(2) != 0;
     vsel_pending = vsel_valid;
     if (vsel_valid) begin
       int unsigned cheapest;
