@@ -822,15 +822,21 @@ the shipped Full-map size. All of these pass on the present RTL.
 Snoop engine, memory and data
 =============================
 
-The snoop engine takes jobs from the POC and from the BI tracker, round-robin,
-and sends one SNP flit per target per cycle by a find-first over the target
-vector. It counts responses per ``home_txn`` and, when the last is in,
-reports the holders that kept the line and the one that kept it dirty. SnpResp
-is always accepted. SnpRespData and WbData beats go into the buffer line that
-was reserved for them, so DAT-in is always drained. A WbData flit carries
-the POC entry index in ``home_txn``, and the DAT-in router reads that entry's
-buffer line from the POC. A SnpRespData flit finds its line through the snoop
-engine's record of the job.
+The snoop engine takes jobs from the POC and from the BI tracker into a
+four-place queue with a write port for each, so both can be taken in one
+cycle (the POC's first). Its ready signals come from flops: with two places
+free both are ready, and with one only the source that did not push alone
+last. It sends one SNP flit per target per cycle by a find-first over the
+target vector, into an output queue whose head is a register of its own. It
+counts responses per ``home_txn`` and, when the last is in, reports the
+holders that kept the line and the one that kept it dirty. SnpResp is always
+accepted. SnpRespData and WbData beats go into the buffer line that was
+reserved for them, so DAT-in is always drained. A WbData flit carries the POC
+entry index in ``home_txn``, and the DAT-in router reads that entry's buffer
+line from the POC. For SnpRespData the router keeps its own table of the
+jobs' lines, by ``home_txn``, which the snoop engine fills from a register as
+each job starts and which is cleared by the job's completion. A job starts
+at least three cycles before any answer to it can arrive.
 
 The memory master turns a job into a whole-line AXI transaction in one cycle
 (registered, bypassing an empty queue) with the buffer line as its ID. Jobs

@@ -1,10 +1,10 @@
 // DAT-in router: writes SnpRespData and WbData beats into their buffer lines.
 //
-// A flit popped from the DAT-in link looks up its buffer line (from the snoop
-// engine for SnpRespData, from the POC for WbData) and waits in one register
-// until its bank takes the write, holding back the link FIFO meanwhile. Once
-// both beats of a response are written, in whichever order they came, we tell
-// the snoop engine or the POC.
+// A flit popped from the DAT-in link looks up its buffer line (in our own copy
+// of the snoop jobs' lines for SnpRespData, from the POC for WbData) and waits
+// in one register until its bank takes the write, holding back the link FIFO
+// meanwhile. Once both beats of a response are written, in whichever order
+// they came, we tell the snoop engine or the POC.
 module dhn_dat_in #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type dat_flit_t = dhn_pkg::dat_flit_t,
@@ -20,12 +20,18 @@ module dhn_dat_in #(
     input  dat_flit_t dat_flit_i,
     output logic      dat_ready_o,
 
+    // Snoop jobs' buffer lines, set as a job starts and cleared as it ends
+    input logic                         line_set_valid_i,
+    input logic [dhn_pkg::HomeTxnW-1:0] line_set_txn_i,
+    input logic                         line_set_has_line_i,
+    input logic [             IdxW-1:0] line_set_idx_i,
+    input logic                         line_clear_valid_i [2],
+    input logic [dhn_pkg::HomeTxnW-1:0] line_clear_txn_i   [2],
+
     // Buffer line lookups
-    output logic [dhn_pkg::HomeTxnW-1:0] snp_query_txn_o,
-    input  logic                         snp_query_valid_i,
-    input  logic [             IdxW-1:0] snp_query_idx_i,
-    output logic [ dhn_pkg::PocIdxW-1:0] wb_query_idx_o,
-    input  logic [             IdxW-1:0] wb_query_buf_i,
+    output logic [dhn_pkg::PocIdxW-1:0] keep_idx_o,
+    output logic [dhn_pkg::PocIdxW-1:0] wb_query_idx_o,
+    input  logic [            IdxW-1:0] wb_query_buf_i,
 
     // Bytes of the line that a partial I/O write owns, by POC entry
     input logic [dhn_pkg::LineBytes-1:0] snp_query_keep_i,
@@ -73,12 +79,54 @@ module dhn_dat_in #(
     logic [BeatW-1:0]    data;
   } stage_t;
 
+  // Lines of the snoop jobs, by slot. A job starts well before any answer to
+  // its snoops can arrive, and ends only after the last one.
+  logic [Slots-1:0] line_valid_q;
+  logic [IdxW-1:0] line_idx_q[Slots];
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_line
+    logic set;
+    logic clear;
+
+    assign set = line_set_valid_i && (slot_of(line_set_txn_i) == SlotW'(slot));
+    assign clear = (line_clear_valid_i[0] && (slot_of(
+        line_clear_txn_i[0]
+    ) == SlotW'(slot))) || (line_clear_valid_i[1] && (slot_of(
+        line_clear_txn_i[1]
+    ) == SlotW'(slot)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_valid_q[slot] <= 1'b0;
+        line_idx_q[slot]   <= '0;
+      end else if (set) begin
+        line_valid_q[slot] <= line_set_has_line_i;
+        line_idx_q[slot]   <= line_set_idx_i;
+      end else if (clear) begin
+        line_valid_q[slot] <= 1'b0;
+      end
+    end
+  end
+
   // Line lookup
-  logic   writeback;
+  logic writeback;
   stage_t incoming;
+  logic snp_has_line;
+  logic [IdxW-1:0] snp_line_idx;
+
+  always_comb begin
+    snp_has_line = 1'b0;
+    snp_line_idx = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (slot_of(dat_flit_i.home_txn) == SlotW'(slot)) begin
+        snp_has_line = line_valid_q[slot];
+        snp_line_idx = line_idx_q[slot];
+      end
+    end
+  end
 
   assign writeback = dat_flit_i.op == DatWbData;
-  assign snp_query_txn_o = dat_flit_i.home_txn;
+  assign keep_idx_o = PocIdxW'(dat_flit_i.home_txn);
   assign wb_query_idx_o = PocIdxW'(dat_flit_i.home_txn);
 
   // Snoop data never lands on the bytes of a partial I/O write
@@ -89,8 +137,8 @@ module dhn_dat_in #(
   always_comb begin
     incoming.writeback = writeback;
     incoming.slot = slot_of(dat_flit_i.home_txn);
-    incoming.has_line = writeback || snp_query_valid_i;
-    incoming.idx = writeback ? wb_query_buf_i : snp_query_idx_i;
+    incoming.has_line = writeback || snp_has_line;
+    incoming.idx = writeback ? wb_query_buf_i : snp_line_idx;
     incoming.beat = dat_flit_i.beat;
     incoming.mask = ~keep[dat_flit_i.beat*MaskW+:MaskW];
     incoming.home_txn = dat_flit_i.home_txn;
@@ -199,10 +247,11 @@ module dhn_dat_in #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  // The two beats of a response go to different banks
-  logic [Slots-1:0] first_beat_q;
+  // The two beats of a response go to different banks. WbData and
+  // SnpRespData of one home transaction are tracked apart.
+  logic [Slots-1:0] first_beat_q[2];
   always_ff @(posedge clk_i) begin
-    if (stage_done && !half_in) first_beat_q[stage_q.slot] <= stage_q.beat;
+    if (stage_done && !half_in) first_beat_q[stage_q.writeback][stage_q.slot] <= stage_q.beat;
   end
 
   a_dat_op: assert property (dat_valid_i
@@ -211,9 +260,12 @@ module dhn_dat_in #(
   a_wb_txn: assert property (dat_valid_i && dat_flit_i.op == DatWbData
     |-> 32'(dat_flit_i.home_txn) < CFG.PocEntries);
   a_snp_line: assert property (dat_valid_i && dat_flit_i.op == DatSnpRespData
-    |-> snp_query_valid_i);
+    |-> snp_has_line);
+  a_set_apart: assert property (line_set_valid_i |-> !(line_clear_valid_i[0]
+      && line_clear_txn_i[0] == line_set_txn_i) && !(line_clear_valid_i[1]
+      && line_clear_txn_i[1] == line_set_txn_i));
   a_beat_pair: assert property (stage_done && half_in
-    |-> first_beat_q[stage_q.slot] != stage_q.beat);
+    |-> first_beat_q[stage_q.writeback][stage_q.slot] != stage_q.beat);
   a_snp_txn: assert property (dat_valid_i && dat_flit_i.op == DatSnpRespData
     |-> 32'(dat_flit_i.home_txn) < CFG.PocEntries || (32'(dat_flit_i.home_txn) >= BiTxnBase
         && 32'(dat_flit_i.home_txn) < BiTxnBase + CFG.BiEntries));

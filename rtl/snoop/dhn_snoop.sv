@@ -1,11 +1,12 @@
 // Snoop engine: fans snoop jobs out as SNP flits and collects the answers.
 //
-// Jobs from the POC and the back-invalidation tracker are taken round-robin
-// into a queue. The job at its head sends one SNP flit a cycle, to the lowest
-// target left, into a dedicated output queue that nothing on REQ can block.
-// A context per home transaction counts snoops sent against answers received,
-// gathers who kept the line and whether data came back, and reports to the
-// POC or the tracker once the last answer is in.
+// Jobs from the POC and the back-invalidation tracker are taken into a queue,
+// both in one cycle when there is room, the POC's first. The job at its head
+// sends one SNP flit a cycle, to the lowest target left, into a dedicated
+// output queue that nothing on REQ can block. A context per home transaction
+// counts snoops sent against answers received, gathers who kept the line and
+// whether data came back, and reports to the POC or the tracker once the last
+// answer is in. Every output leaves a register.
 module dhn_snoop #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::snoop_job_t,
@@ -46,10 +47,11 @@ module dhn_snoop #(
     input logic                                         snpdata_pass_dirty_i,
     input logic                 [dhn_pkg::AgentIdW-1:0] snpdata_src_i,
 
-    // Buffer line of a home transaction, for the DAT-in router
-    input  logic [dhn_pkg::HomeTxnW-1:0] buf_query_txn_i,
-    output logic                         buf_query_valid_o,
-    output logic [             IdxW-1:0] buf_query_idx_o
+    // Buffer line of each job as it starts, for the DAT-in router
+    output logic                         line_set_valid_o,
+    output logic [dhn_pkg::HomeTxnW-1:0] line_set_txn_o,
+    output logic                         line_set_has_line_o,
+    output logic [             IdxW-1:0] line_set_idx_o
 );
 
   import dhn_pkg::*;
@@ -102,51 +104,66 @@ module dhn_snoop #(
     logic [TxnW-1:0]     fwd_txn;
   } head_t;
 
-  // Job arbitration and queue
-  logic [1:0] job_req;
-  logic [1:0] job_gnt;
-  logic job_winner;
-  logic job_any;
-  logic queue_ready;
+  // Job queue with a write port for each source. Both ready signals come from
+  // flops: with two free slots both sources may push, with one the source
+  // that did not push alone last time.
+  localparam int unsigned JobPtrW = $clog2(JobDepth);
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+
+  job_t jobs_q[JobDepth];
+  logic [JobPtrW-1:0] job_write_q;
+  logic [JobPtrW-1:0] job_read_q;
+  logic [JobCountW-1:0] job_count_q;
+  logic [JobCountW-1:0] job_count_d;
+  logic [JobCountW-1:0] job_room;
+  logic poc_push;
+  logic bi_push;
+  logic bi_turn_q;
+  logic bi_turn_d;
+  logic poc_ready_q;
+  logic bi_ready_q;
   job_t queue_head;
   logic queue_head_valid;
   logic queue_pop;
-  logic [$clog2(JobDepth+1)-1:0] queue_fill;
-  logic unused_queue_fill;
 
-  assign unused_queue_fill = ^queue_fill;
-  assign job_req = {bi_job_valid_i, poc_job_valid_i} & {2{queue_ready}};
+  assign poc_push = poc_job_valid_i && poc_ready_q;
+  assign bi_push = bi_job_valid_i && bi_ready_q;
+  assign poc_job_ready_o = poc_ready_q;
+  assign bi_job_ready_o = bi_ready_q;
+  assign queue_head_valid = job_count_q != '0;
+  assign queue_head = jobs_q[job_read_q];
 
-  dhn_rr_arb #(
-      .N(2)
-  ) u_job_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (job_req),
-      .advance_i(job_any),
-      .gnt_o    (job_gnt),
-      .gnt_idx_o(job_winner),
-      .valid_o  (job_any)
-  );
+  assign job_count_d = job_count_q + JobCountW'(poc_push) + JobCountW'(bi_push)
+      - JobCountW'(queue_pop);
+  assign job_room = JobCountW'(JobDepth) - job_count_d;
+  assign bi_turn_d = (poc_push && !bi_push) ? 1'b1 : (bi_push && !poc_push) ? 1'b0 : bi_turn_q;
 
-  assign poc_job_ready_o = job_gnt[0];
-  assign bi_job_ready_o  = job_gnt[1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_write_q <= '0;
+      job_read_q  <= '0;
+      job_count_q <= '0;
+      bi_turn_q   <= 1'b0;
+      poc_ready_q <= 1'b1;
+      bi_ready_q  <= 1'b1;
+    end else begin
+      job_write_q <= job_write_q + JobPtrW'(poc_push) + JobPtrW'(bi_push);
+      job_read_q  <= job_read_q + JobPtrW'(queue_pop);
+      job_count_q <= job_count_d;
+      bi_turn_q   <= bi_turn_d;
+      poc_ready_q <= (job_room > 1) || (job_room == 1 && !bi_turn_d);
+      bi_ready_q  <= (job_room > 1) || (job_room == 1 && bi_turn_d);
+    end
+  end
 
-  dhn_fifo #(
-      .T    (job_t),
-      .Depth(JobDepth)
-  ) u_jobs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(job_any),
-      .push_ready_o(queue_ready),
-      .push_data_i (job_winner ? bi_job_i : poc_job_i),
-      .pop_valid_o (queue_head_valid),
-      .pop_ready_i (queue_pop),
-      .pop_data_o  (queue_head),
-      .count_o     (queue_fill)
-  );
+  always_ff @(posedge clk_i) begin
+    if (poc_push) begin
+      jobs_q[job_write_q] <= poc_job_i;
+    end
+    if (bi_push) begin
+      jobs_q[job_write_q+JobPtrW'(poc_push)] <= bi_job_i;
+    end
+  end
 
   // Fan-out of the job being sent
   logic head_valid_q;
@@ -212,27 +229,53 @@ module dhn_snoop #(
     flit.fwd_txn = forwarding ? head_q.fwd_txn : '0;
   end
 
-  // Output queue
-  logic [$clog2(CFG.SnpQueueDepth+1)-1:0] out_fill;
+  // Output queue, with its head in a register of its own so that the flit
+  // leaves a flop. A flit bypasses the FIFO into an empty or emptying head.
+  logic [$clog2(CFG.SnpQueueDepth)-1:0] out_fill;
   logic unused_out_fill;
+  logic out_valid_q;
+  snp_flit_t out_flit_q;
+  logic out_load;
+  logic fifo_valid;
+  snp_flit_t fifo_head;
+  logic bypass;
 
   assign unused_out_fill = ^out_fill;
+  assign out_load = !out_valid_q || snp_ready_i;
+  assign bypass = out_load && !fifo_valid && send;
 
   dhn_fifo #(
       .T    (snp_flit_t),
-      .Depth(CFG.SnpQueueDepth)
+      .Depth(CFG.SnpQueueDepth - 1)
   ) u_snoops (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(send),
+      .push_valid_i(send && !bypass),
       .push_ready_o(out_ready),
       .push_data_i (flit),
-      .pop_valid_o (snp_valid_o),
-      .pop_ready_i (snp_ready_i),
-      .pop_data_o  (snp_flit_o),
+      .pop_valid_o (fifo_valid),
+      .pop_ready_i (out_load),
+      .pop_data_o  (fifo_head),
       .count_o     (out_fill)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= fifo_valid || send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && (fifo_valid || send)) begin
+      out_flit_q <= fifo_valid ? fifo_head : flit;
+    end
+  end
+
+  assign snp_valid_o = out_valid_q;
+  assign snp_flit_o  = out_flit_q;
 
   // Unused answer fields
   logic unused_rsp_fields;
@@ -296,8 +339,6 @@ module dhn_snoop #(
   logic [Contexts-1:0][Agents-1:0] holders_q;
   logic [Contexts-1:0] owner_valid_q;
   logic [Contexts-1:0][AgentW-1:0] owner_q;
-  logic [Contexts-1:0] buf_valid_q;
-  logic [Contexts-1:0][IdxW-1:0] buf_idx_q;
   logic [Contexts-1:0] finished;
   logic [Contexts-1:0] retire;
 
@@ -329,8 +370,6 @@ module dhn_snoop #(
         holders_q[ctx] <= '0;
         owner_valid_q[ctx] <= 1'b0;
         owner_q[ctx] <= '0;
-        buf_valid_q[ctx] <= 1'b0;
-        buf_idx_q[ctx] <= '0;
       end else if (start) begin
         active_q[ctx] <= 1'b1;
         issued_q[ctx] <= 1'b0;
@@ -341,8 +380,6 @@ module dhn_snoop #(
         holders_q[ctx] <= '0;
         owner_valid_q[ctx] <= 1'b0;
         owner_q[ctx] <= '0;
-        buf_valid_q[ctx] <= queue_head.buf_valid;
-        buf_idx_q[ctx] <= queue_head.buf_line;
       end else begin
         if (retire[ctx]) begin
           active_q[ctx] <= 1'b0;
@@ -485,18 +522,20 @@ module dhn_snoop #(
   assign bi_done_valid_o = bi_done_valid_q;
   assign bi_done_o = bi_done_q;
 
-  // Buffer line lookup
-  logic [ContextW-1:0] query_context;
+  // Buffer line of each starting job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_set_valid_o <= 1'b0;
+    end else begin
+      line_set_valid_o <= queue_pop;
+    end
+  end
 
-  always_comb begin
-    query_context = context_of(buf_query_txn_i);
-    buf_query_valid_o = 1'b0;
-    buf_query_idx_o = '0;
-    for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
-      if (query_context == ContextW'(ctx)) begin
-        buf_query_valid_o = active_q[ctx] && buf_valid_q[ctx];
-        buf_query_idx_o   = buf_idx_q[ctx];
-      end
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      line_set_txn_o <= queue_head.home_txn;
+      line_set_has_line_o <= queue_head.buf_valid;
+      line_set_idx_o <= queue_head.buf_line;
     end
   end
 
@@ -538,7 +577,11 @@ module dhn_snoop #(
   a_both_expected: assert property (rsp_valid_q && data_valid_q && rsp_context_q == data_context_q
     |-> pending_q[rsp_context_q] > PendingW'(1));
   a_one_data: assert property (data_valid_q |-> !got_data_q[data_context_q]);
-  a_data_has_line: assert property (data_valid_q |-> buf_valid_q[data_context_q]);
+
+  // Job queue
+  a_job_count: assert property (32'(job_count_q) <= JobDepth);
+  a_job_room: assert property (32'(poc_push) + 32'(bi_push) + 32'(job_count_q) <= JobDepth);
+  a_job_pop: assert property (queue_pop |-> queue_head_valid);
 
   // Fan-out and output
   a_send_onehot: assert property (send |-> $onehot(lowest));

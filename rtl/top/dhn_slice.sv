@@ -578,9 +578,13 @@ module dhn_slice #(
   line_state_e                 snpdata_state;
   logic                        snpdata_pass_dirty;
   logic        [ AgentIdW-1:0] snpdata_src;
-  logic        [ HomeTxnW-1:0] snp_query_txn;
-  logic                        snp_query_valid;
-  logic        [  BufIdxW-1:0] snp_query_idx;
+  logic        [EntryIdxW-1:0] keep_idx;
+  logic                        snp_line_set_valid;
+  logic        [ HomeTxnW-1:0] snp_line_set_txn;
+  logic                        snp_line_set_has_line;
+  logic        [  BufIdxW-1:0] snp_line_set_idx;
+  logic                        snp_line_clear_valid  [2];
+  logic        [ HomeTxnW-1:0] snp_line_clear_txn    [2];
   logic        [LineBytes-1:0] snp_query_keep;
 
   dhn_snoop #(
@@ -611,10 +615,17 @@ module dhn_slice #(
       .snpdata_state_i     (snpdata_state),
       .snpdata_pass_dirty_i(snpdata_pass_dirty),
       .snpdata_src_i       (snpdata_src),
-      .buf_query_txn_i     (snp_query_txn),
-      .buf_query_valid_o   (snp_query_valid),
-      .buf_query_idx_o     (snp_query_idx)
+      .line_set_valid_o    (snp_line_set_valid),
+      .line_set_txn_o      (snp_line_set_txn),
+      .line_set_has_line_o (snp_line_set_has_line),
+      .line_set_idx_o      (snp_line_set_idx)
   );
+
+  // A job's line is forgotten when its completion goes out
+  assign snp_line_clear_valid[0] = poc_snoop_done_valid;
+  assign snp_line_clear_txn[0]   = poc_snoop_done.home_txn;
+  assign snp_line_clear_valid[1] = bi_snoop_done_valid;
+  assign snp_line_clear_txn[1]   = bi_snoop_done.home_txn;
 
   dhn_dat_in #(
       .CFG       (CFG),
@@ -625,9 +636,13 @@ module dhn_slice #(
       .dat_valid_i         (dat_in_pop_valid),
       .dat_flit_i          (dat_in_pop),
       .dat_ready_o         (dat_in_pop_ready),
-      .snp_query_txn_o     (snp_query_txn),
-      .snp_query_valid_i   (snp_query_valid),
-      .snp_query_idx_i     (snp_query_idx),
+      .line_set_valid_i    (snp_line_set_valid),
+      .line_set_txn_i      (snp_line_set_txn),
+      .line_set_has_line_i (snp_line_set_has_line),
+      .line_set_idx_i      (snp_line_set_idx),
+      .line_clear_valid_i  (snp_line_clear_valid),
+      .line_clear_txn_i    (snp_line_clear_txn),
+      .keep_idx_o          (keep_idx),
       .wb_query_idx_o      (wb_query_idx),
       .wb_query_buf_i      (wb_query_buf),
       .snp_query_keep_i    (snp_query_keep),
@@ -815,7 +830,7 @@ module dhn_slice #(
       .io_release_valid_i   (io_release_valid),
       .io_release_slot_i    (io_release_slot),
       .io_strb_i            (io_strb),
-      .keep_idx_i           (snp_query_txn[EntryIdxW-1:0]),
+      .keep_idx_i           (keep_idx),
       .keep_mask_o          (snp_query_keep),
       .region_line_o        (region_line[1]),
       .region_hit_i         (region_hit),

@@ -15,9 +15,13 @@ module tb_dhn_dat_in;
   logic dat_valid = 1'b0;
   dat_flit_t dat_flit = '0;
   logic dat_ready;
-  logic [HomeTxnW-1:0] snp_query_txn;
-  logic snp_query_valid;
-  logic [BufIdxW-1:0] snp_query_idx;
+  logic [PocIdxW-1:0] keep_idx;
+  logic line_set_valid = 1'b0;
+  logic [HomeTxnW-1:0] line_set_txn = '0;
+  logic line_set_has_line = 1'b0;
+  logic [BufIdxW-1:0] line_set_idx = '0;
+  logic line_clear_valid[2];
+  logic [HomeTxnW-1:0] line_clear_txn[2];
   logic [PocIdxW-1:0] wb_query_idx;
   logic [BufIdxW-1:0] wb_query_buf;
   logic wr_valid;
@@ -42,9 +46,13 @@ module tb_dhn_dat_in;
       .dat_valid_i         (dat_valid),
       .dat_flit_i          (dat_flit),
       .dat_ready_o         (dat_ready),
-      .snp_query_txn_o     (snp_query_txn),
-      .snp_query_valid_i   (snp_query_valid),
-      .snp_query_idx_i     (snp_query_idx),
+      .line_set_valid_i    (line_set_valid),
+      .line_set_txn_i      (line_set_txn),
+      .line_set_has_line_i (line_set_has_line),
+      .line_set_idx_i      (line_set_idx),
+      .line_clear_valid_i  (line_clear_valid),
+      .line_clear_txn_i    (line_clear_txn),
+      .keep_idx_o          (keep_idx),
       .wb_query_idx_o      (wb_query_idx),
       .wb_query_buf_i      (wb_query_buf),
       .snp_query_keep_i    ('0),
@@ -102,9 +110,60 @@ module tb_dhn_dat_in;
   int unsigned stalls = 0;
   int unsigned cycle = 0;
 
-  assign snp_query_valid = 32'(snp_query_txn) < BiTxnBase + 8;
-  assign snp_query_idx = line_of_txn[snp_query_txn];
   assign wb_query_buf = wb_line_of_txn[wb_query_idx];
+
+  // Snoop transactions get their lines from set notices. Now and then an idle
+  // one is cleared and set again on another line, and it may carry data again
+  // only two cycles after its set.
+  int unsigned usable_from[BiTxnBase+8];
+  int unsigned remaps = 0;
+
+  function automatic bit txn_busy(int unsigned txn);
+    foreach (streams[index]) begin
+      if (streams[index].flit.op == DatSnpRespData && streams[index].flit.home_txn == txn) begin
+        return 1;
+      end
+    end
+    foreach (expect_arrival[index]) begin
+      if (expect_arrival[index].op == DatSnpRespData && expect_arrival[index].home_txn == txn) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  int remap_txn = -1;
+
+  task automatic remap();
+    line_set_valid = 0;
+    line_clear_valid[0] = 0;
+    line_clear_valid[1] = 0;
+    if (remap_txn >= 0) begin
+      // Set after the clear of the cycle before
+      line_set_valid = 1;
+      line_set_txn = HomeTxnW'(remap_txn);
+      line_set_has_line = 1;
+      line_set_idx = line_of_txn[remap_txn];
+      usable_from[remap_txn] = cycle + 2;
+      remap_txn = -1;
+      remaps++;
+    end else if ($urandom_range(99) < 3) begin
+      int unsigned txn;
+      txn = $urandom_range(BiTxnBase + 7);
+      if (!txn_busy(txn) && !busy_line[line_of_txn[txn]]) begin
+        int unsigned port;
+        port = $urandom_range(1);
+        line_clear_valid[port] = 1;
+        line_clear_txn[port] = HomeTxnW'(txn);
+        usable_from[txn] = ~0;
+        // The same line again, or the one two above, never one in flight
+        if ($urandom_range(1) && !busy_line[(line_of_txn[txn]+2)%CFG.BufLines]) begin
+          line_of_txn[txn] = BufIdxW'((line_of_txn[txn] + 2) % CFG.BufLines);
+        end
+        remap_txn = int'(txn);
+      end
+    end
+  endtask
 
   task automatic drive();
     if (taken) dat_valid = 0;
@@ -116,7 +175,8 @@ module tb_dhn_dat_in;
         int unsigned txn;
         bit writeback = $urandom_range(1);
         txn = writeback ? $urandom_range(63) : $urandom_range(BiTxnBase + 7);
-        if (!busy_line[writeback?wb_line_of_txn[txn] : line_of_txn[txn]]) begin
+        if (!busy_line[writeback?wb_line_of_txn[txn] : line_of_txn[txn]]
+            && (writeback || cycle >= usable_from[txn])) begin
           busy_line[writeback?wb_line_of_txn[txn] : line_of_txn[txn]] = 1;
           flit.node = AgentIdW'($urandom_range(15));
           flit.op = writeback ? DatWbData : DatSnpRespData;
@@ -147,6 +207,7 @@ module tb_dhn_dat_in;
       end
     end
     wr_ready = $urandom_range(99) < 60;
+    remap();
   endtask
 
   task automatic observe();
@@ -209,8 +270,24 @@ module tb_dhn_dat_in;
       if (txn < BiTxnBase) wb_line_of_txn[txn] = BufIdxW'((txn * 5 + 17) % CFG.BufLines);
     end
     foreach (busy_line[line]) busy_line[line] = 0;
+    line_clear_valid[0] = 0;
+    line_clear_valid[1] = 0;
+    line_clear_txn[0]   = '0;
+    line_clear_txn[1]   = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // Every snoop transaction's line, one set notice a cycle
+    for (int unsigned txn = 0; txn < BiTxnBase + 8; txn++) begin
+      usable_from[txn] = 0;
+      @(negedge clk);
+      line_set_valid = 1;
+      line_set_txn = HomeTxnW'(txn);
+      line_set_has_line = 1;
+      line_set_idx = line_of_txn[txn];
+    end
+    @(negedge clk);
+    line_set_valid = 0;
     while (sent < Flits || expect_arrival.size() > 0) begin
       @(negedge clk);
       drive();
@@ -228,7 +305,9 @@ module tb_dhn_dat_in;
     check(expect_arrival.size() == 0, $sformatf("%0d arrivals missing", expect_arrival.size()));
     check(arrivals > Flits / 3, $sformatf("%0d arrivals", arrivals));
     check(stalls > 100, $sformatf("%0d stalls", stalls));
-    $display("%0d flits, %0d arrivals, %0d stalls", sent, arrivals, stalls);
+    check(remaps > 10, $sformatf("%0d lines set again", remaps));
+    $display("%0d flits, %0d arrivals, %0d stalls, %0d lines set again", sent, arrivals, stalls,
+             remaps);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

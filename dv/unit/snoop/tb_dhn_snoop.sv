@@ -34,9 +34,10 @@ module tb_dhn_snoop;
   line_state_e snpdata_state = StI;
   logic snpdata_pass_dirty = 1'b0;
   logic [AgentIdW-1:0] snpdata_src = '0;
-  logic [HomeTxnW-1:0] query_txn = '0;
-  logic query_valid;
-  logic [BufIdxW-1:0] query_idx;
+  logic line_set_valid;
+  logic [HomeTxnW-1:0] line_set_txn;
+  logic line_set_has_line;
+  logic [BufIdxW-1:0] line_set_idx;
 
   dhn_snoop #(
       .CFG(CFG)
@@ -64,9 +65,10 @@ module tb_dhn_snoop;
       .snpdata_state_i     (snpdata_state),
       .snpdata_pass_dirty_i(snpdata_pass_dirty),
       .snpdata_src_i       (snpdata_src),
-      .buf_query_txn_i     (query_txn),
-      .buf_query_valid_o   (query_valid),
-      .buf_query_idx_o     (query_idx)
+      .line_set_valid_o    (line_set_valid),
+      .line_set_txn_o      (line_set_txn),
+      .line_set_has_line_o (line_set_has_line),
+      .line_set_idx_o      (line_set_idx)
   );
 
   int unsigned passed = 0;
@@ -90,6 +92,7 @@ module tb_dhn_snoop;
     int unsigned answers_due;
     bit data_used;
     bit owner_used;
+    bit line_told;
     snoop_done_t expect_done;
     int last_target;
   } job_rec_t;
@@ -114,6 +117,7 @@ module tb_dhn_snoop;
   int unsigned jobs_done = 0;
   int unsigned flits = 0;
   int unsigned data_answers = 0;
+  int unsigned lines_told = 0;
   bit poc_taken = 0;
   bit bi_taken = 0;
   int unsigned ready_pct = 80;
@@ -143,6 +147,7 @@ module tb_dhn_snoop;
     jobs[txn].answers_due = $countones(job.targets);
     jobs[txn].data_used = 0;
     jobs[txn].owner_used = 0;
+    jobs[txn].line_told = 0;
     jobs[txn].last_target = -1;
     jobs[txn].expect_done = '0;
     jobs[txn].expect_done.home_txn = job.home_txn;
@@ -222,10 +227,6 @@ module tb_dhn_snoop;
       index--;
       if (rsp_valid && snpdata_valid) break;
     end
-
-    // Buffer line lookup of a random transaction
-    query_txn = $urandom_range(1) ? HomeTxnW'($urandom_range(63)) :
-        HomeTxnW'(BiTxnBase + $urandom_range(7));
   endtask
 
   function automatic void check_done(snoop_done_t done, bit bi_side);
@@ -235,6 +236,7 @@ module tb_dhn_snoop;
     if (!jobs[txn].active) return;
     check(jobs[txn].unsent == '0 && jobs[txn].answers_due == 0, $sformatf(
           "done for %0d before every answer", txn));
+    check(jobs[txn].line_told, $sformatf("done for %0d before its line notice", txn));
     check(done == jobs[txn].expect_done, $sformatf(
           "done fields for %0d: %p want %p", txn, done, jobs[txn].expect_done));
     if (done != jobs[txn].expect_done) $display("%p\n%p", done, jobs[txn].expect_done);
@@ -270,6 +272,7 @@ module tb_dhn_snoop;
             snp_flit.fwd_tgt == (forwarding ? job.fwd_tgt : '0)
               && snp_flit.fwd_txn == (forwarding ? job.fwd_txn : '0),
             $sformatf("SNP forwarding fields for %0d", txn));
+        check(jobs[txn].line_told, $sformatf("SNP for %0d before its line notice", txn));
         check(order[0].unsent[snp_flit.tgt], $sformatf(
               "SNP to %0d not a target of %0d", snp_flit.tgt, txn));
         check(int'(snp_flit.tgt) > jobs[txn].last_target, "targets out of order");
@@ -285,11 +288,19 @@ module tb_dhn_snoop;
     if (poc_done_valid) check_done(poc_done, 0);
     if (bi_done_valid) check_done(bi_done, 1);
 
-    if (jobs[query_txn].active && jobs[query_txn].job.buf_valid
-        && jobs[query_txn].unsent != jobs[query_txn].job.targets
-        && jobs[query_txn].answers_due > 0) begin
-      check(query_valid && query_idx == jobs[query_txn].job.buf_line, $sformatf(
-            "buffer line lookup for %0d", query_txn));
+    // The line notice of a job comes once, before its first snoop
+    if (line_set_valid) begin
+      int unsigned txn = line_set_txn;
+      check(txn < BiTxnBase + 8 && jobs[txn].active && !jobs[txn].line_told, $sformatf(
+            "line notice for %0d", txn));
+      if (txn < BiTxnBase + 8) begin
+        check(
+            line_set_has_line == jobs[txn].job.buf_valid
+                && (!line_set_has_line || line_set_idx == jobs[txn].job.buf_line),
+            $sformatf("line notice fields for %0d", txn));
+        jobs[txn].line_told = 1;
+        lines_told++;
+      end
     end
   endtask
 
@@ -335,6 +346,8 @@ module tb_dhn_snoop;
     run(200);
     check(jobs_done == jobs_made, $sformatf("%0d of %0d jobs completed", jobs_done, jobs_made));
     check(data_answers > 100, $sformatf("%0d data answers", data_answers));
+    check(lines_told == jobs_made, $sformatf("%0d line notices for %0d jobs", lines_told, jobs_made
+          ));
     $display("%0d jobs, %0d flits, %0d data answers", jobs_done, flits, data_answers);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
