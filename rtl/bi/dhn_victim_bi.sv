@@ -239,7 +239,6 @@ module dhn_victim_bi #(
   logic [EntryW-1:0] buffer_index;
   logic [EntryW-1:0] snoop_index;
   logic [EntryW-1:0] write_index;
-  logic [EntryW-1:0] done_index;
   logic buffer_any;
   logic snoop_any;
   logic write_any;
@@ -305,9 +304,8 @@ module dhn_victim_bi #(
       .valid_o  (done_next_any)
   );
 
-  assign done_pick  = done_pick_q;
-  assign done_index = done_index_q;
-  assign done_any   = done_any_q;
+  assign done_pick = done_pick_q;
+  assign done_any  = done_any_q;
 
   // The reservation request is registered from the next state
   logic [Entries-1:0] buffer_next;
