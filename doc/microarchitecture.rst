@@ -822,12 +822,9 @@ the shipped Full-map size. All of these pass on the present RTL.
 Snoop engine, memory and data
 =============================
 
-The snoop engine takes jobs from the POC and from the BI tracker into a
-four-place queue with a write port for each, so both can be taken in one
-cycle (the POC's first). Its ready signals come from flops: with two places
-free both are ready, and with one only the source that did not push alone
-last. It sends one SNP flit per target per cycle by a find-first over the
-target vector, into an output queue whose head is a register of its own. It
+The snoop engine takes jobs from the POC and from the BI tracker, round-robin,
+and sends one SNP flit per target per cycle by a find-first over the target
+vector, into an output queue whose head is a register of its own. It
 counts responses per ``home_txn`` and, when the last is in, reports the
 holders that kept the line and the one that kept it dirty. SnpResp is always
 accepted. SnpRespData and WbData beats go into the buffer line that was

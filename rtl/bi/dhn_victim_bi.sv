@@ -215,7 +215,6 @@ module dhn_victim_bi #(
     assign wants_snoop[i] = state_q[i] == BiSnoop;
     assign wants_write[i] = state_q[i] == BiWrite;
     assign finished[i] = state_q[i] == BiDone;
-    assign bi_valid_o[i] = !idle[i];
     assign bi_line_o[i] = line_q[i];
     assign bi_region_o[i] = region_q[i];
   end
@@ -424,8 +423,22 @@ module dhn_victim_bi #(
 
     bi_state_e state_d;
 
-    assign finished_next[i] = state_d == BiDone;
-    assign buffer_next[i] = state_d == BiBuffer;
+    // The valid bit has a flop of its own, so that the state's load does not
+    // slow the port
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bi_valid_o[i] <= 1'b0;
+      end else begin
+        bi_valid_o[i] <= !(idle[i] && !alloc_slot[i]) && !(finished[i] && done_pick[i]);
+      end
+    end
+
+    // The next-state flags are formed from the present state, because the
+    // job handshakes arrive late and never lead into these states
+    assign finished_next[i] = (state_q[i] == BiSnoopWait && snoop_back && !snoop_dirty)
+        || (state_q[i] == BiWriteWait && write_back[i]) || (finished[i] && !done_pick[i]);
+    assign buffer_next[i] = (idle[i] && alloc_slot[i])
+        || (wants_buffer[i] && !(buffer_pick[i] && buf_rsv_gnt_i));
     assign idle_unless_alloc[i] = (state_q[i] == BiIdle) || (state_q[i] == BiDone && done_pick[i]);
 
     always_comb begin
@@ -588,6 +601,11 @@ module dhn_victim_bi #(
   a_done_finished: assert property ((done_pick & ~finished) == '0);
   a_done_any: assert property (done_any == (done_pick != '0));
   a_buffer_request: assert property (buf_rsv_req_o == (wants_buffer != '0));
+  a_valid_state: assert property (bi_valid_o == ~idle);
+  for (genvar i = 0; i < Entries; i++) begin : g_next_checks
+    a_finished_next: assert property (finished_next[i] == (g_entry[i].state_d == BiDone));
+    a_buffer_next: assert property (buffer_next[i] == (g_entry[i].state_d == BiBuffer));
+  end
   a_buffer_pick: assert property (buf_rsv_gnt_i |-> buffer_pick[buffer_index]);
 
   // A buffer line belongs to one entry at a time

@@ -1,12 +1,11 @@
 // Snoop engine: fans snoop jobs out as SNP flits and collects the answers.
 //
-// Jobs from the POC and the back-invalidation tracker are taken into a queue,
-// both in one cycle when there is room, the POC's first. The job at its head
-// sends one SNP flit a cycle, to the lowest target left, into a dedicated
-// output queue that nothing on REQ can block. A context per home transaction
-// counts snoops sent against answers received, gathers who kept the line and
-// whether data came back, and reports to the POC or the tracker once the last
-// answer is in. Every output leaves a register.
+// Jobs from the POC and the back-invalidation tracker are taken round-robin
+// into a queue. The job at its head sends one SNP flit a cycle, to the lowest
+// target left, into a dedicated output queue that nothing on REQ can block.
+// A context per home transaction counts snoops sent against answers received,
+// gathers who kept the line and whether data came back, and reports to the
+// POC or the tracker once the last answer is in.
 module dhn_snoop #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type job_t = dhn_pkg::snoop_job_t,
@@ -104,66 +103,51 @@ module dhn_snoop #(
     logic [TxnW-1:0]     fwd_txn;
   } head_t;
 
-  // Job queue with a write port for each source. Both ready signals come from
-  // flops: with two free slots both sources may push, with one the source
-  // that did not push alone last time.
-  localparam int unsigned JobPtrW = $clog2(JobDepth);
-  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
-
-  job_t jobs_q[JobDepth];
-  logic [JobPtrW-1:0] job_write_q;
-  logic [JobPtrW-1:0] job_read_q;
-  logic [JobCountW-1:0] job_count_q;
-  logic [JobCountW-1:0] job_count_d;
-  logic [JobCountW-1:0] job_room;
-  logic poc_push;
-  logic bi_push;
-  logic bi_turn_q;
-  logic bi_turn_d;
-  logic poc_ready_q;
-  logic bi_ready_q;
+  // Job arbitration and queue
+  logic [1:0] job_req;
+  logic [1:0] job_gnt;
+  logic job_winner;
+  logic job_any;
+  logic queue_ready;
   job_t queue_head;
   logic queue_head_valid;
   logic queue_pop;
+  logic [$clog2(JobDepth+1)-1:0] queue_fill;
+  logic unused_queue_fill;
 
-  assign poc_push = poc_job_valid_i && poc_ready_q;
-  assign bi_push = bi_job_valid_i && bi_ready_q;
-  assign poc_job_ready_o = poc_ready_q;
-  assign bi_job_ready_o = bi_ready_q;
-  assign queue_head_valid = job_count_q != '0;
-  assign queue_head = jobs_q[job_read_q];
+  assign unused_queue_fill = ^queue_fill;
+  assign job_req = {bi_job_valid_i, poc_job_valid_i} & {2{queue_ready}};
 
-  assign job_count_d = job_count_q + JobCountW'(poc_push) + JobCountW'(bi_push)
-      - JobCountW'(queue_pop);
-  assign job_room = JobCountW'(JobDepth) - job_count_d;
-  assign bi_turn_d = (poc_push && !bi_push) ? 1'b1 : (bi_push && !poc_push) ? 1'b0 : bi_turn_q;
+  dhn_rr_arb #(
+      .N(2)
+  ) u_job_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (job_req),
+      .advance_i(job_any),
+      .gnt_o    (job_gnt),
+      .gnt_idx_o(job_winner),
+      .valid_o  (job_any)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_write_q <= '0;
-      job_read_q  <= '0;
-      job_count_q <= '0;
-      bi_turn_q   <= 1'b0;
-      poc_ready_q <= 1'b1;
-      bi_ready_q  <= 1'b1;
-    end else begin
-      job_write_q <= job_write_q + JobPtrW'(poc_push) + JobPtrW'(bi_push);
-      job_read_q  <= job_read_q + JobPtrW'(queue_pop);
-      job_count_q <= job_count_d;
-      bi_turn_q   <= bi_turn_d;
-      poc_ready_q <= (job_room > 1) || (job_room == 1 && !bi_turn_d);
-      bi_ready_q  <= (job_room > 1) || (job_room == 1 && bi_turn_d);
-    end
-  end
+  assign poc_job_ready_o = job_gnt[0];
+  assign bi_job_ready_o  = job_gnt[1];
 
-  always_ff @(posedge clk_i) begin
-    if (poc_push) begin
-      jobs_q[job_write_q] <= poc_job_i;
-    end
-    if (bi_push) begin
-      jobs_q[job_write_q+JobPtrW'(poc_push)] <= bi_job_i;
-    end
-  end
+  dhn_fifo #(
+      .T    (job_t),
+      .Depth(JobDepth)
+  ) u_jobs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(job_any),
+      .push_ready_o(queue_ready),
+      .push_data_i (job_winner ? bi_job_i : poc_job_i),
+      .pop_valid_o (queue_head_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_head),
+      .count_o     (queue_fill)
+  );
 
   // Fan-out of the job being sent
   logic head_valid_q;
@@ -577,11 +561,6 @@ module dhn_snoop #(
   a_both_expected: assert property (rsp_valid_q && data_valid_q && rsp_context_q == data_context_q
     |-> pending_q[rsp_context_q] > PendingW'(1));
   a_one_data: assert property (data_valid_q |-> !got_data_q[data_context_q]);
-
-  // Job queue
-  a_job_count: assert property (32'(job_count_q) <= JobDepth);
-  a_job_room: assert property (32'(poc_push) + 32'(bi_push) + 32'(job_count_q) <= JobDepth);
-  a_job_pop: assert property (queue_pop |-> queue_head_valid);
 
   // Fan-out and output
   a_send_onehot: assert property (send |-> $onehot(lowest));
