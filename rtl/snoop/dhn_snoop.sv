@@ -46,10 +46,11 @@ module dhn_snoop #(
     input logic                                         snpdata_pass_dirty_i,
     input logic                 [dhn_pkg::AgentIdW-1:0] snpdata_src_i,
 
-    // Buffer line of a home transaction, for the DAT-in router
-    input  logic [dhn_pkg::HomeTxnW-1:0] buf_query_txn_i,
-    output logic                         buf_query_valid_o,
-    output logic [             IdxW-1:0] buf_query_idx_o
+    // Buffer line of each job as it starts, for the DAT-in router
+    output logic                         line_set_valid_o,
+    output logic [dhn_pkg::HomeTxnW-1:0] line_set_txn_o,
+    output logic                         line_set_has_line_o,
+    output logic [             IdxW-1:0] line_set_idx_o
 );
 
   import dhn_pkg::*;
@@ -212,27 +213,53 @@ module dhn_snoop #(
     flit.fwd_txn = forwarding ? head_q.fwd_txn : '0;
   end
 
-  // Output queue
-  logic [$clog2(CFG.SnpQueueDepth+1)-1:0] out_fill;
+  // Output queue, with its head in a register of its own so that the flit
+  // leaves a flop. A flit bypasses the FIFO into an empty or emptying head.
+  logic [$clog2(CFG.SnpQueueDepth)-1:0] out_fill;
   logic unused_out_fill;
+  logic out_valid_q;
+  snp_flit_t out_flit_q;
+  logic out_load;
+  logic fifo_valid;
+  snp_flit_t fifo_head;
+  logic bypass;
 
   assign unused_out_fill = ^out_fill;
+  assign out_load = !out_valid_q || snp_ready_i;
+  assign bypass = out_load && !fifo_valid && send;
 
   dhn_fifo #(
       .T    (snp_flit_t),
-      .Depth(CFG.SnpQueueDepth)
+      .Depth(CFG.SnpQueueDepth - 1)
   ) u_snoops (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(send),
+      .push_valid_i(send && !bypass),
       .push_ready_o(out_ready),
       .push_data_i (flit),
-      .pop_valid_o (snp_valid_o),
-      .pop_ready_i (snp_ready_i),
-      .pop_data_o  (snp_flit_o),
+      .pop_valid_o (fifo_valid),
+      .pop_ready_i (out_load),
+      .pop_data_o  (fifo_head),
       .count_o     (out_fill)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= fifo_valid || send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && (fifo_valid || send)) begin
+      out_flit_q <= fifo_valid ? fifo_head : flit;
+    end
+  end
+
+  assign snp_valid_o = out_valid_q;
+  assign snp_flit_o  = out_flit_q;
 
   // Unused answer fields
   logic unused_rsp_fields;
@@ -296,8 +323,6 @@ module dhn_snoop #(
   logic [Contexts-1:0][Agents-1:0] holders_q;
   logic [Contexts-1:0] owner_valid_q;
   logic [Contexts-1:0][AgentW-1:0] owner_q;
-  logic [Contexts-1:0] buf_valid_q;
-  logic [Contexts-1:0][IdxW-1:0] buf_idx_q;
   logic [Contexts-1:0] finished;
   logic [Contexts-1:0] retire;
 
@@ -329,8 +354,6 @@ module dhn_snoop #(
         holders_q[ctx] <= '0;
         owner_valid_q[ctx] <= 1'b0;
         owner_q[ctx] <= '0;
-        buf_valid_q[ctx] <= 1'b0;
-        buf_idx_q[ctx] <= '0;
       end else if (start) begin
         active_q[ctx] <= 1'b1;
         issued_q[ctx] <= 1'b0;
@@ -341,8 +364,6 @@ module dhn_snoop #(
         holders_q[ctx] <= '0;
         owner_valid_q[ctx] <= 1'b0;
         owner_q[ctx] <= '0;
-        buf_valid_q[ctx] <= queue_head.buf_valid;
-        buf_idx_q[ctx] <= queue_head.buf_line;
       end else begin
         if (retire[ctx]) begin
           active_q[ctx] <= 1'b0;
@@ -485,18 +506,20 @@ module dhn_snoop #(
   assign bi_done_valid_o = bi_done_valid_q;
   assign bi_done_o = bi_done_q;
 
-  // Buffer line lookup
-  logic [ContextW-1:0] query_context;
+  // Buffer line of each starting job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_set_valid_o <= 1'b0;
+    end else begin
+      line_set_valid_o <= queue_pop;
+    end
+  end
 
-  always_comb begin
-    query_context = context_of(buf_query_txn_i);
-    buf_query_valid_o = 1'b0;
-    buf_query_idx_o = '0;
-    for (int unsigned ctx = 0; ctx < Contexts; ctx++) begin
-      if (query_context == ContextW'(ctx)) begin
-        buf_query_valid_o = active_q[ctx] && buf_valid_q[ctx];
-        buf_query_idx_o   = buf_idx_q[ctx];
-      end
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      line_set_txn_o <= queue_head.home_txn;
+      line_set_has_line_o <= queue_head.buf_valid;
+      line_set_idx_o <= queue_head.buf_line;
     end
   end
 
@@ -538,7 +561,6 @@ module dhn_snoop #(
   a_both_expected: assert property (rsp_valid_q && data_valid_q && rsp_context_q == data_context_q
     |-> pending_q[rsp_context_q] > PendingW'(1));
   a_one_data: assert property (data_valid_q |-> !got_data_q[data_context_q]);
-  a_data_has_line: assert property (data_valid_q |-> buf_valid_q[data_context_q]);
 
   // Fan-out and output
   a_send_onehot: assert property (send |-> $onehot(lowest));
