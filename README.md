@@ -201,10 +201,10 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 | `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
-| `dhn_atomic_alu` | `DhnFullPnrCfg` | 9,235 | every net, no violation | -390, -278 | +35, +33 | present RTL and composed budgets, commit d04b539, 4.6 GB peak. Setup misses on `job_valid_i` to `job_ready_o`, a path through the unit |
+| `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,419 | every net, no violation | +21, +174 | +39, +30 | present RTL and composed budgets, commit 89fefa0, 5.2 GB peak |
 | `dhn_io_port` | `DhnFullPnrCfg` | 16,114 | every net, no violation | -420, -294 | +21, +32 | present RTL and composed budgets, commit d04b539, 6.8 GB peak. Setup misses on `clock_on_i` and `test_en_i` to `axi_rsp_o`, through the port's clock gate |
 | `dhn_data_buffer` | `DhnFullPnrCfg` | 6,235 and 8 macros | every net, no violation | +607, +864 | +35, +21 | before the registered buffer takes |
-| `dhn_dat_egress` | `DhnFullPnrCfg` | 5,334 | every net, no violation | -316, -240 | +34, +39 | present RTL and composed budgets, commit d04b539, 3.6 GB peak. Setup misses on `mem_job_valid_i` to `job_ready_o`, a path through the unit |
+| `dhn_dat_egress` | `DhnFullPnrCfg` | 6,329 | every net, no violation | -31, +81 | +28, +31 | present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC |
 | `dhn_pm` | `DhnFullPnrCfg` | 31,434 | every net, no violation | +16, +405 | +16, +9 | earlier run, before the victim enable and the APB wait state |
 
 The four rows with commit d04b539 were laid out one at a time with the composed port budgets (`syn/constraint.sdc` and `syn/port_splits.tcl`). Each routed every net with no DRC violation and met hold at both corners, and each misses setup only on a path that enters at an input and leaves at an output in the same cycle, which the default budget cannot hold (inputs arrive at 25% of the clock and outputs must leave by 15%), so each such path needs an explicit split, and these have none yet. Every other row is from the earlier budget of 20% for the neighbour on every port, and the ingress, region filter, pipeline, POC, memory master, data buffer and power and maintenance rows also predate their present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
