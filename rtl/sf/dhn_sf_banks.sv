@@ -15,7 +15,8 @@ module dhn_sf_banks #(
     localparam int unsigned PayloadW = dhn_pkg::dir_payload_w(CFG),
     localparam int unsigned WideCodeW = PayloadW + dhn_pkg::secded_check_w(PayloadW),
     localparam int unsigned NarrowW = dhn_pkg::narrow_payload_w(CFG),
-    localparam int unsigned NarrowCodeW = NarrowW + dhn_pkg::secded_check_w(NarrowW)
+    localparam int unsigned NarrowCodeW = NarrowW + dhn_pkg::secded_check_w(NarrowW),
+    localparam int unsigned RegionW = dhn_pkg::RegionIdxW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,6 +32,7 @@ module dhn_sf_banks #(
     input logic                 push_i,
     input logic   [  BankW-1:0] push_bank_i,
     input write_t               push_data_i,
+    input logic   [RegionW-1:0] push_region_i,
     input logic                 walk_write_i,
     input logic                 walk_init_i,
     input logic   [   RowW-1:0] walk_row_i,
@@ -84,12 +86,27 @@ module dhn_sf_banks #(
       .code_o(push_coded.narrow)
   );
 
+  // A new entry's register index comes from the region filter late in F6.
+  // The word leaves its field zero and the code is linear, so we encode the
+  // index alone and add it in last, a few XOR levels from the port.
+  logic [WideCodeW-1:0] push_base_code;
+  logic [WideCodeW-1:0] push_region_code;
+
   dhn_secded_enc #(
       .DataW(PayloadW)
   ) u_wide_enc (
       .data_i(push_data_i.wide),
-      .code_o(push_coded.wide)
+      .code_o(push_base_code)
   );
+
+  dhn_secded_enc #(
+      .DataW(PayloadW)
+  ) u_region_enc (
+      .data_i({push_region_i, (PayloadW - RegionW)'(0)}),
+      .code_o(push_region_code)
+  );
+
+  assign push_coded.wide = push_base_code ^ push_region_code;
 
   // Init rows
   dhn_secded_enc #(
@@ -240,6 +257,8 @@ module dhn_sf_banks #(
           |-> g_bank[b].way_data_q[w] == g_bank[b].head.wide);
     end
   end
+  a_region_into_open_field: assert property (push_region_i != '0
+      |-> push_i && push_data_i.wide[PayloadW-1-:RegionW] == '0);
   a_inject_one_bank: assert property ($onehot0(inject_narrow_here | inject_wide_here));
   // verilog_format: on
 `endif

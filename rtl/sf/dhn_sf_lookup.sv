@@ -38,9 +38,6 @@ module dhn_sf_lookup #(
     input logic [BiEntries-1:0] bi_valid_i,
     input logic [    LineW-1:0] bi_line_i [BiEntries],
 
-    // Region choice of F4
-    input dhn_pkg::region_choice_t choice_i,
-
     // Way control
     input logic [NumWays-1:0] way_enable_i,
     input logic [NumWays-1:0] way_draining_i,
@@ -249,8 +246,6 @@ module dhn_sf_lookup #(
     assign f4_wide.payload[w] = f4_payload[w];
     assign f4_wide.partial[w] = f4_partial[w];
   end
-
-  assign f4_wide.choice = choice_i;
 
   // A possible victim is flagged from the raw hit and the narrow free vector,
   // ahead of the syndromes. A rebuild always holds, because its free vector

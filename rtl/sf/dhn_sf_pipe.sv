@@ -143,7 +143,6 @@ module dhn_sf_pipe #(
     logic [NumWays-1:0] movable;
     logic [NumWays-1:0] candidate;
     logic [PayloadW-1:0] hit_payload;
-    dhn_pkg::region_choice_t choice;
     logic victim;
   } wide_t;
 
@@ -371,12 +370,14 @@ module dhn_sf_pipe #(
     ) == BankW'(b);
   end
 
-  assign choose_valid_o = f1_q.valid && f1_q.may_allocate;
-  assign choose_line_o = f1_q.op.line;
-  assign choose_advance_o = !stall;
-
   //--------------------------------------------------------------------------
   // F2 to F4 lookup
+
+  // The region filter's choice runs a stage behind the lookup, from F2 to
+  // F5, because the commit leaves from F6.
+  assign choose_valid_o = f2.valid && f2.may_allocate;
+  assign choose_line_o = f2.op.line;
+  assign choose_advance_o = !stall;
 
   dhn_sf_lookup #(
       .CFG          (CFG),
@@ -395,7 +396,6 @@ module dhn_sf_pipe #(
       .excl_ways_i   (excl_ways_i),
       .bi_valid_i    (bi_valid_i),
       .bi_line_i     (bi_line_i),
-      .choice_i      (choice_i),
       .way_enable_i  (way_enable_i),
       .way_draining_i(way_draining_i),
       .f2_o          (f2),
@@ -444,10 +444,10 @@ module dhn_sf_pipe #(
       .vsel_candidates_o    (vsel_candidates_o),
       .vsel_way_i           (vsel_way_i),
       .vsel_found_i         (vsel_found_i),
+      .choice_i             (choice_i),
       .inc_valid_o          (inc_valid_o),
       .inc_line_o           (inc_line_o),
       .inc_choice_o         (inc_choice_o),
-      .inc_index_i          (inc_index_i),
       .dec_valid_o          (dec_valid_o),
       .dec_index_o          (dec_index_o),
       .walk_done_valid_o    (walk_done_valid_o),
@@ -485,6 +485,7 @@ module dhn_sf_pipe #(
       .push_i         (f6_write),
       .push_bank_i    (bank_of(f6_set)),
       .push_data_i    (f6_data),
+      .push_region_i  (inc_valid_o ? inc_index_i : '0),
       .walk_write_i   (walk_write_q.valid),
       .walk_init_i    (walk_write_q.init),
       .walk_row_i     (walk_write_q.row),

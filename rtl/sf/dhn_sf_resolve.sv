@@ -2,7 +2,8 @@
 // into the next directory state, chooses the way for a new entry, moves a
 // victim or walked entry into a BI entry and sends the result to the POC. An
 // operation that may need a victim holds F5 for a second cycle while the
-// victim is chosen. F6 registers the writes for the bank queues.
+// victim is chosen. F6 registers the writes for the bank queues and drives
+// the region commit, so the commit port sees only flops of ours.
 module dhn_sf_resolve #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type op_t = dhn_pkg::pipe_op_t,
@@ -52,11 +53,11 @@ module dhn_sf_resolve #(
     input  logic               [   WayW-1:0] vsel_way_i,
     input  logic                             vsel_found_i,
 
-    // Region commit
+    // Region commit, from the F6 registers
+    input  dhn_pkg::region_choice_t               choice_i,
     output logic                                  inc_valid_o,
     output logic                    [  LineW-1:0] inc_line_o,
     output dhn_pkg::region_choice_t               inc_choice_o,
-    input  logic                    [RegionW-1:0] inc_index_i,
     output logic                                  dec_valid_o,
     output logic                    [RegionW-1:0] dec_index_o,
 
@@ -242,6 +243,16 @@ module dhn_sf_resolve #(
   assign entry_way = decision.allocate ? alloc_way : clean_hit_ways;
 
   // Outcome
+  //
+  // The region filter always has a register for a new entry, because it
+  // refuses one only a few counts short of saturation, and the directory and
+  // the BI tracker together cannot hold that many entries in every register.
+  // The choice itself arrives only in F5, so no outcome depends on it.
+  if (longint'(CFG.NumRegions) * ((longint'(1) << dhn_pkg::RegionCountW) - 16)
+      <= longint'(CFG.NumSets) * CFG.NumWays + BiEntries) begin : g_region_room
+    $error("too few region registers for the directory to always find one");
+  end
+
   dhn_pkg::pipe_outcome_e outcome;
   logic proceed;
   logic allocate;
@@ -255,8 +266,6 @@ module dhn_sf_resolve #(
       outcome = dhn_pkg::OutSleepBi;
     end else if (decision.allocate && !have_free && !have_victim) begin
       outcome = dhn_pkg::OutWait;
-    end else if (decision.allocate && f5_wide_i.choice.kind == dhn_pkg::RegNone) begin
-      outcome = dhn_pkg::OutReplay;
     end else begin
       outcome = dhn_pkg::OutProceed;
     end
@@ -282,7 +291,7 @@ module dhn_sf_resolve #(
   assign direct_miss = !clean_hit && !damaged && (dhn_pkg::is_atomic(
       f5_i.op.op
   ) || (f5_i.op.op inside {dhn_pkg::ReqReadShared, dhn_pkg::ReqReadUnique, dhn_pkg::ReqCleanUnique}
-        && (have_free || have_victim) && f5_wide_i.choice.kind != dhn_pkg::RegNone));
+        && (have_free || have_victim)));
   assign direct_read = f5_request && f5_i.op.direct && f5_i.op.pass == dhn_pkg::PassLookup
       && !fix_error && !bi_hit && (direct_shared || direct_miss);
 
@@ -309,10 +318,12 @@ module dhn_sf_resolve #(
   entry_t next_entry;
   logic [PayloadW-1:0] next_payload;
 
+  // A new entry's register index is known only in F6, where the banks put
+  // it into the word that we leave zero here
   always_comb begin
     next_entry = decision.next_entry;
     next_entry.line = f5_i.op.line;
-    next_entry.region = decision.allocate ? inc_index_i : hit_entry.region;
+    next_entry.region = decision.allocate ? '0 : hit_entry.region;
   end
 
   dhn_sf_entry_pack #(
@@ -448,11 +459,42 @@ module dhn_sf_resolve #(
   end
 
   // Region commit
-  assign inc_valid_o = allocate;
-  assign inc_line_o = f5_i.op.line;
-  assign inc_choice_o = f5_wide_i.choice;
-  assign dec_valid_o = freed;
-  assign dec_index_o = hit_entry.region;
+  //
+  // The commit leaves from F6 registers. The region filter builds its choice
+  // a stage later to match (choose_valid_o is driven from F2), so the choice
+  // is read from its F4 stage during our F5 and still meets exactly one
+  // earlier commit before its own, as its saturation limits assume.
+  logic inc_valid_q;
+  logic [LineW-1:0] inc_line_q;
+  dhn_pkg::region_choice_t inc_choice_q;
+  logic dec_valid_q;
+  logic [RegionW-1:0] dec_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_valid_q  <= 1'b0;
+      inc_line_q   <= '0;
+      inc_choice_q <= '{kind: dhn_pkg::RegNone, index: '0};
+      dec_valid_q  <= 1'b0;
+      dec_index_q  <= '0;
+    end else begin
+      inc_valid_q <= allocate;
+      dec_valid_q <= freed;
+      if (allocate) begin
+        inc_line_q   <= f5_i.op.line;
+        inc_choice_q <= choice_i;
+      end
+      if (freed) begin
+        dec_index_q <= hit_entry.region;
+      end
+    end
+  end
+
+  assign inc_valid_o  = inc_valid_q;
+  assign inc_line_o   = inc_line_q;
+  assign inc_choice_o = inc_choice_q;
+  assign dec_valid_o  = dec_valid_q;
+  assign dec_index_o  = dec_index_q;
 
   assign entry_alloc_o = allocate;
   assign entry_free_o = freed || bi_alloc_valid_o;
@@ -546,6 +588,9 @@ module dhn_sf_resolve #(
               && decision.grant_state == direct_job_o.state)));
   a_direct_agent: assert property (direct_read |-> f5_i.op.op inside {dhn_pkg::ReqReadShared,
       dhn_pkg::ReqReadUnique, dhn_pkg::ReqCleanUnique} || dhn_pkg::is_atomic(f5_i.op.op));
+  a_commit_has_choice: assert property (inc_valid_o |-> inc_choice_o.kind != dhn_pkg::RegNone);
+  a_new_entry_region_open: assert property (f6_write_q && inc_valid_q
+      |-> f6_data_q.wide[PayloadW-1-:RegionW] == '0);
   a_region_miss_no_hit: assert property (f5_request && !f5_i.op.region_hit |-> !clean_hit);
   a_walk_left_unmoved: assert property (walk_done_valid_o
       |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0

@@ -879,6 +879,41 @@ module tb_dhn_sf_pipe #(
   int ecc_events_correctable = 0;
   int ecc_events_uncorrectable = 0;
 
+  // Region commit of a result, expected from the F6 registers a cycle later
+  typedef struct {
+    bit inc;
+    longint line;
+    bit dec;
+    int dec_region;
+    string tag;
+  } commit_t;
+
+  commit_t commit_next;
+  int commits_checked = 0;
+  int same_cycle_commits = 0;
+
+  always @(posedge clk) same_cycle_commits += (inc_valid || dec_valid) && bi_dec_valid;
+
+  function automatic void check_commit();
+    commit_t c;
+    c = commit_next;
+    commit_next = '{inc: 1'b0, line: 0, dec: 1'b0, dec_region: 0, tag: ""};
+    if (c.inc) begin
+      check(inc_valid && inc_line == LineW'(c.line), {c.tag, ": region increment"});
+      check(dir.exists(c.line) && dir[c.line].region < 0, {c.tag, ": new entry before its commit"});
+      if (dir.exists(c.line)) dir[c.line].region = int'(inc_index);
+      commits_checked++;
+    end else begin
+      check(!inc_valid, "unexpected region increment");
+    end
+    if (c.dec) begin
+      check(dec_valid && int'(dec_index) == c.dec_region, {c.tag, ": region decrement"});
+      commits_checked++;
+    end else begin
+      check(!dec_valid, "unexpected region decrement");
+    end
+  endfunction
+
   // One proceeding result: compare and update the model
   function automatic void apply_result(int id, pipe_result_t res);
     tb_op_t o;
@@ -952,8 +987,10 @@ module tb_dhn_sf_pipe #(
       check(way_enable[way] && !way_draining[way], {tag, ": allocation into a closed way"});
       e.next.present = 1'b1;
       e.next.way = way;
-      e.next.region = int'(inc_index);
-      check(inc_valid && inc_line == LineW'(o.line), {tag, ": region increment"});
+      e.next.region = -1;
+      commit_next.inc = 1'b1;
+      commit_next.line = o.line;
+      commit_next.tag = tag;
       dir[o.line] = e.next;
       way_line[set][way] = o.line;
     end else if (!e.keep && d.present) begin
@@ -964,11 +1001,10 @@ module tb_dhn_sf_pipe #(
       dir[o.line] = e.next;
     end
     if (e.freed) begin
-      check(dec_valid && int'(dec_index) == d.region, {tag, ": region decrement"});
-    end else begin
-      check(!dec_valid, {tag, ": unexpected region decrement"});
+      commit_next.dec = 1'b1;
+      commit_next.dec_region = d.region;
+      commit_next.tag = tag;
     end
-    if (!(e.allocate && !d.present)) check(!inc_valid, {tag, ": unexpected region increment"});
 
     // Broadcast: the snoops report the line's holders, then a rewrite pass
     if (e.broadcast) begin
@@ -1777,6 +1813,7 @@ module tb_dhn_sf_pipe #(
         ops[slot_owner[int'(op.poc_idx)]].region_hit = op.region_hit;
         check(!set_locked(int'(op.set[SetW-1:0])), "issued into a locked set");
       end
+      check_commit();
       if (walk_done_valid) handle_walk_done();
       if (result_valid) prepare_result();
       if (bi_alloc_valid) handle_bi_alloc();
@@ -1972,6 +2009,8 @@ module tb_dhn_sf_pipe #(
 
     check(results_seen > 0 && directs_seen > 0, "results and reads from F5 were checked");
     check(victim_stalls > 0, "victim choices held F5");
+    check(commits_checked > 0, "region commits were checked");
+    check(same_cycle_commits > 0, "a BI decrement met an F6 commit");
     check(bi_allocs > 0 && walk_moves > 0, "victims and walks moved entries");
     if (CFG.WriteQueueDepth > 2) begin
       check(queue_lock_waits > 0, "a queued write held back an operation of its set");
