@@ -249,7 +249,7 @@ module dhn_sf_resolve #(
   // the BI tracker together cannot hold that many entries in every register.
   // The choice itself arrives only in F5, so no outcome depends on it.
   if (longint'(CFG.NumRegions) * ((longint'(1) << dhn_pkg::RegionCountW) - 16)
-      <= longint'(CFG.NumSets) * CFG.NumWays + BiEntries) begin : g_region_room
+      <= longint'(CFG.NumSets) * longint'(CFG.NumWays) + longint'(BiEntries)) begin : g_region_room
     $error("too few region registers for the directory to always find one");
   end
 
@@ -290,8 +290,8 @@ module dhn_sf_resolve #(
   // is served as ReadUnique and reads like one
   assign direct_miss = !clean_hit && !damaged && (dhn_pkg::is_atomic(
       f5_i.op.op
-  ) || (f5_i.op.op inside {dhn_pkg::ReqReadShared, dhn_pkg::ReqReadUnique, dhn_pkg::ReqCleanUnique}
-        && (have_free || have_victim)));
+  ) || (f5_i.op.op inside {dhn_pkg::ReqReadShared, dhn_pkg::ReqReadUnique,
+                           dhn_pkg::ReqCleanUnique} && (have_free || have_victim)));
   assign direct_read = f5_request && f5_i.op.direct && f5_i.op.pass == dhn_pkg::PassLookup
       && !fix_error && !bi_hit && (direct_shared || direct_miss);
 
@@ -490,11 +490,11 @@ module dhn_sf_resolve #(
     end
   end
 
-  assign inc_valid_o  = inc_valid_q;
-  assign inc_line_o   = inc_line_q;
+  assign inc_valid_o = inc_valid_q;
+  assign inc_line_o = inc_line_q;
   assign inc_choice_o = inc_choice_q;
-  assign dec_valid_o  = dec_valid_q;
-  assign dec_index_o  = dec_index_q;
+  assign dec_valid_o = dec_valid_q;
+  assign dec_index_o = dec_index_q;
 
   assign entry_alloc_o = allocate;
   assign entry_free_o = freed || bi_alloc_valid_o;
