@@ -9,7 +9,8 @@
 // keeps its line's hazard until the CompAck arrives, and a read served from
 // memory gets there as soon as its memory read leaves with its CompData. The
 // F5 result is taken a cycle late from a register, together with the word of
-// the memory master on whether it sent the read itself.
+// the memory master on whether it sent the read itself, and so is every memory
+// completion.
 module dhn_poc #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type req_flit_t = dhn_pkg::req_flit_t,
@@ -258,6 +259,25 @@ module dhn_poc #(
     end
   end
 
+  // Memory completion, a cycle late. Only the late hand-off and the error
+  // log's line still look at the completion of their own cycle.
+  logic mem_done_valid_q;
+  mem_done_t mem_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_done_valid_q <= 1'b0;
+    end else begin
+      mem_done_valid_q <= mem_done_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_done_valid_i) begin
+      mem_done_q <= mem_done_i;
+    end
+  end
+
   assign alloc_set = SetW'(dhn_pkg::set_of(CFG, alloc_line));
   assign result_idx = IdxW'(result_q.poc_idx);
   assign result_onehot = decode(result_valid_q, result_idx);
@@ -355,6 +375,16 @@ module dhn_poc #(
       alloc_op
   ) || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
 
+  // Write strobes of the I/O slots, a cycle late. A port settles a burst's
+  // strobes before it issues the burst's line request, and an entry reads
+  // them only after its pipeline pass, so the copy is never stale where it is
+  // used. It keeps the ports' strobes off our memory job and keep mask.
+  logic [1:0][MaxIoSlots-1:0][LineBytes-1:0] io_strb_q;
+
+  always_ff @(posedge clk_i) begin
+    io_strb_q <= io_strb_i;
+  end
+
   // I/O ports and the choice of request for the allocation stage
   logic [N-1:0] strobed;
   logic [N-1:0] io_hold;
@@ -394,8 +424,8 @@ module dhn_poc #(
       .entry_hold_i      (io_hold),
       .retire_fire_i     (retire_fire),
       .retire_idx_i      (retire_idx),
-      .mem_done_valid_i  (mem_done_valid_i),
-      .mem_done_i        (mem_done_i),
+      .mem_done_valid_i  (mem_done_valid_q),
+      .mem_done_i        (mem_done_q),
       .read_done_valid_o (io_read_done_valid_o),
       .read_done_o       (io_read_done_o),
       .write_done_valid_o(io_write_done_valid_o),
@@ -403,15 +433,26 @@ module dhn_poc #(
       .release_valid_i   (io_release_valid_i),
       .release_slot_i    (io_release_slot_i),
       .release_o         (io_release),
-      .strb_i            (io_strb_i),
+      .strb_i            (io_strb_q),
       .mem_idx_i         (mem_out_idx),
       .mem_strb_o        (io_mem_strb),
       .keep_idx_i        (keep_idx_i),
       .keep_mask_o       (keep_mask_o)
   );
 
-  assign io_accept_o[0] = alloc_fire && alloc_io && alloc_op == ReqIoRead;
-  assign io_accept_o[1] = alloc_fire && alloc_io && alloc_op != ReqIoRead;
+  // Accepted I/O requests are only counted, so they are reported a cycle late
+  logic [1:0] io_accept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_accept_q <= '0;
+    end else begin
+      io_accept_q[0] <= alloc_fire && alloc_io && alloc_op == ReqIoRead;
+      io_accept_q[1] <= alloc_fire && alloc_io && alloc_op != ReqIoRead;
+    end
+  end
+
+  assign io_accept_o = io_accept_q;
 
   // The region filter registers the lookup of the ingress's allocation
   // register, so an awake agent newcomer gets its region result a cycle after
@@ -617,8 +658,15 @@ module dhn_poc #(
       .onehot_o    (late_onehot)
   );
 
+  // The memory master no longer holds a read whose completion it reports in
+  // this cycle, so that entry cannot hand off now. This is the one use of
+  // the completion in its own cycle, a compare on our registered pick.
+  logic late_done_now;
+
+  assign late_done_now = mem_done_valid_i && !mem_done_i.write
+      && IdxW'(mem_done_i.home_txn) == late_idx;
   assign late_want = late_valid && late_handoff_ok[late_idx] && !mem_job_valid_o;
-  assign late_fire = late_want && mem_slot_valid;
+  assign late_fire = late_want && mem_slot_valid && !late_done_now;
   assign mem_bind = mem_slot_bind || late_fire;
   assign mem_bind_entry = mem_slot_bind ? mem_slot_entry : late_idx;
   assign late_handoff_valid_o = late_fire;
@@ -831,7 +879,7 @@ module dhn_poc #(
   logic [N-1:0] wb_data_onehot;
 
   assign snoop_done_onehot = decode(snoop_done_valid_i, IdxW'(snoop_done_i.home_txn));
-  assign mem_done_onehot = decode(mem_done_valid_i, IdxW'(mem_done_i.home_txn));
+  assign mem_done_onehot = decode(mem_done_valid_q, IdxW'(mem_done_q.home_txn));
   assign compack_onehot = decode(
       compack_valid_i && !compack_to_slot, IdxW'(compack_home_txn_i)
   ) | decode(
@@ -897,7 +945,7 @@ module dhn_poc #(
         .late_handoff_ok_o(late_handoff_ok[entry]),
         .handoff_take_i(mem_bind && mem_bind_entry == IdxW'(entry)),
         .handoff_slot_i(mem_slot),
-        .mem_err_i(mem_done_i.err),
+        .mem_err_i(mem_done_q.err),
         .wants_dat_o(wants_dat[entry]),
         .dat_take_i(dat_take[entry]),
         .wants_rsp_o(wants_rsp[entry]),
@@ -929,8 +977,7 @@ module dhn_poc #(
 
   // Fields the entries do not use
   logic unused_inputs;
-  assign unused_inputs = ^{alloc_flit_i, mem_done_i.write, alu_done_txn_i, alu_sent_txn_i,
-      late_onehot};
+  assign unused_inputs = ^{alloc_flit_i, alu_done_txn_i, alu_sent_txn_i, late_onehot};
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -975,7 +1022,8 @@ module dhn_poc #(
   a_direct_handoff: assert property (direct_sent_i |-> direct_sent_handoff_i
     == allocates(entry_op[result_idx]));
   a_handoff_mem_take: assert property (mem_slot_bind |-> mem_take[mem_slot_entry]);
-  a_late_alone: assert property (late_fire |-> !mem_slot_bind && !mem_done_onehot[late_idx]);
+  a_late_alone: assert property (late_fire |-> !mem_slot_bind && !mem_done_onehot[late_idx]
+    && !(mem_done_valid_i && IdxW'(mem_done_i.home_txn) == late_idx));
   a_mem_done_not_handed: assert property (mem_done_valid_i && !mem_done_i.write
     |-> entry_valid[IdxW'(mem_done_i.home_txn)]);
   a_dat_bind_one: assert property (!(dat_slot_bind && rsp_slot_bind
@@ -996,6 +1044,15 @@ module dhn_poc #(
   // verilog_format: off
   a_held_unshared: assert property (held_valid_q |-> held_in_entry == '0);
   // verilog_format: on
+
+  // The strobes of every partial I/O write in an entry are settled
+  for (genvar entry = 0; entry < N; entry++) begin : g_strobe_checks
+    // verilog_format: off
+    a_strobe_settled: assert property (entry_valid[entry] && entry_op[entry] == ReqIoWritePart
+      |-> io_strb_q[entry_src[entry][0]][entry_txn[entry][IoSlotW-1:0]]
+          == io_strb_i[entry_src[entry][0]][entry_txn[entry][IoSlotW-1:0]]);
+    // verilog_format: on
+  end
 
   // No snoop or memory job beside a BI entry of its line
   logic [BiN-1:0] snoop_job_bi;
