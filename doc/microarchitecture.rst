@@ -199,14 +199,14 @@ of one per way.
      - Read the wide ways whose partial tag matched, or every enabled way for
        a victim search, a narrow uncorrectable error or a walk.
    * - F4
-     - Wide SECDED, full tag compare, covering region search, BI line
-       compare.
+     - Wide SECDED, full tag compare, BI line compare.
    * - F5
-     - Decision: next directory state, victim, region commit, snoop, memory
-       and grant plans to the POC, and the memory read sent from F5. A victim
-       holds F5 for a second cycle.
+     - Decision: next directory state, victim, snoop, memory and grant plans
+       to the POC, and the memory read sent from F5. The covering region
+       search runs in the region filter. A victim holds F5 for a second cycle.
    * - F6
-     - Write the wide way and the narrow word into the bank write queue.
+     - Region commit from registers. Write the wide way and the narrow word
+       into the bank write queue, with the new entry's register index.
 
 Two operations on the same set are never in F1 to F6 together, so no stage
 forwards directory state. The pipeline exports its locked sets (the sets in
@@ -253,7 +253,7 @@ about 1,600 ps more (``make synth SYN_UNITS=dhn_slice`` at commit
 ARVALID in c8. The pipeline therefore sends that memory read itself
 (``direct_valid_o``, ``direct_job_o``), and no path runs from the F5
 registers through the POC. The read is worked out from the F5 registers
-alone (tag hit, ECC flags, BI match, free way, victim and region choice)
+alone (tag hit, ECC flags, BI match, free way and victim)
 without the decision tables, on a lookup pass that proceeds, for these
 requests:
 
@@ -446,24 +446,44 @@ order:
    bits (popcount of ``mask & (base ^ L)``), lowest index on a tie, never one
    whose count is 65,531 or more when its operation leaves F1.
 
-The limits sit below 65,535 on purpose. Up to four operations ahead of one in
-F1 can commit to the same register before it reaches F5, and the operation in
-F5 ahead of one in F4 can add one more, so a register chosen under these
-limits can never be pushed past 65,535. The pipeline model found the overflow
-that a limit of 65,535 allows (two back-to-back allocations in different sets
-choosing a register one below saturation).
+The commit leaves the pipeline from F6 registers, so the region filter's
+count update never shares a cycle with the decision tables. To keep the
+choice's timing against the commits exactly as the filter expects, the
+pipeline presents the line to the filter from F2, and the filter's own
+stages run one stage behind the lookup: the widening cost over F2 to F5 and
+the covering search in F5, each from the register state of its own cycle.
+The pipeline registers the choice as F5 leaves, and F6 commits it.
 
-The covering search runs in F4 and the widening cost over F1 to F4, each from
-the register state of its own cycle. F5 corrects the choice only against the
-commit of the previous cycle. If the chosen register freed in that cycle it
-is re-initialized for L, and a widened mask is always recomputed from the
-register's current base and mask. A register that freed two or more cycles
-earlier has already been seen by F4, so nothing older needs correcting.
+The limits sit below 65,535 on purpose. Up to four operations ahead of one in
+F2 (those in F3 to F6) can commit to the same register before it reaches F6,
+and the operation in F6 ahead of one in F5 can add one more, so a register
+chosen under these limits can never be pushed past 65,535. The pipeline model
+found the overflow that a limit of 65,535 allows (two back-to-back
+allocations in different sets choosing a register one below saturation). The
+filter always has a choice, because a register is refused only within a few
+counts of saturation and the directory and the BI tracker cannot fill every
+register that far. The pipeline's elaboration checks this for the
+configuration, so no F5 outcome waits on the choice.
+
+The commit corrects the choice only against the commit of the previous
+cycle. If the chosen register freed in that cycle it is re-initialized for L,
+and a widened mask is always recomputed from the register's current base and
+mask. A register that freed two or more cycles earlier has already been seen
+by the covering search, so nothing older needs correcting. The new entry's
+register index comes back from the filter in F6. The F5 word leaves that
+field zero, and the bank adds the index and its share of the SECDED check
+bits as the write enters its queue, which the linear code allows.
 
 The commit port takes one increment and two decrements a cycle (decrement 0
-from F5, decrement 1 from a completing BI entry), possibly on the same
+from F6, decrement 1 from a completing BI entry), possibly on the same
 register. A register whose count reaches zero in that cycle frees, unless it
-also takes the increment. A count is decremented in F5 when an entry leaves
+also takes the increment. Moving the commit from F5 to F6 changes no count
+that anyone reads. The new entry's word enters its bank queue in the same
+cycle as its increment, and its POC entry keeps the line's hazard at least
+until the cycle after F6, because the POC takes the result a cycle late, so
+no allocation can find the line unheld and uncovered in between. A later
+decrement only keeps a register valid a cycle longer. A count is decremented
+in F6 when an entry leaves
 the directory by an Evict, a WriteBackFull, an atomic or an I/O write, and
 when a BI entry completes for a victim, drain or flush entry. A victim's
 count is therefore still held while its BI runs, so its line stays covered.
@@ -753,8 +773,8 @@ until the CompAck. Three paths can take one.
        its line or for the snoops of its pass. In a
        cycle with no memory job, a read already in flight (a region miss, or
        a read that left without a slot) that has made its decision sends the
-       same fields to the memory master instead, unless its completion
-       reaches the POC in that cycle.
+       same fields to the memory master instead, unless the memory master
+       reports its completion in that cycle.
 
    * - F5
      - When the memory master takes a read sent from F5. The slot is the F5
@@ -863,14 +883,22 @@ written a cycle after the take, before its first beat can return, to keep
 the F5 registers off the tracker. Read
 beats are written into the buffer as they come, in any order. A completion
 goes to the POC or the BI tracker, except for a handed-off read, whose
-CompData the memory master queues itself (see `CompAck table`_). The DAT
+CompData the memory master queues itself (see `CompAck table`_). The POC
+takes a completion into a register and acts on it a cycle later, so no job,
+response or I/O completion that it sends depends on the memory master in the
+same cycle. The one exception is the late hand-off of a read already in
+flight, which is withheld in the cycle the memory master reports that read's
+completion, because by then the read no longer exists there. The DAT
 egress takes jobs from the POC and from the memory master, reads a line out
 of the buffer and sends it as two flits, or one for AtomicData, and frees
 the line when the job says so.
 
 The I/O port merges a partial write over the owner's dirty data in the buffer with
 the burst's byte strobes, and writes memory under the strobes when there is
-no dirty data.
+no dirty data. The POC reads each slot's strobes from a copy that it
+registers every cycle. A port settles a burst's strobes before it issues the
+burst's line request, and the entry uses them only after its pipeline pass,
+so the copy always matches (``a_strobe_settled``).
 
 Far atomics
 ===========
