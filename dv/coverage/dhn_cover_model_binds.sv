@@ -28,9 +28,9 @@ bind dhn_sf_resolve dhn_cover_lookup #(
     .outcome_i   (outcome),
     .hit_i       (clean_hit),
     .entry_i     (hit_entry),
-    .inc_valid_i (inc_valid_o),
-    .inc_choice_i(inc_choice_o),
-    .inc_index_i (inc_index_i),
+    .inc_valid_i (allocate),
+    .inc_choice_i(choice_i),
+    .inc_index_i (choice_i.index),
     .ecc_event_i (ecc_event_o)
 );
 
