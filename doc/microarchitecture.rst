@@ -897,8 +897,9 @@ The I/O port merges a partial write over the owner's dirty data in the buffer wi
 the burst's byte strobes, and writes memory under the strobes when there is
 no dirty data. The POC reads each slot's strobes from a copy that it
 registers every cycle. A port settles a burst's strobes before it issues the
-burst's line request, and the entry uses them only after its pipeline pass,
-so the copy always matches (``a_strobe_settled``).
+burst's line request and reuses the slot only after the POC releases the
+write, and the entry uses them only after its pipeline pass, so the copy
+matches wherever it is read (``a_strobe_settled``).
 
 Far atomics
 ===========

@@ -376,9 +376,10 @@ module dhn_poc #(
   ) || alloc_op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
 
   // Write strobes of the I/O slots, a cycle late. A port settles a burst's
-  // strobes before it issues the burst's line request, and an entry reads
-  // them only after its pipeline pass, so the copy is never stale where it is
-  // used. It keeps the ports' strobes off our memory job and keep mask.
+  // strobes before it issues the burst's line request and reuses the slot
+  // only after we release the write, and an entry reads them only after its
+  // pipeline pass, so the copy is never stale where it is used. It keeps the
+  // ports' strobes off our memory job and keep mask.
   logic [1:0][MaxIoSlots-1:0][LineBytes-1:0] io_strb_q;
 
   always_ff @(posedge clk_i) begin
@@ -1045,10 +1046,11 @@ module dhn_poc #(
   a_held_unshared: assert property (held_valid_q |-> held_in_entry == '0);
   // verilog_format: on
 
-  // The strobes of every partial I/O write in an entry are settled
+  // The strobes of every partial I/O write are settled until its release
   for (genvar entry = 0; entry < N; entry++) begin : g_strobe_checks
     // verilog_format: off
-    a_strobe_settled: assert property (entry_valid[entry] && entry_op[entry] == ReqIoWritePart
+    a_strobe_settled: assert property (entry_valid[entry] && io_hold[entry]
+      && entry_op[entry] == ReqIoWritePart
       |-> io_strb_q[entry_src[entry][0]][entry_txn[entry][IoSlotW-1:0]]
           == io_strb_i[entry_src[entry][0]][entry_txn[entry][IoSlotW-1:0]]);
     // verilog_format: on
