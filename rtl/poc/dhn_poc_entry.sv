@@ -521,8 +521,11 @@ module dhn_poc_entry #(
       if (buf_free_i) begin
         buf_valid_q <= 1'b0;
       end
+      // The port frees its line with the release, and the buffer may hand
+      // it out again before we retire, so we stop naming it now
       if (io_release_i) begin
-        io_hold_q <= 1'b0;
+        io_hold_q   <= 1'b0;
+        buf_valid_q <= 1'b0;
       end
 
       // Hand-off with the memory read. The data path now owns the line and
@@ -634,7 +637,8 @@ module dhn_poc_entry #(
   a_alu_done_expected: assert property (alu_done_i |-> alu_wait_q);
   a_alu_sent_expected: assert property (alu_sent_i |-> reply_q);
   a_io_release_expected: assert property (io_release_i |-> io_hold_q && !write_wait_q);
-  a_io_has_line: assert property (io_entry && decided_q |-> buf_valid_q);
+  a_io_has_line: assert property (io_entry && decided_q && (!io_write || io_hold_q)
+    |-> buf_valid_q);
   a_handoff_read: assert property (handoff_take_i |-> (mem_take_i || late_handoff_ok_o) && acked
     && !slot_valid_q);
   a_handoff_retires: assert property (handoff_take_i |=> !buf_valid_q && !dat_q && !mem_wait_q);
