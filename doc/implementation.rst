@@ -438,14 +438,6 @@ matched.
      - 1,678
      - +1,546
      - +1,546
-   * - ``dhn_sf_pipe.dec_valid_o``
-     - ``dhn_region_filter.dec_valid_i``
-     - 50 / 40
-     - earlier row
-     - not run
-     - 1,059
-     - +277
-     - -149
    * - ``dhn_sf_pipe.direct_job_o``
      - ``dhn_mem_master.pipe_job_i``
      - 55 / 35
@@ -486,14 +478,6 @@ matched.
      - 1,704
      - +863
      - +530
-   * - ``dhn_sf_pipe.inc_valid_o``
-     - ``dhn_region_filter.inc_valid_i``
-     - 55 / 35
-     - earlier row
-     - not run
-     - 1,290
-     - +527
-     - +123
    * - ``dhn_sf_pipe.inject_done_o``
      - ``dhn_pm.inject_done_i``
      - 55 / 35
@@ -536,7 +520,7 @@ matched.
      - +1,162
    * - ``dhn_sf_pipe.vsel_entries_o``
      - ``dhn_victim_bi.vsel_entries_i``
-     - 30 / 60
+     - 23 / 67
      - earlier row
      - not run
      - 784
@@ -1046,14 +1030,6 @@ matched.
      - not run
      - +1,379
      - +1,365
-   * - ``dhn_poc.io_accept_o``
-     - ``dhn_pm.accept_valid_i``
-     - 80 / 10
-     - receiver
-     - not run
-     - 1,677
-     - +1,254
-     - +1,201
    * - ``dhn_poc.io_read_done_o``
      - ``dhn_io_port.read_done_i``
      - 70 / 20
@@ -1345,10 +1321,10 @@ Paths through two boundaries
 
 These outputs still depend on an input in the same cycle, so a path through
 them crosses two unit boundaries against the rule above, or a round trip
-leaves a unit and comes back.
-The rows above cover them so that the units' constraints compose, but each
-needs a register on one side. The POC and pipeline rows are from their RTL
-cones.
+leaves a unit and comes back. The rows above cover them so that the units'
+constraints compose, but each needs a register on one side. The POC and
+pipeline rows come from a Yosys check of which outputs depend on which
+inputs in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1361,77 +1337,55 @@ cones.
    * - ``dhn_data_buffer``
      - ``wr_ready_o``, ``rd_ready_o``
      - ``wr_valid_i``, ``wr_beat_i``, ``rd_valid_i``, ``rd_beat_i``
-     - Round trip of every writer and reader, and the slice's worst path
-       into ``io0_rsp_o``
+     - Round trip of every writer and reader
    * - ``dhn_data_buffer``
      - ``bi_rsv_gnt_o``
      - ``bi_rsv_req_i``
      - Round trip of the BI tracker
-   * - ``dhn_atomic_alu``
-     - ``done_valid_o``
-     - ``buf_wr_ready_i``
-     - ALU, data buffer, ALU and POC
-   * - ``dhn_atomic_alu``
-     - ``buf_rd_valid_o``, ``buf_rd_idx_o``, ``buf_rd_beat_o``
-     - ``job_valid_i``, ``job_i``
-     - POC, ALU and data buffer
-   * - ``dhn_dat_egress``
-     - ``mem_job_ready_o``
-     - ``job_valid_i``, ``mem_job_valid_i``
-     - POC, egress and memory master
-   * - ``dhn_region_filter``
-     - ``inc_index_o``
-     - ``inc_choice_i``
-     - Round trip of the pipeline
    * - ``dhn_snoop``
      - ``poc_job_ready_o``, ``bi_job_ready_o``
      - ``poc_job_valid_i``, ``bi_job_valid_i``
      - BI tracker, snoop engine and POC, because both jobs share one pick
-   * - ``dhn_snoop``
-     - ``buf_query_idx_o``, ``buf_query_valid_o``
-     - ``buf_query_txn_i``
-     - Round trip of the DAT-in router
-   * - ``dhn_io_port``
-     - ``axi_rsp_o``
-     - ``wr_ready_i``
-     - Data buffer, I/O port and slice output
    * - ``dhn_poc``
-     - ``mem_job_o``, ``late_handoff_o``, ``late_handoff_valid_o``,
-       ``dat_job_o``, ``io_write_done_o``, ``io_write_done_valid_o``,
-       ``rsp_flit_o``, ``mem_done_line_o``
-     - ``mem_done_i``, ``mem_done_valid_i`` (and ``io_strb_i`` for
-       ``mem_job_o``)
-     - Memory master, POC and memory master, egress, I/O ports or power and
-       maintenance
+     - ``late_handoff_valid_o``
+     - ``mem_done_valid_i``, ``mem_done_i``
+     - Round trip of the memory master, which no longer holds a read in the
+       cycle it reports that read's completion
+   * - ``dhn_poc``
+     - ``mem_done_line_o``
+     - ``mem_done_i``
+     - Memory master, POC and power and maintenance (the error log)
    * - ``dhn_poc``
      - ``keep_mask_o``, ``wb_query_buf_o``
      - ``keep_idx_i``, ``wb_query_idx_i``
      - Round trips of the DAT-in router
-   * - ``dhn_poc``
-     - ``io_accept_o``
-     - ``alloc_valid_i``, ``alloc_flit_i``, ``io_req_i``
-     - Ingress or I/O port, POC and power and maintenance
+   * - ``dhn_sf_pipe``
+     - ``op_ready_o``, ``walk_ready_o``
+     - ``walk_valid_i``, ``walk_i``
+     - Power and maintenance, pipeline and POC, and power and maintenance's
+       own round trip
    * - ``dhn_sf_pipe``
      - ``result_o``, ``direct_valid_o``, ``bi_alloc_valid_o``,
-       ``inc_valid_o``, ``dec_valid_o``, ``entry_alloc_o``, ``entry_free_o``,
-       ``pipe_event_o``
+       ``entry_alloc_o``, ``entry_free_o``, ``pipe_event_o``
      - ``bi_valid_i``
-     - BI tracker, pipeline and POC, BI tracker, region filter, memory master
-       or power and maintenance
+     - BI tracker, pipeline and POC, BI tracker, memory master or power and
+       maintenance
    * - ``dhn_sf_pipe``
      - ``bi_alloc_o``, ``result_o``
      - ``vsel_way_i``
      - Round trip of victim selection, and on into the POC
    * - ``dhn_sf_pipe``
      - ``bi_wake_o``
-     - ``way_enable_i``, ``way_draining_i``, ``choice_i``, ``excl_ways_i``
-     - Region filter or POC, pipeline and power and maintenance
+     - ``way_enable_i``, ``way_draining_i``, ``excl_ways_i``
+     - Power and maintenance or POC, pipeline and power and maintenance
 
-The outputs being registered (``bi_free_o`` of the BI tracker, the walk
-request of power and maintenance, the memory master's two job readies, the
-ready of the ALU and of the egress, the I/O port's response from
-``clock_on_i`` and the pipeline's ``op_ready_o`` and ``walk_ready_o``) are
-not listed.
+Since the table was first drawn, the BI tracker, the memory master, power
+and maintenance, the ALU, the DAT egress and the I/O ports drive every
+output from a register, the region filter registers its choice and
+increment index, the DAT-in router keeps its own table of snoop buffer
+lines, the pipeline sends the region increment and decrement from F6
+registers, and the POC registers memory completions and its I/O accept
+count.
 
 Units against the table
 -----------------------

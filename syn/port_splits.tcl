@@ -43,18 +43,16 @@ set port_splits {
   {dhn_sf_pipe      bi_wake_o             dhn_pm            bi_wake_i             0.55 0.35}
   {dhn_sf_pipe      choose_advance_o      dhn_region_filter choose_advance_i      0.35 0.55}
   {dhn_sf_pipe      choose_valid_o        dhn_region_filter choose_valid_i        0.80 0.10}
-  {dhn_sf_pipe      dec_valid_o           dhn_region_filter dec_valid_i           0.50 0.40}
   {dhn_sf_pipe      direct_job_o          dhn_mem_master    pipe_job_i            0.55 0.35}
   {dhn_sf_pipe      direct_valid_o        dhn_mem_master    pipe_job_valid_i      0.55 0.35}
   {dhn_sf_pipe      ecc_event_o           dhn_pm            ecc_event_i           0.40 0.50}
   {dhn_sf_pipe      entry_alloc_o         dhn_pm            entry_alloc_i         0.55 0.35}
   {dhn_sf_pipe      entry_free_o          dhn_pm            entry_free_i          0.60 0.30}
-  {dhn_sf_pipe      inc_valid_o           dhn_region_filter inc_valid_i           0.55 0.35}
   {dhn_sf_pipe      inject_done_o         dhn_pm            inject_done_i         0.55 0.35}
   {dhn_sf_pipe      pipe_event_o          dhn_pm            pipe_event_i          0.55 0.35}
   {dhn_sf_pipe      result_o              dhn_poc           result_i              0.55 0.35}
   {dhn_sf_pipe      result_valid_o        dhn_poc           result_valid_i        0.25 0.65}
-  {dhn_sf_pipe      vsel_entries_o        dhn_victim_bi     vsel_entries_i        0.30 0.60}
+  {dhn_sf_pipe      vsel_entries_o        dhn_victim_bi     vsel_entries_i        0.23 0.67}
   {dhn_sf_pipe      vsel_valid_o          dhn_victim_bi     vsel_valid_i          0.40 0.50}
   {dhn_sf_pipe      walk_done_damaged_o   dhn_pm            walk_done_damaged_i   0.80 0.10}
   {dhn_sf_pipe      walk_done_held_o      dhn_pm            walk_done_held_i      0.25 0.65}
@@ -120,7 +118,6 @@ set port_splits {
   {dhn_poc          buf_rsv_req_o         dhn_data_buffer   agent_rsv_req_i       0.80 0.10}
   {dhn_poc          dat_job_o             dhn_dat_egress    job_i                 0.80 0.10}
   {dhn_poc          excl_ways_o           dhn_sf_pipe       excl_ways_i           0.45 0.45}
-  {dhn_poc          io_accept_o           dhn_pm            accept_valid_i        0.80 0.10}
   {dhn_poc          io_read_done_o        dhn_io_port       read_done_i           0.70 0.20}
   {dhn_poc          io_read_done_valid_o  dhn_io_port       read_done_valid_i     0.70 0.20}
   {dhn_poc          io_req_ready_o        dhn_io_port       line_req_ready_i      0.70 0.20}
