@@ -286,38 +286,6 @@ matched.
      - top level
      - +982
      - +987
-   * - ``dhn_region_filter.choice_o``
-     - ``dhn_sf_pipe.choice_i``
-     - 55 / 35
-     - arrival
-     - 884
-     - not run
-     - +789
-     - +798
-   * - ``dhn_region_filter.inc_index_o``
-     - ``dhn_sf_pipe.inc_index_i``
-     - 65 / 25
-     - arrival
-     - 998
-     - not run
-     - +916
-     - +924
-   * - ``dhn_victim_bi.bi_done_idx_o``
-     - ``dhn_poc.bi_done_idx_i``
-     - 45 / 45
-     - arrival
-     - 686
-     - not run
-     - +352
-     - +418
-   * - ``dhn_victim_bi.bi_done_valid_o``
-     - ``dhn_poc.bi_done_valid_i``
-     - 30 / 60
-     - arrival
-     - 460
-     - not run
-     - +630
-     - +618
    * - ``dhn_victim_bi.bi_free_o``
      - ``dhn_pm.bi_free_i``
      - 15 / 75
@@ -334,54 +302,6 @@ matched.
      - not run
      - +723
      - +329
-   * - ``dhn_victim_bi.buf_free_idx_o``
-     - ``dhn_data_buffer.free_idx_i``
-     - 45 / 45
-     - arrival
-     - 720
-     - 1,485
-     - +769
-     - +714
-   * - ``dhn_victim_bi.buf_free_valid_o``
-     - ``dhn_data_buffer.free_valid_i``
-     - 35 / 55
-     - arrival
-     - 517
-     - 1,171
-     - +506
-     - +512
-   * - ``dhn_victim_bi.buf_rsv_req_o``
-     - ``dhn_data_buffer.bi_rsv_req_i``
-     - 30 / 60
-     - arrival
-     - 393
-     - 834
-     - +758
-     - +746
-   * - ``dhn_victim_bi.mem_job_o``
-     - ``dhn_mem_master.bi_job_i``
-     - 30 / 60
-     - arrival
-     - 439
-     - -301
-     - +466
-     - +253
-   * - ``dhn_victim_bi.region_dec_index_o``
-     - ``dhn_region_filter.dec_index_i``
-     - 45 / 45
-     - arrival
-     - 720
-     - 1,027
-     - +311
-     - +288
-   * - ``dhn_victim_bi.region_dec_valid_o``
-     - ``dhn_region_filter.dec_valid_i``
-     - 35 / 55
-     - arrival
-     - 517
-     - 1,059
-     - +563
-     - +489
    * - ``dhn_sf_pipe.bank_ready_o``
      - ``dhn_poc.bank_ready_i``
      - 45 / 45
@@ -390,6 +310,14 @@ matched.
      - not run
      - +822
      - +818
+   * - ``dhn_victim_bi.mem_job_o``
+     - ``dhn_mem_master.bi_job_i``
+     - 30 / 60
+     - arrival
+     - 439
+     - -301
+     - +466
+     - +253
    * - ``dhn_sf_pipe.bi_alloc_o``
      - ``dhn_victim_bi.bi_alloc_i``
      - 75 / 15

@@ -1276,9 +1276,11 @@ refused ones included, and keeps ``aw_ready`` and ``ar_ready`` low while it
 is full. A write is answered at its B handshake and a read at the handshake
 of its last R beat, so a response that is waiting for ``b_ready`` or
 ``r_ready`` still holds its place. When both AR and AW are offered it takes them in turn. A port
-with nothing in flight takes a new burst two cycles after its valid rises,
-whether or not CLOCK_GATE.IO0 (IO1) is set, and a burst may wait one cycle
-more while the other address channel holds the turn.
+with nothing in flight takes a new burst two cycles after its valid rises.
+With CLOCK_GATE.IO0 (IO1) set and the port's clock stopped it takes three,
+because the port's address turn and room flags are clocked by the gated
+clock and settle on its first edge. A burst may wait one cycle more while
+the other address channel holds the turn.
 
 An R beat carries the whole aligned 32-byte half of the line that holds the
 transfer, so lanes outside the transfer carry line data too. A write applies

@@ -17,26 +17,18 @@
 # have no run of their own, and their shares are estimates. The whole-slice
 # figure of each row is in the implementation document (Constraints).
 #
-# These outputs are being registered and have no row: bi_free_o of
-# dhn_victim_bi, walk_valid_o and walk_o of dhn_pm, poc_job_ready_o and
-# bi_job_ready_o of dhn_mem_master, job_ready_o of dhn_atomic_alu and of
-# dhn_dat_egress, and op_ready_o and walk_ready_o of dhn_sf_pipe.
+# Registered outputs have no row. op_ready_o and walk_ready_o of dhn_sf_pipe
+# still depend on the walk request of the same cycle and have no row either,
+# so they take the default (implementation document, Paths through two
+# boundaries).
 set port_splits {
   {dhn_ingress      req_ready_o           dhn_link_rx       pop_ready_i           0.40 0.50}
 
-  {dhn_region_filter choice_o              dhn_sf_pipe       choice_i              0.55 0.35}
-  {dhn_region_filter inc_index_o           dhn_sf_pipe       inc_index_i           0.65 0.25}
 
-  {dhn_victim_bi    bi_done_idx_o         dhn_poc           bi_done_idx_i         0.45 0.45}
-  {dhn_victim_bi    bi_done_valid_o       dhn_poc           bi_done_valid_i       0.30 0.60}
-  {dhn_victim_bi    buf_free_idx_o        dhn_data_buffer   free_idx_i            0.45 0.45}
-  {dhn_victim_bi    buf_free_valid_o      dhn_data_buffer   free_valid_i          0.35 0.55}
-  {dhn_victim_bi    buf_rsv_req_o         dhn_data_buffer   bi_rsv_req_i          0.30 0.60}
-  {dhn_victim_bi    mem_job_o             dhn_mem_master    bi_job_i              0.30 0.60}
-  {dhn_victim_bi    region_dec_index_o    dhn_region_filter dec_index_i           0.45 0.45}
-  {dhn_victim_bi    region_dec_valid_o    dhn_region_filter dec_valid_i           0.35 0.55}
 
   {dhn_sf_pipe      bank_ready_o          dhn_poc           bank_ready_i          0.45 0.45}
+  {dhn_victim_bi    mem_job_o             dhn_mem_master    bi_job_i              0.30 0.60}
+
   {dhn_sf_pipe      bi_alloc_o            dhn_victim_bi     bi_alloc_i            0.75 0.15}
   {dhn_sf_pipe      bi_alloc_valid_o      dhn_pm            bi_alloc_i            0.55 0.35}
   {dhn_sf_pipe      bi_alloc_valid_o      dhn_victim_bi     bi_alloc_valid_i      0.55 0.35}

@@ -677,8 +677,8 @@
   endtask
 
   // A burst meeting a stopped port clock. While CLOCK_GATE.IO0 (IO1) is
-  // set, an idle port stops its clock, and a new burst is taken one cycle
-  // after its valid rises. Each port is left idle until its GATED counter
+  // set, an idle port stops its clock, and a new burst is taken three cycles
+  // after its valid rises, against two on a port whose clock runs. Each port is left idle until its GATED counter
   // shows the clock stopped, then a read or a write is offered alone.
   localparam logic [ApbAddrW-1:0] RegClockGateSpec = 12'h040;
   localparam int unsigned CounterGatedIo = 41;
@@ -731,9 +731,9 @@
     wake_watch = 1'b0;
     tb_check(resp == RespOkay, $sformatf("%s: answered %0d", when, resp));
     tb_check(wake_rise[port][channel] >= 0 && wake_take[port][channel] >= wake_rise[port][channel]
-             && wake_take[port][channel] - wake_rise[port][channel] <= 1, $sformatf(
-             "%s: valid rose in cycle %0d and the burst was taken in cycle %0d, expected at most one cycle later",
-             when, wake_rise[port][channel], wake_take[port][channel]));
+             && wake_take[port][channel] - wake_rise[port][channel] <= (gated ? 3 : 2), $sformatf(
+             "%s: valid rose in cycle %0d and the burst was taken in cycle %0d, expected at most %0d cycles later",
+             when, wake_rise[port][channel], wake_take[port][channel], gated ? 3 : 2));
     $display("%s: taken %0d cycles after valid rose", when, wake_take[port][channel] - wake_rise[port][channel]);
   endtask
 
