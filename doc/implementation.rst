@@ -702,22 +702,6 @@ matched.
      - 1,348
      - +1,013
      - +918
-   * - ``dhn_snoop.buf_query_idx_o``
-     - ``dhn_dat_in.snp_query_idx_i``
-     - 70 / 20
-     - arrival
-     - 1,153
-     - top level
-     - +606
-     - +562
-   * - ``dhn_snoop.buf_query_valid_o``
-     - ``dhn_dat_in.snp_query_valid_i``
-     - 70 / 20
-     - arrival
-     - 1,105
-     - top level
-     - +646
-     - +589
    * - ``dhn_snoop.poc_job_ready_o``
      - ``dhn_poc.snoop_job_ready_i``
      - 35 / 55
@@ -1134,20 +1118,12 @@ matched.
      - 767
      - -438
      - -433
-   * - ``dhn_dat_in.snp_query_txn_o``
+   * - ``dhn_dat_in.keep_idx_o``
      - ``dhn_poc.keep_idx_i``
      - 20 / 70
      - estimate
      - top level
      - not run
-     - not found
-     - not found
-   * - ``dhn_dat_in.snp_query_txn_o``
-     - ``dhn_snoop.buf_query_txn_i``
-     - 20 / 70
-     - estimate
-     - top level
-     - 586
      - not found
      - not found
    * - ``dhn_dat_in.wb_query_idx_o``

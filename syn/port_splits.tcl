@@ -76,8 +76,6 @@ set port_splits {
   {dhn_mem_master   mem_req_o             dhn_pm            mem_write_i           0.30 0.60}
 
   {dhn_snoop        bi_job_ready_o        dhn_victim_bi     snoop_job_ready_i     0.45 0.45}
-  {dhn_snoop        buf_query_idx_o       dhn_dat_in        snp_query_idx_i       0.70 0.20}
-  {dhn_snoop        buf_query_valid_o     dhn_dat_in        snp_query_valid_i     0.70 0.20}
   {dhn_snoop        poc_job_ready_o       dhn_poc           snoop_job_ready_i     0.35 0.55}
   {dhn_snoop        snp_flit_o            dhn_link_tx       send_data_i           0.30 0.60}
 
@@ -133,8 +131,7 @@ set port_splits {
   {dhn_pm           init_done_o           dhn_link_rx       enable_i              0.25 0.65}
 
   {dhn_dat_in       buf_wr_valid_o        dhn_data_buffer   wr_valid_i            0.20 0.70}
-  {dhn_dat_in       snp_query_txn_o       dhn_poc           keep_idx_i            0.20 0.70}
-  {dhn_dat_in       snp_query_txn_o       dhn_snoop         buf_query_txn_i       0.20 0.70}
+  {dhn_dat_in       keep_idx_o            dhn_poc           keep_idx_i            0.20 0.70}
   {dhn_dat_in       wb_query_idx_o        dhn_poc           wb_query_idx_i        0.20 0.70}
 
   {dhn_rr_arb       gnt_o                 dhn_atomic_alu    dat_ready_i           0.35 0.55}
