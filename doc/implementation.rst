@@ -1775,10 +1775,20 @@ registers on 422 paths from the pipeline's F5 wide register through the
 region decrement (``dec_valid_o``) into the region filter's counts
 (``count_q``, -149 ps, 41 levels).
 
-Since that commit the ALU, the DAT egress and the I/O ports drive every
-output from a register, and the I/O port's readies no longer see the clock
-enable or the test enable (Units against the table). The whole slice has
-not been synthesized again since.
+Since that commit the ALU, the DAT egress, the I/O ports, the BI tracker,
+the memory master and power and maintenance drive every output from a
+register, the I/O port's readies no longer see the clock enable or the test
+enable, and the region filter registers its choice and increment index.
+``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` at commit
+``926288d`` then gave 637,063 cells (69,107 flops, 287 macros, 283,849 um2)
+and no failing endpoint. Its worst slack is +88 ps, on ``mem_req_o`` from
+the memory master's ``running_q`` (3 levels), and between registers +234
+ps, from the pipeline's F5 register into the region filter's counts (29
+levels), with ``in2reg`` +154, ``to_mem`` +544 and ``from_mem`` +488 ps. It
+took 43 minutes with ``NUM_CORES=4`` beside a CI run and two layouts. The
+Pointer run of the same commit is in the table below if it finished. The
+pipeline's region commit from F6 registers and the POC's registered memory
+completions came after that commit.
 
 The earlier runs, before the direct read at F5 and the registered region
 lookup, missed between registers: Full-map by -1,090, -891 and -313 ps and
