@@ -1294,84 +1294,71 @@ count.
 Units against the table
 -----------------------
 
-Measured by ``make synth-<unit> SYN_CFGS=DhnFullCfg`` at commit ``8e4e02f``
-and timed again by ``make sta-<unit> SYN_CFGS=DhnFullCfg`` against this
-table. Slacks are in picoseconds.
+The units were synthesized by ``make synth-<unit>`` in both builds at
+commit ``926288d``, and the BI tracker and the region filter were timed
+again by ``make sta-<unit>`` against the table of commit ``ec2d8a9``, which
+dropped the rows of their registered outputs. Slacks are in picoseconds,
+Full-map and Pointer. The POC and the pipeline are from commit ``8e4e02f``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 12 12 48
+   :widths: 18 16 14 52
 
    * - Unit
      - Cells
-     - Earlier table
-     - This table
-     - Failing ports with this table
+     - Slack
+     - Worst path
    * - ``dhn_ingress``
-     - 2,423
-     - +118
-     - +118
+     - 2,423, 5,869
+     - +118, +111
      -
    * - ``dhn_region_filter``
-     - 79,772
-     - -737
-     - +16
-     -
+     - 97,275
+     - +18, +18
+     - ``choice_o`` from its register
    * - ``dhn_victim_bi``
-     - 9,773
-     - -1,091
-     - -1,091
-     - ``bi_alloc_valid_i`` to ``bi_free_o``, being registered
-   * - ``dhn_snoop``
-     - 22,687
-     - -805
-     - +64
-     -
+     - 9,500, 15,331
+     - +36, +31
+     - victim pick to ``vsel_way_o``
    * - ``dhn_mem_master``
-     - 48,693
-     - -128
-     - -1,164
-     - Job inputs to ``poc_job_ready_o`` and ``bi_job_ready_o``, being
-       registered, and ``buf_rd_ready_i`` (-35)
-   * - ``dhn_atomic_alu``
-     - 8,811
-     - -489
-     - -1,357
-     - ``buf_rd_ready_i`` and ``job_valid_i`` to ``job_ready_o``, being
-       registered
-   * - ``dhn_dat_egress``
-     - 4,731
-     - -330
-     - -279
-     - ``job_valid_i`` and ``mem_job_valid_i`` to ``job_ready_o``, being
-       registered
-   * - ``dhn_data_buffer``
-     - 5,134
-     - -553
-     - -312
-     - ``unreserved_o``, which the slice leaves open
-   * - ``dhn_io_port``
-     - 14,531
-     - -571
-     - -1,123
-     - ``clock_on_i``, ``enable_i``, ``test_en_i``, ``axi_req_i`` and
-       ``wr_ready_i`` to ``axi_rsp_o``
+     - 56,281
+     - +6, +6
+     - ``late_i`` to ``poc_done_o``
    * - ``dhn_pm``
-     - 28,769
-     - -127
-     - -24
-     - ``walk_o``, being registered
-
-The earlier table is the one at commit ``8e4e02f``. With it, outputs that
-leave through logic failed in every unit but the ingress (for example the
-region filter's ``choice_o``, -624 ps, and the BI tracker's
-``region_dec_index_o``, -459 ps). The memory master, the ALU and the I/O
-port lose slack with this table because their inputs now arrive as late as
-their combinational senders. The paths that fail run through outputs that
-are being registered, except two behind the data buffer's same-cycle
-readies (the memory master's ``buf_rd_ready_i`` and the I/O port's
-``wr_ready_i`` to ``axi_rsp_o``) and the I/O port's ``axi_req_i`` to
-``axi_rsp_o``, which may go with the registered response.
+     - 29,074, 28,621
+     - +60, +60
+     - ``mem_err_line_i`` into the error log
+   * - ``dhn_atomic_alu``
+     - 10,246
+     - +50, +50
+     - ``buf_rd_ready_i`` into the read skid
+   * - ``dhn_dat_egress``
+     - 6,201
+     - +14, +14
+     - ``job_i`` into the job queue's head
+   * - ``dhn_io_port``
+     - 16,763
+     - +14, +14
+     - ``rd_ready_i`` into the R beat count
+   * - ``dhn_data_buffer``
+     - 5,635
+     - -625, -625
+     - ``agent_rsv_req_i`` into the registered offers, 222 endpoints. The
+       POC's row gives the buffer 10% of the clock after that input
+   * - ``dhn_snoop``
+     - not run
+     - not run
+     - its synthesis stopped on the rows of the buffer query, which the
+       DAT-in router's own table has replaced, and has not been repeated
+   * - ``dhn_poc``
+     - 204,467, 231,359
+     - -997, -1,042
+     - ``mem_done_i`` to ``mem_job_o``, before the POC registered its
+       memory completions
+   * - ``dhn_sf_pipe``
+     - 104,476, 131,843
+     - -393, -414
+     - ``bi_valid_i`` to ``direct_valid_o``
 
 Reading the synthesis timing
 ============================
