@@ -471,10 +471,13 @@ read.
        share add up to at most a clock, with registered outputs by default
        and explicit splits for connections that are combinational on both
        sides (``syn/constraint.sdc``, ``syn/port_splits.tcl``).
-     - Not yet covered. The splits exist only for the ingress, the pipeline
-       and the memory master, the units missed the default on their other
-       combinational ports, and the whole slice has not been synthesized on
-       the present RTL (README, Known issues).
+     - ``make synth SYN_UNITS=dhn_slice`` at commit ``926288d``: the whole
+       Full-map slice meets the clock with no failing endpoint (+88 ps).
+       Every combinational connection has a split, and ``make
+       synth-<unit>`` meets it in every unit run except the data buffer
+       (-625 ps). The POC and the pipeline were not synthesized against the
+       present table, and the Pointer slice is not shown to meet the clock
+       (README, Known issues).
    * - DR-23
      - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4
        in the same cycle, copies the same line and slot from context staged
