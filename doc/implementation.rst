@@ -1804,15 +1804,14 @@ the router's own metric after its last iteration (``5_2_route.json``), and
 power from OpenSTA with its default activity on inputs and registers, so the
 power figures compare units rather than predict a workload.
 
-Each row below was measured by ``make pnr-<unit>`` with extracted parasitics.
-Slacks are in picoseconds, WC then BC, and power in milliwatts. A row marked
-as an earlier run comes from the same flow on an earlier tree, for the reason
-given. Every unit that routed met setup and hold at both corners with no DRC
-violation.
+Each row below was measured by ``make pnr-<unit>`` with extracted
+parasitics, and the README's layout table gives the same rows. Slacks are
+in picoseconds, WC then BC. Power is in each run's ``summary.txt``. A row
+from an earlier tree or earlier budgets says so.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 12 11 10 9 9 21
+   :widths: 14 14 12 11 10 9 30
 
    * - Unit
      - Configuration
@@ -1820,7 +1819,6 @@ violation.
      - Routing, DRC
      - Setup
      - Hold
-     - Power
      - Run
    * - ``dhn_ingress``
      - ``DhnFullPnrCfg``
@@ -1828,96 +1826,84 @@ violation.
      - every net, no violation
      - +52, +162
      - +41, +16
-     - 14.09, 14.80
-     - commit ``8e4e02f`` with its composed budgets, 4.7 GB peak
+     - present RTL and the composed budgets of commit 8e4e02f, 4.7 GB peak
    * - ``dhn_region_filter``
      - ``DhnFullPnrReducedCfg``
      - 20,412 at synthesis
-     - not routed
+     - not finished
      - none
      - none
-     - none
-     - not finished, see below
+     - stopped twice in detailed routing
    * - ``dhn_sf_pipe``
      - ``DhnFullPnrCfg``
-     - 77,740 at synthesis, 136 of them macros
-     - not routed
+     - 77,740 at synthesis
+     - not finished
      - none
      - none
-     - none
-     - stopped in global routing, see below
+     - stopped in global routing for memory
    * - ``dhn_victim_bi``
      - ``DhnFullPnrCfg``
-     - 11,759
+     - 12,345
      - every net, no violation
-     - +204, +841
-     - +46, +36
-     - 5.98, 9.54
-     - present RTL
+     - -1,027, -943
+     - +36, +35
+     - present RTL and composed budgets, commit d04b539, 5.6 GB peak. Setup misses on ``bi_alloc_valid_i`` to ``bi_free_o``, a path through the unit
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 74,091 at synthesis
-     - not routed
+     - not finished
      - none
      - none
-     - none
-     - stopped in detailed routing, see below
+     - stopped in detailed routing for memory
    * - ``dhn_snoop``
      - ``DhnFullPnrCfg``
-     - 22,687 at synthesis
-     - not routed
+     - 25,018 placed
+     - not finished
      - none
      - none
-     - none
-     - not finished, see below
+     - stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets
    * - ``dhn_mem_master``
      - ``DhnFullPnrCfg``
      - 19,816
      - every net, no violation
      - +411, +859
      - +37, +38
-     - 11.18, 17.95
-     - earlier run, before the read hand-off
+     - earlier run, before the read hand-off and the F5 read queue
    * - ``dhn_atomic_alu``
      - ``DhnFullPnrCfg``
-     - 8,930
+     - 10,419
      - every net, no violation
-     - +579, +867
-     - +38, +32
-     - 4.78, 7.67
-     - present RTL
+     - +21, +174
+     - +39, +30
+     - present RTL and composed budgets, commit 89fefa0, 5.2 GB peak
    * - ``dhn_io_port``
      - ``DhnFullPnrCfg``
-     - 15,582
+     - 16,114
      - every net, no violation
-     - +307, +800
-     - +20, +27
-     - 4.43, 7.08
-     - earlier run, RTL unchanged since
+     - -420, -294
+     - +21, +32
+     - present RTL and composed budgets, commit d04b539, 6.8 GB peak. Setup misses on ``clock_on_i`` and ``test_en_i`` to ``axi_rsp_o``, through the port's clock gate
    * - ``dhn_data_buffer``
      - ``DhnFullPnrCfg``
-     - 6,235 and 8 macros
+     - 8,336 and 8 macros
      - every net, no violation
-     - +607, +864
-     - +35, +21
-     - 26.74, 27.26
-     - present RTL
+     - -597, -195
+     - +43, +11
+     - present RTL and composed budgets, commit 89fefa0. Setup misses on ``agent_rsv_req_i`` into the registered offers, the same path as in synthesis
    * - ``dhn_dat_egress``
      - ``DhnFullPnrCfg``
-     - 5,157
+     - 6,329
      - every net, no violation
-     - +587, +946
-     - +35, +39
-     - 3.13, 5.03
-     - present RTL
+     - -31, +81
+     - +28, +31
+     - present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on ``job_i`` into the job queue's head, an input from the POC
    * - ``dhn_pm``
      - ``DhnFullPnrCfg``
      - 31,434
      - every net, no violation
      - +16, +405
      - +16, +9
-     - 5.79, 9.27
-     - earlier run, before the victim enable
+     - earlier run, before the victim enable and the APB wait state
 
 The units that do not depend on the set count (ingress, memory master, ALU,
 I/O port, data buffer and DAT egress) are laid out at their full
