@@ -1346,10 +1346,11 @@ Full-map and Pointer. The POC and the pipeline are from commit ``8e4e02f``.
      - ``agent_rsv_req_i`` into the registered offers, 222 endpoints. The
        POC's row gives the buffer 10% of the clock after that input
    * - ``dhn_snoop``
-     - not run
-     - not run
-     - its synthesis stopped on the rows of the buffer query, which the
-       DAT-in router's own table has replaced, and has not been repeated
+     - 20,855, 44,887
+     - +68, +68
+     - ``bi_job_valid_i`` to ``poc_job_ready_o``, at commit ``3888384``.
+       Its run at ``926288d`` stopped on the rows of the buffer query,
+       which the DAT-in router's own table has replaced
    * - ``dhn_poc``
      - 204,467, 231,359
      - -997, -1,042
@@ -1878,11 +1879,11 @@ from an earlier tree or earlier budgets says so.
      - present RTL and composed budgets, commit 89fefa0, 5.2 GB peak
    * - ``dhn_io_port``
      - ``DhnFullPnrCfg``
-     - 16,114
+     - 17,736
      - every net, no violation
-     - -420, -294
-     - +21, +32
-     - present RTL and composed budgets, commit d04b539, 6.8 GB peak. Setup misses on ``clock_on_i`` and ``test_en_i`` to ``axi_rsp_o``, through the port's clock gate
+     - +8, +164
+     - +60, +37
+     - present RTL and composed budgets, commit 89fefa0, 7.1 GB peak
    * - ``dhn_data_buffer``
      - ``DhnFullPnrCfg``
      - 8,336 and 8 macros

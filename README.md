@@ -202,7 +202,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
 | `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,419 | every net, no violation | +21, +174 | +39, +30 | present RTL and composed budgets, commit 89fefa0, 5.2 GB peak |
-| `dhn_io_port` | `DhnFullPnrCfg` | 16,114 | every net, no violation | -420, -294 | +21, +32 | present RTL and composed budgets, commit d04b539, 6.8 GB peak. Setup misses on `clock_on_i` and `test_en_i` to `axi_rsp_o`, through the port's clock gate |
+| `dhn_io_port` | `DhnFullPnrCfg` | 17,736 | every net, no violation | +8, +164 | +60, +37 | present RTL and composed budgets, commit 89fefa0, 7.1 GB peak |
 | `dhn_data_buffer` | `DhnFullPnrCfg` | 8,336 and 8 macros | every net, no violation | -597, -195 | +43, +11 | present RTL and composed budgets, commit 89fefa0. Setup misses on `agent_rsv_req_i` into the registered offers, the same path as in synthesis |
 | `dhn_dat_egress` | `DhnFullPnrCfg` | 6,329 | every net, no violation | -31, +81 | +28, +31 | present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC |
 | `dhn_pm` | `DhnFullPnrCfg` | 31,434 | every net, no violation | +16, +405 | +16, +9 | earlier run, before the victim enable and the APB wait state |
@@ -218,7 +218,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | The Pointer slice is not shown to meet 575 MHz | none | `make synth SYN_UNITS=dhn_slice` at commit 926288d gives +88 ps for Full-map against the 1,739 ps clock at the slow corner before placement, with no failing endpoint (+234 ps between registers). At commit 8e4e02f, before the ALU, the DAT egress and the I/O ports registered their outputs and the BI tracker, the region filter and power and maintenance registered theirs, Full-map missed by -674 ps, only on the slice's I/O ports, `test_en_i` and `mem_req_o`, and Pointer by -713 ps on the same ports and -149 ps between registers, from the pipeline's F5 wide register through the region decrement into the region filter's counts. The pipeline now sends the region commit from F6 registers. The Pointer result at 926288d is in Synthesis and layout (Whole slice) if the run finished, and the POC's registered memory completions came after that commit, so neither build has been synthesized whole on the present tree. Earlier RTL missed between registers by -1,090, -891 and -313 ps (Full-map) and -285 ps (Pointer). |
 | Layout is not complete | none | Four units (`dhn_atomic_alu`, `dhn_dat_egress`, `dhn_io_port`, `dhn_victim_bi`) have a layout with the composed port budgets, each routed with no DRC violation and positive hold, and each missed setup on a path that runs through the unit from an input to an output. The ALU, the DAT egress and the I/O port have since lost every such path and have not been laid out again, and `dhn_victim_bi` still needs an explicit split. The other rows are from the earlier budgets. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
-| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 in both builds. The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, and the snoop engine has not been synthesized against the present table. These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
+| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs on the present tree were not repeated after this change, except `top_full_bandwidth_short` (0.451). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
