@@ -146,17 +146,17 @@ make coverage COVERAGE=1
 
 `make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), a single mutant row as `make mutant-<row>` (`make mutant-m09`), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
 
-The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB. The first column is the present tree (commit efc9f0e, whose RTL and tests are those of main), on a machine that ran three layouts at low priority for the first 17 minutes and a gate-level run, and every step passed. The other two are earlier trees, before the `direct_read` flag, the victim enable of automatic way control and the present reference model. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
+The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB. The first column is the present tree (commit ec2d8a9, whose RTL and tests are those of main), on a machine that also ran a whole-slice synthesis, two layouts and the shipped-size builds of `make measure`, and every step passed. The other two are earlier trees, before the direct read at F5, the composed port budgets and the registered unit outputs. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
 
 | Step | Present tree, 8 cores, shared | Earlier tree, 8 cores, idle | Earlier tree, 2 cores |
 |---|---|---|---|
-| lint | 35 s (52 CPU s) | 22 s (49 CPU s) | 33 s (66 CPU s) |
-| test | 1,389 s (4,466 CPU s) | 1,054 s (5,952 CPU s) | 3,203 s (6,344 CPU s) |
-| elab | 39 s (85 CPU s) | 47 s (108 CPU s) | 51 s (96 CPU s) |
-| mutants | 276 s (2,119 CPU s) | 280 s (2,170 CPU s) | 773 s (1,536 CPU s) |
-| formal | 32 s (86 CPU s) | 35 s (102 CPU s) | 40 s (78 CPU s) |
-| coverage | 7 s | 10 s | 7 s |
-| total | 1,782 s | 1,453 s | 4,114 s |
+| lint | 16 s (29 CPU s) | 22 s (49 CPU s) | 33 s (66 CPU s) |
+| test | 1,232 s (4,579 CPU s) | 1,054 s (5,952 CPU s) | 3,203 s (6,344 CPU s) |
+| elab | 29 s (62 CPU s) | 47 s (108 CPU s) | 51 s (96 CPU s) |
+| mutants | 315 s (1,575 CPU s) | 280 s (2,170 CPU s) | 773 s (1,536 CPU s) |
+| formal | 78 s (166 CPU s) | 35 s (102 CPU s) | 40 s (78 CPU s) |
+| coverage | 6 s | 10 s | 7 s |
+| total | 1,679 s | 1,453 s | 4,114 s |
 
 ## Measured results
 
@@ -177,11 +177,11 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
-| Line and branch coverage | at least 90% each, every cover point and bin | 96.6% of line points and 99.1% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
-| Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree for 70 rows, and `make mutant-m09`, `make mutant-m65` and `make mutant-m66` for the three rows put back since |
+| Line and branch coverage | at least 90% each, every cover point and bin | 97.2% of line points and 98.9% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
+| Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree |
 | Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 11, 10 and 16 | `make formal` in the CI run of the present tree |
-| Lint, test and elab time | about 10 minutes | 1,463 s on 8 cores shared with other work, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
-| CI time, all six steps | half an hour | 1,782 s on 8 cores shared with other work, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
+| Lint, test and elab time | about 10 minutes | 1,277 s on 8 cores shared with other work, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
+| CI time, all six steps | half an hour | 1,679 s on 8 cores shared with other work, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18` | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
 | Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass | `make gate` |
@@ -224,7 +224,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
-| Lint, test and elab take about 19 to 24 minutes on 8 cores | none | The three steps took 1,123 s on an idle 8-core machine on an earlier tree, and 1,463 s on the present tree on a shared one, against an aim of about ten minutes. Most of the test step is the compile of the four top-level builds (485 to 596 s of wall time each) and the two `io_write_bi` runs of 356 and 401 s that follow their builds. The short Pointer bandwidth form `top_ptr_bandwidth_short` has since added a fifth top-level build, the shipped Pointer one, of about 880 CPU seconds (verification document, Build time), and the whole step has not been timed with it. Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| Lint, test and elab take about 21 minutes on 8 cores | none | The three steps took 1,277 s on the present tree on a shared 8-core machine, and 1,123 s on an idle one on an earlier tree, against an aim of about ten minutes. Most of the test step is the compile of the five top-level builds (the two small ones, the 64-agent Pointer one and the two shipped ones for the short bandwidth runs) and the two `io_write_bi` runs that follow their builds (verification document, Build time). Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
 | The reference model lets Evicts and WriteBackFulls change their place in the line order | none | The model checks that agent requests of one line are served in the order of their REQ flits, except Evicts and WriteBackFulls, whose Comp I it cannot place exactly. A slice that served a later request ahead of an accepted Evict or WriteBackFull would pass the random tests. `leaving_first` checks that order at the ports for the cases it builds, and passes on both small builds. |
 | The reference model accepts a broadcast for any request once a wide double-bit error has been injected | none | After an uncorrectable wide injection the model accepts either the normal flow or the damaged-entry broadcast for every later request until the next reset, because it does not track which lines share a partial tag with the damaged way. A broadcast of a line that does not share one would pass the ECC tests. |
