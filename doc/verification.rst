@@ -1766,7 +1766,7 @@ Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
 measure`` uses.
 
-The coverage step of the CI run of the present tree (commit efc9f0e) passed
+The coverage step of the CI run of the present tree (commit ec2d8a9) passed
 with the figures below.
 
 .. list-table::
@@ -1778,10 +1778,10 @@ with the figures below.
      - Result
    * - Line points
      - 90%
-     - 96.6%, with 18 points excluded
+     - 97.2%, with 18 points excluded
    * - Branch points
      - 90%
-     - 99.1%, with 4 points excluded
+     - 98.9%, with 4 points excluded
    * - Cover points of the test plan
      - every one
      - all five hit
