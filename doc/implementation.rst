@@ -1844,11 +1844,11 @@ from an earlier tree or earlier budgets says so.
      - stopped in global routing for memory
    * - ``dhn_victim_bi``
      - ``DhnFullPnrCfg``
-     - 12,345
+     - 11,654
      - every net, no violation
-     - -1,027, -943
-     - +36, +35
-     - present RTL and composed budgets, commit d04b539, 5.6 GB peak. Setup misses on ``bi_alloc_valid_i`` to ``bi_free_o``, a path through the unit
+     - +6, +140
+     - +37, +36
+     - present RTL and composed budgets, commit b37592f, 5.1 GB peak
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 74,091 at synthesis
@@ -2013,66 +2013,55 @@ then writes each module's flops that share a clock and reset as one
 Results
 -------
 
-The table gives the results of ``make gate`` on the present RTL, with
-``GATE_SEEDS`` at its default of 1 to 4 and two runs at a time. Times are
-wall-clock on a machine shared with layouts and a CI run, and the whole
-``make gate`` took about 37 minutes there, most of it synthesis and the
-Verilator build of the netlist.
+The table gives the results of ``make gate`` at commit ``b37592f``, whose
+RTL is that of main, with ``GATE_SEEDS`` at its default of 1 to 4. Times are
+wall-clock on a machine shared with a whole-slice synthesis, two layouts and
+a CI run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 8 30 18 18
+   :widths: 30 10 35 25
 
    * - Run
      - Seed
      - Checks
-     - Cycles
      - Time
    * - ``gate_full_flows_read``
      - 1
-     - 261 passed, 0 failed
-     - 13,803
+     - 262 passed, 0 failed
      - 3 s
    * - ``gate_full_flows_read``
      - 2
-     - 259 passed, 0 failed
-     - 13,832
+     - 262 passed, 0 failed
      - 3 s
    * - ``gate_full_flows_read``
      - 3
-     - 261 passed, 0 failed
-     - 13,782
-     - 2 s
+     - 258 passed, 0 failed
+     - 4 s
    * - ``gate_full_flows_read``
      - 4
-     - 259 passed, 0 failed
-     - 13,808
-     - 3 s
+     - 263 passed, 0 failed
+     - 4 s
    * - ``gate_full_mix``
      - 1
-     - 104,502 passed, 0 failed
-     - 52,595
-     - 12 s
+     - 101790 passed, 0 failed
+     - 15 s
    * - ``gate_full_mix``
      - 2
-     - 104,082 passed, 0 failed
-     - 52,713
-     - 12 s
+     - 103765 passed, 0 failed
+     - 15 s
    * - ``gate_full_mix``
      - 3
-     - 104,288 passed, 0 failed
-     - 52,429
+     - 102783 passed, 0 failed
      - 13 s
    * - ``gate_full_mix``
      - 4
-     - 103,685 passed, 0 failed
-     - 51,738
+     - 102885 passed, 0 failed
      - 14 s
-   * - ``gate_reset``
+   * - ``gate_reset`` (Icarus, from X)
      - none
      - 201 passed, 0 failed
-     - 210
-     - not taken
+     - not timed
 
 Each ``gate_full_mix`` run issued 7,200 operations and named its three
 invariant checks as left out. ``gate_reset`` simulates 10 cycles of reset and

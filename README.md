@@ -184,7 +184,7 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | CI time, all six steps | half an hour | 1,679 s on 8 cores shared with other work, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18` | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
-| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass | `make gate` |
+| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass, at commit b37592f | `make gate` |
 
 The verification document (Seed sweep) says which commit each part of the sweep ran on, and the protocol models document (Runs) which runs predate the model's last two edits.
 
@@ -197,7 +197,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 | `dhn_ingress` | `DhnFullPnrCfg` | 3,999 and 4 macros | every net, no violation | +52, +162 | +41, +16 | present RTL and the composed budgets of commit 8e4e02f, 4.7 GB peak |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
 | `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
-| `dhn_victim_bi` | `DhnFullPnrCfg` | 12,345 | every net, no violation | -1,027, -943 | +36, +35 | present RTL and composed budgets, commit d04b539, 5.6 GB peak. Setup misses on `bi_alloc_valid_i` to `bi_free_o`, a path through the unit |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,654 | every net, no violation | +6, +140 | +37, +36 | present RTL and composed budgets, commit b37592f, 5.1 GB peak |
 | `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
@@ -207,7 +207,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 | `dhn_dat_egress` | `DhnFullPnrCfg` | 6,329 | every net, no violation | -31, +81 | +28, +31 | present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC |
 | `dhn_pm` | `DhnFullPnrCfg` | 31,434 | every net, no violation | +16, +405 | +16, +9 | earlier run, before the victim enable and the APB wait state |
 
-The rows with commits 8e4e02f and 89fefa0 hold the present RTL of their unit and were laid out one at a time with the composed port budgets (`syn/constraint.sdc` and `syn/port_splits.tcl`). The ingress, the ALU and the I/O port meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 31 ps at the slow corner on an input from the POC, and the data buffer by 597 ps on the POC's reservation request, the same path that misses in its synthesis. The `dhn_victim_bi` row is from commit d04b539, before the unit registered its outputs. Every other row is from the earlier budget of 20% for the neighbour on every port and predates its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
+The rows with commits 8e4e02f, 89fefa0 and b37592f hold the present RTL of their unit and were laid out one at a time with the composed port budgets (`syn/constraint.sdc` and `syn/port_splits.tcl`). The ingress, the BI tracker, the ALU and the I/O port meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 31 ps at the slow corner on an input from the POC, and the data buffer by 597 ps on the POC's reservation request, the same path that misses in its synthesis. Every other row is from the earlier budget of 20% for the neighbour on every port and predates its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
 
 ## Known issues
 
@@ -217,7 +217,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | The Pointer slice is not shown to meet 575 MHz | none | `make synth SYN_UNITS=dhn_slice` at commit 926288d gives +88 ps for Full-map against the 1,739 ps clock at the slow corner before placement, with no failing endpoint (+234 ps between registers). At commit 8e4e02f, before the ALU, the DAT egress and the I/O ports registered their outputs and the BI tracker, the region filter and power and maintenance registered theirs, Full-map missed by -674 ps, only on the slice's I/O ports, `test_en_i` and `mem_req_o`, and Pointer by -713 ps on the same ports and -149 ps between registers, from the pipeline's F5 wide register through the region decrement into the region filter's counts. The pipeline now sends the region commit from F6 registers. The Pointer result at 926288d is in Synthesis and layout (Whole slice) if the run finished, and the POC's registered memory completions came after that commit, so neither build has been synthesized whole on the present tree. Earlier RTL missed between registers by -1,090, -891 and -313 ps (Full-map) and -285 ps (Pointer). |
-| Layout is not complete | none | Five units have a layout of their present RTL with the composed budgets: the ingress, the ALU and the I/O port meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The BI tracker's layout predates its registered outputs. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter, the memory master and power and maintenance have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
+| Layout is not complete | none | Six units have a layout of their present RTL with the composed budgets: the ingress, the BI tracker, the ALU and the I/O port meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter, the memory master and power and maintenance have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
 | Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs on the present tree were not repeated after this change, except `top_full_bandwidth_short` (0.451). |
