@@ -1774,9 +1774,16 @@ the memory master's ``running_q`` (3 levels), and between registers +234
 ps, from the pipeline's F5 register into the region filter's counts (29
 levels), with ``in2reg`` +154, ``to_mem`` +544 and ``from_mem`` +488 ps. It
 took 43 minutes with ``NUM_CORES=4`` beside a CI run and two layouts. The
-Pointer run of the same commit is in the table below if it finished. The
-pipeline's region commit from F6 registers and the POC's registered memory
-completions came after that commit.
+Pointer run of the same commit missed by -223 ps on 601 paths from the
+pipeline's F5 wide register into the region filter's increment. The
+pipeline then came to send the region commit from F6 registers and the POC
+to register its memory completions, and ``make synth SYN_UNITS=dhn_slice
+SYN_CFGS=DhnPtrCfg`` at commit ``2113622``, whose RTL is that of main, gave
+719,770 cells (79,636 flops, 470,645 um2) and no failing endpoint. Its worst
+slack is +43 ps, between registers in the POC (its DAT pick into the CompAck
+table's direct spare, 40 levels), with ``in2reg`` +79, ``reg2out`` +99,
+``to_mem`` +536 and ``from_mem`` +474 ps. The Full-map slice has not been
+synthesized on that commit.
 
 The earlier runs, before the direct read at F5 and the registered region
 lookup, missed between registers: Full-map by -1,090, -891 and -313 ps and

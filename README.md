@@ -38,7 +38,7 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 The tree meets the four targets of the requirements in the runs that measure them at the shipped sizes, read bandwidth in both builds (Measured results). These release conditions of the requirements are not met yet, and each is in Known issues:
 
-- The whole Full-map slice meets the 575 MHz clock at synthesis (+88 ps at commit 926288d), but the Pointer slice has not been shown to, and not every unit meets its own composed port budgets.
+- The whole slice meets the 575 MHz clock at synthesis in Pointer on the present RTL (+43 ps, commit 2113622) and in Full-map on a commit before the last two RTL changes (+88 ps, commit 926288d), and not every unit meets its own composed port budgets.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
 
 The later work of the requirements is not part of release 1.0:
@@ -164,11 +164,11 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these and every atomic on I. A CleanUnique served as ReadUnique on I now also gives 9 in both small builds, because the pipeline sends its memory read from F5 like a ReadUnique's. The shipped-size figures were measured before the memory master took the F5 read itself and have not been repeated since, and the small-build tests pass on the present tree | as above |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.452 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
-| Read bandwidth, other Full-map runs | reported | 0.451 or 0.452 in the fill phases of the three runs above, and 0.451 in the short form on the present tree. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on the earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
-| Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.452 at 4, aligned, at commit 10d1b48, and 0.451 in the short form at 2 per agent on the present tree | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
+| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds at commit b37592f (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds at commit b37592f (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these, every atomic on I and a CleanUnique served as ReadUnique on I | as above |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.451 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned, at commit b37592f | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
+| Read bandwidth, other Full-map runs | reported | 0.451 in the fill phases of the three runs above at commit b37592f, and 0.451 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on an earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
+| Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.452 at 2 per agent, aligned, at commit b37592f, and 0.452 at 4 per agent at commit 10d1b48, which has not been repeated since. 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase, at commit 10d1b48 | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered, and 12 (mean 7.97) in Pointer with 64 aligned streams (Known issues) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `measure_bandwidth_ptr_2` |
 | Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages, at commit 10d1b48 | `make measure`, test `measure_filter_r64` |
@@ -190,7 +190,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 
 ## Synthesis and layout
 
-`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds, which meets the clock in Full-map (Known issues). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
+`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds, which meets the clock in each (Known issues). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
@@ -216,11 +216,11 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| The Pointer slice is not shown to meet 575 MHz | none | `make synth SYN_UNITS=dhn_slice` at commit 926288d gives +88 ps for Full-map against the 1,739 ps clock at the slow corner before placement, with no failing endpoint (+234 ps between registers). At commit 8e4e02f, before the ALU, the DAT egress and the I/O ports registered their outputs and the BI tracker, the region filter and power and maintenance registered theirs, Full-map missed by -674 ps, only on the slice's I/O ports, `test_en_i` and `mem_req_o`, and Pointer by -713 ps on the same ports and -149 ps between registers, from the pipeline's F5 wide register through the region decrement into the region filter's counts. The pipeline now sends the region commit from F6 registers. The Pointer result at 926288d is in Synthesis and layout (Whole slice) if the run finished, and the POC's registered memory completions came after that commit, so neither build has been synthesized whole on the present tree. Earlier RTL missed between registers by -1,090, -891 and -313 ps (Full-map) and -285 ps (Pointer). |
+| The whole slice is not shown to meet 575 MHz on one commit in both builds | none | `make synth SYN_UNITS=dhn_slice` gives Pointer +43 ps at commit 2113622, whose RTL is that of main, and Full-map +88 ps at commit 926288d, against the 1,739 ps clock at the slow corner before placement, each with no failing endpoint. Between those commits the pipeline came to send the region commit from F6 registers and the POC to register its memory completions, and the Full-map slice has not been synthesized on the present RTL. At 926288d the Pointer slice missed by -223 ps on 601 paths from the pipeline's F5 wide register into the region filter's increment, which the F6 commit removes. At 8e4e02f Full-map missed by -674 ps on the I/O ports, `test_en_i` and `mem_req_o`, and Pointer by -713 ps. Earlier RTL missed between registers by -1,090, -891 and -313 ps (Full-map) and -285 ps (Pointer) (Synthesis and layout, Whole slice). The slice is not yet laid out. |
 | Layout is not complete | none | Six units have a layout of their present RTL with the composed budgets: the ingress, the BI tracker, the ALU and the I/O port meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter, the memory master and power and maintenance have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
 | Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
-| The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs on the present tree were not repeated after this change, except `top_full_bandwidth_short` (0.451). |
+| The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs at commit b37592f still meet the target (Measured results). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
