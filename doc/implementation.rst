@@ -1907,11 +1907,11 @@ from an earlier tree or earlier budgets says so.
      - present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on ``job_i`` into the job queue's head, an input from the POC
    * - ``dhn_pm``
      - ``DhnFullPnrCfg``
-     - 31,434
+     - 32,034
      - every net, no violation
-     - +16, +405
-     - +16, +9
-     - earlier run, before the victim enable and the APB wait state
+     - +19, +97
+     - +25, +18
+     - present RTL and composed budgets, commit b37592f, 11.1 GB peak
 
 The units that do not depend on the set count (ingress, memory master, ALU,
 I/O port, data buffer and DAT egress) are laid out at their full
