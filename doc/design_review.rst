@@ -471,14 +471,13 @@ read.
        share add up to at most a clock, with registered outputs by default
        and explicit splits for connections that are combinational on both
        sides (``syn/constraint.sdc``, ``syn/port_splits.tcl``).
-     - ``make synth SYN_UNITS=dhn_slice``: the whole Pointer slice meets
-       the clock with no failing endpoint at commit ``2113622`` (+43 ps),
-       and the Full-map slice at commit ``926288d`` (+88 ps).
+     - ``make synth SYN_UNITS=dhn_slice`` at commit ``2113622``: the whole
+       slice meets the clock with no failing endpoint in both builds
+       (Full-map +88 ps, Pointer +43 ps).
        Every combinational connection has a split, and ``make
        synth-<unit>`` meets it in every unit run except the data buffer
        (-625 ps). The POC and the pipeline were not synthesized against the
-       present table, and Full-map is not synthesized whole on the present
-       RTL (README, Known issues).
+       present table (README, Known issues).
    * - DR-23
      - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4
        in the same cycle, copies the same line and slot from context staged

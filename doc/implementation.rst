@@ -1782,8 +1782,10 @@ SYN_CFGS=DhnPtrCfg`` at commit ``2113622``, whose RTL is that of main, gave
 719,770 cells (79,636 flops, 470,645 um2) and no failing endpoint. Its worst
 slack is +43 ps, between registers in the POC (its DAT pick into the CompAck
 table's direct spare, 40 levels), with ``in2reg`` +79, ``reg2out`` +99,
-``to_mem`` +536 and ``from_mem`` +474 ps. The Full-map slice has not been
-synthesized on that commit.
+``to_mem`` +536 and ``from_mem`` +474 ps. The Full-map slice at the same
+commit gave 638,761 cells (70,192 flops, 284,227 um2), no failing endpoint
+and +88 ps on ``mem_req_o``, with +209 ps between registers (the POC's DAT
+pick into the CompAck spares, 35 levels).
 
 The earlier runs, before the direct read at F5 and the registered region
 lookup, missed between registers: Full-map by -1,090, -891 and -313 ps and

@@ -38,7 +38,7 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 The tree meets the four targets of the requirements in the runs that measure them at the shipped sizes, read bandwidth in both builds (Measured results). These release conditions of the requirements are not met yet, and each is in Known issues:
 
-- The whole slice meets the 575 MHz clock at synthesis in Pointer on the present RTL (+43 ps, commit 2113622) and in Full-map on a commit before the last two RTL changes (+88 ps, commit 926288d), and not every unit meets its own composed port budgets.
+- The whole slice meets the 575 MHz clock at synthesis in both builds on the present RTL (Full-map +88 ps, Pointer +43 ps, commit 2113622, no failing endpoint), but not every unit meets its own composed port budgets, and the slice is not laid out.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
 
 The later work of the requirements is not part of release 1.0:
@@ -190,7 +190,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 
 ## Synthesis and layout
 
-`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds, which meets the clock in each (Known issues). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
+`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds, which meets the clock in both at commit 2113622 (+88 ps Full-map, +43 ps Pointer, implementation document, Whole slice). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
@@ -216,7 +216,6 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Issue | Failing tests | Reason |
 |---|---|---|
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| The whole slice is not shown to meet 575 MHz on one commit in both builds | none | `make synth SYN_UNITS=dhn_slice` gives Pointer +43 ps at commit 2113622, whose RTL is that of main, and Full-map +88 ps at commit 926288d, against the 1,739 ps clock at the slow corner before placement, each with no failing endpoint. Between those commits the pipeline came to send the region commit from F6 registers and the POC to register its memory completions, and the Full-map slice has not been synthesized on the present RTL. At 926288d the Pointer slice missed by -223 ps on 601 paths from the pipeline's F5 wide register into the region filter's increment, which the F6 commit removes. At 8e4e02f Full-map missed by -674 ps on the I/O ports, `test_en_i` and `mem_req_o`, and Pointer by -713 ps. Earlier RTL missed between registers by -1,090, -891 and -313 ps (Full-map) and -285 ps (Pointer) (Synthesis and layout, Whole slice). The slice is not yet laid out. |
 | Layout is not complete | none | Seven units have a layout of their present RTL with the composed budgets: the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
 | Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
