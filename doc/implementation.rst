@@ -153,16 +153,20 @@ period.
      - An output leaves its flop within 15% of the period
    * - Minimum input delay
      - 40 ps
-     - Clock-to-output of a flop at the fast corner
+     - Hold that every receiver may count on after its own clock edge
    * - Minimum output delay
-     - 0 ps
-     - No credit taken for the receiving flop's hold time
+     - -60 ps
+     - The receiver's 40 ps and 20 ps of clock skew between two units
    * - Reference of every port delay
      - Clock pin of one of the unit's flops
      - The flop across the port hangs off the same clock tree
    * - Input driver and output load
      - ``BUFx2``, 2.3 fF
      - About four gate inputs
+   * - Case analysis ``test_en_i`` = 0
+     -
+     - Scan mode opens the clock gates and bypasses the reset synchronizer,
+       and it is tied low in operation
    * - False path from ``way_power_good_i``
      -
      - The power switches answer asynchronously, and ``dhn_sync`` samples
@@ -178,9 +182,15 @@ port, every input would have needed that much hold padding. The first layout
 of ``dhn_mem_master`` stopped in clock tree synthesis for that reason,
 with 3,225 inputs to flops short of hold by up to 178 ps after 4,178 hold
 buffers, when the repair hit its buffer limit. With the reference pin the
-same placement has no hold violation after clock tree synthesis. The
-reference ignores the skew between the two units, which a slice-level clock
-tree would have to keep within the 40 ps of the minimum input delay.
+same placement has no hold violation after clock tree synthesis.
+
+The hold budgets compose across a boundary. A sender must show that its
+output holds for 60 ps after its own clock edge, and its receiver counts on
+only 40 ps after its own. The 20 ps between the two is the allowance for the
+skew between the two units' flops, so the slice's clock tree must never
+clock a receiving unit more than 20 ps later than the unit that sends to it.
+A unit that meets hold at both corners with these budgets then meets it at
+the slice under that skew, without a slice-level hold repair.
 
 ``rst_ni`` keeps the port delays, because inside the slice it comes from the
 reset synchronizer's flop. Until placement the reset net is unbuffered (one

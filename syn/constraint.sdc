@@ -23,10 +23,17 @@ set wire_share 0.10
 set input_max_delay [expr {($sender_share + $wire_share) * $clk_period}]
 set output_max_delay [expr {(1.0 - $sender_share) * $clk_period}]
 
-# The minimum input delay is a flop's clock-to-output time at the fast corner
-# (about 40 ps), and outputs take no credit for the receiver's hold.
+# Hold budgets
+#
+# A receiver may count on its inputs holding for 40 ps after its own clock
+# edge. The slice's clock tree may put a receiving flop's clock up to
+# skew_allowance later than the sending flop's, so every output must hold for
+# the receiver's 40 ps plus that allowance after the sender's clock edge.
+# Units laid out one by one therefore compose at the slice as long as its
+# clock tree keeps the skew between two connected units within 20 ps.
 set input_min_delay 40
-set output_min_delay 0
+set skew_allowance 20
+set output_min_delay [expr {-($input_min_delay + $skew_allowance)}]
 
 # The delays count from the clock pin of one of our own flops, not from the
 # clock port. The flop across the port hangs off the same clock tree, so once
@@ -112,6 +119,14 @@ set_load 2.3 [all_outputs]
 
 # Exceptions
 #
+# test_en_i opens the clock gates and passes rst_ni around the reset
+# synchronizer for scan. It is tied low in operation, so functional timing
+# holds it there.
+set test_enable [get_ports -quiet test_en_i]
+if {[llength $test_enable] > 0} {
+  set_case_analysis 0 $test_enable
+}
+
 # The way power switches acknowledge asynchronously, and dhn_sync's first
 # flop samples them.
 set power_good [get_ports -quiet way_power_good_i*]
