@@ -152,11 +152,11 @@ period.
      - 1,478 ps, or the period less the sender's share of a split
      - An output leaves its flop within 15% of the period
    * - Minimum input delay
-     - 40 ps
+     - 20 ps
      - Hold that every receiver may count on after its own clock edge
    * - Minimum output delay
-     - -60 ps
-     - The receiver's 40 ps and 20 ps of clock skew between two units
+     - -40 ps
+     - The receiver's 20 ps and 20 ps of clock skew between two units
    * - Reference of every port delay
      - Clock pin of one of the unit's flops
      - The flop across the port hangs off the same clock tree
@@ -185,8 +185,10 @@ buffers, when the repair hit its buffer limit. With the reference pin the
 same placement has no hold violation after clock tree synthesis.
 
 The hold budgets compose across a boundary. A sender must show that its
-output holds for 60 ps after its own clock edge, and its receiver counts on
-only 40 ps after its own. The 20 ps between the two is the allowance for the
+output holds for 40 ps after its own clock edge, and its receiver counts on
+only 20 ps after its own. A flop's clock-to-output time at the fast corner
+(32 ps for ``DFFHQNx1``) does not reach 40 ps alone, so the flow pads the
+outputs that need it. The 20 ps between the two is the allowance for the
 skew between the two units' flops, so the slice's clock tree must never
 clock a receiving unit more than 20 ps later than the unit that sends to it.
 A unit that meets hold at both corners with these budgets then meets it at

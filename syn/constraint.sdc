@@ -25,13 +25,13 @@ set output_max_delay [expr {(1.0 - $sender_share) * $clk_period}]
 
 # Hold budgets
 #
-# A receiver may count on its inputs holding for 40 ps after its own clock
+# A receiver may count on its inputs holding for 20 ps after its own clock
 # edge. The slice's clock tree may put a receiving flop's clock up to
 # skew_allowance later than the sending flop's, so every output must hold for
-# the receiver's 40 ps plus that allowance after the sender's clock edge.
+# the receiver's 20 ps plus that allowance after the sender's clock edge.
 # Units laid out one by one therefore compose at the slice as long as its
 # clock tree keeps the skew between two connected units within 20 ps.
-set input_min_delay 40
+set input_min_delay 20
 set skew_allowance 20
 set output_min_delay [expr {-($input_min_delay + $skew_allowance)}]
 
