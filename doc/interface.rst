@@ -1277,9 +1277,14 @@ is full. A write is answered at its B handshake and a read at the handshake
 of its last R beat, so a response that is waiting for ``b_ready`` or
 ``r_ready`` still holds its place. When both AR and AW are offered it takes them in turn. A port
 with nothing in flight takes a new burst two cycles after its valid rises.
-With CLOCK_GATE.IO0 (IO1) set and the port's clock stopped it takes three,
-because the port's address turn and room flags are clocked by the gated
-clock and settle on its first edge. A burst may wait one cycle more while
+With CLOCK_GATE.IO0 (IO1) set and the port's clock stopped, it still takes
+a burst on the address channel of its last burst (AW after reset) two cycles
+after its valid rises, and a burst on the other channel three cycles after.
+For example, with CLOCK_GATE = 0xF and port 0 idle for 40 cycles and its
+GATED_IO0 counter rising every cycle, an AR that follows an AR is taken two
+cycles after ``ar_valid`` rises, and an AR that follows an AW three cycles
+after.
+A burst may wait one cycle more while
 the other address channel holds the turn.
 
 An R beat carries the whole aligned 32-byte half of the line that holds the
