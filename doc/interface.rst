@@ -1339,6 +1339,8 @@ I/O write without dirty data, which carries the burst's strobes. At most
 at most ``MaxWrites`` (16) writes from AW handshake to B. R beats may come
 back in any order and interleaved between IDs. The slice may hold ``r_ready``
 and ``b_ready`` low. The memory must never answer EXOKAY.
+A write can wait behind reads that ARREADY holds back, so the memory must
+not hold ARREADY low until a write arrives.
 
 Errors
 ======
