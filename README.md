@@ -107,7 +107,7 @@ Every RAM and clock gate sits behind a wrapper. `rtl/common.f` lists the generic
 | Wrapper | Generic model | ASAP7 version |
 |---|---|---|
 | `dhn_sram_1p` | `rtl/common/dhn_sram_1p.sv`, one port, read data in the next cycle, a write returns the old word | `rtl/asap7/dhn_sram_1p.sv`, flops up to 4,096 bits, above that tiled from the fakeram macro of least area |
-| `dhn_sram_1r1w` | `rtl/common/dhn_sram_1r1w.sv`, one read and one masked write port | `rtl/asap7/dhn_sram_1r1w.sv`, flops up to 4,096 bits, above that tiled from fakeregfile macros with the mask spread onto their bit mask |
+| `dhn_sram_1r1w` | `rtl/common/dhn_sram_1r1w.sv`, one read and one masked write port, read data in the next cycle, and a read of the word being written returns the old word | `rtl/asap7/dhn_sram_1r1w.sv`, flops up to 4,096 bits, above that tiled from fakeregfile macros with the mask spread onto their bit mask |
 | `dhn_clock_gate` | `rtl/common/dhn_clock_gate.sv`, latch and AND gate | `rtl/asap7/dhn_clock_gate.sv`, the platform's `ICGx1_ASAP7_75t_R` cell |
 
 The reset synchronizer (`dhn_reset_sync`) and the level synchronizer (`dhn_sync`) are generic flops in both lists. To move the slice to another process, we write the three wrappers again for that process's memory compiler and clock-gate cell, with the same ports and the read and write behaviour of the generic models, and list them in a file list like `rtl/asap7.f`. The flow configuration must then name the new macros' LEF and Liberty files, as `syn/config.mk` does for ASAP7. The unit tests `common_sram_asap7` and `common_clock_reset_asap7` run the wrapper testbenches against our models of the ASAP7 macros, and the same testbenches can check a new version.
