@@ -2064,7 +2064,8 @@ write clears the register).
      - RESP
      - 3:2
      - RO
-     - The AXI response (2 SLVERR, 3 DECERR).
+     - The AXI response (2 SLVERR, 3 DECERR), for a read the worse of its
+       two beats.
    * - COUNTER_CTRL
      - FREEZE
      - 0
