@@ -641,8 +641,8 @@ that the I/O ports make inside the slice. The agent rules are as follows.
 * A line with an Evict outstanding is no longer held. A line with a
   WriteBackFull outstanding keeps its state (UD or SD) and its data until the
   home answers, but the agent may not write it.
-* An agent that sends an atomic gives up its copy. The home invalidates it
-  with SnpUnique like any other holder.
+* An agent that sends an atomic from SC keeps the copy, unused, until the
+  home's SnpUnique invalidates it like any other holder's.
 * An atomic operand sits at byte offset PA[5:0] and is aligned to its size.
   The slice ignores PA[1:0] of a 32-bit and PA[2:0] of a 64-bit atomic.
   Values are little-endian, and the returned old value sits in
