@@ -630,7 +630,8 @@ Requests
      - I or SC
      - Far atomic, new = the larger of old and operand.
 
-Codes 11 to 15 are never sent on REQ. Codes 12 to 14 name the line requests
+The agent states in the table apply to the first send of a request. Codes 11
+to 15 are never sent on REQ. Codes 12 to 14 name the line requests
 that the I/O ports make inside the slice. The agent rules are as follows.
 
 * An agent has at most one request outstanding per line. A request is
@@ -761,8 +762,9 @@ Responses
      - RSP
      - 0
      - 0
-     - No entry for the request. Resend it after a PCrdGrant, with
-       ``allow_retry`` = 0.
+     - No entry for the request. After a PCrdGrant, resend it unchanged
+       with ``allow_retry`` = 0, even if a snoop has changed the line's
+       state meanwhile.
    * - ``RspPCrdGrant``
      - RSP
      - 1
