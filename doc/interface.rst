@@ -2087,6 +2087,10 @@ of the next word written into the chosen array, by any operation or walk, and
 then ARM clears. Note that an injected error in a wide way whose narrow valid
 bit is clear is never seen.
 
+ECC_LOG, MEM_ERR_LOG, the ECC counts and IRQ_STATUS show an error some
+cycles after the R beat or B response that carries it, or after the lookup
+that meets it, and the number of cycles is free.
+
 Event counters
 --------------
 
@@ -2104,7 +2108,8 @@ are never counted.
      - Counts
    * - 0
      - CYCLES
-     - Clock cycles.
+     - Clock cycles. Unless the counters have been frozen or cleared, a read
+       whose setup phase is in cycle *k* returns *k* - 1.
    * - 1 + *c*
      - REQ\_\ *class*
      - Requests of class *c* that got an entry. A RetryAck'd flit is not
