@@ -449,7 +449,8 @@ both builds. In Full-map only agents 0 to 15 exist.
        the snoop in SnpResp, ``StI`` otherwise.
    * - ``fwded``
      - 1
-     - SnpResp only. 1 when the agent sent the data to ``fwd_tgt``.
+     - SnpResp only. 1 when the agent sent the data to ``fwd_tgt``. 0 in
+       every other flit.
    * - ``err``
      - 2
      - ``resp_err_e``. ``RespOkay`` in every RSP flit of this protocol.
@@ -488,7 +489,7 @@ both builds. In Full-map only agents 0 to 15 exist.
    * - ``pass_dirty``
      - 1
      - SnpRespData only. 1 when the agent hands the responsibility for dirty
-       data to the home.
+       data to the home. 0 in every other flit.
    * - ``err``
      - 2
      - ``resp_err_e``. In CompData and AtomicData the memory's response for
