@@ -449,7 +449,8 @@ both builds. In Full-map only agents 0 to 15 exist.
        the snoop in SnpResp, ``StI`` otherwise.
    * - ``fwded``
      - 1
-     - SnpResp only. 1 when the agent sent the data to ``fwd_tgt``.
+     - SnpResp only. 1 when the agent sent the data to ``fwd_tgt``. 0 in
+       every other flit.
    * - ``err``
      - 2
      - ``resp_err_e``. ``RespOkay`` in every RSP flit of this protocol.
@@ -488,7 +489,7 @@ both builds. In Full-map only agents 0 to 15 exist.
    * - ``pass_dirty``
      - 1
      - SnpRespData only. 1 when the agent hands the responsibility for dirty
-       data to the home.
+       data to the home. 0 in every other flit.
    * - ``err``
      - 2
      - ``resp_err_e``. In CompData and AtomicData the memory's response for
@@ -630,7 +631,8 @@ Requests
      - I or SC
      - Far atomic, new = the larger of old and operand.
 
-Codes 11 to 15 are never sent on REQ. Codes 12 to 14 name the line requests
+The agent states in the table apply to the first send of a request. Codes 11
+to 15 are never sent on REQ. Codes 12 to 14 name the line requests
 that the I/O ports make inside the slice. The agent rules are as follows.
 
 * An agent has at most one request outstanding per line. A request is
@@ -641,8 +643,8 @@ that the I/O ports make inside the slice. The agent rules are as follows.
 * A line with an Evict outstanding is no longer held. A line with a
   WriteBackFull outstanding keeps its state (UD or SD) and its data until the
   home answers, but the agent may not write it.
-* An agent that sends an atomic gives up its copy. The home invalidates it
-  with SnpUnique like any other holder.
+* An agent that sends an atomic from SC keeps the copy, unused, until the
+  home's SnpUnique invalidates it like any other holder's.
 * An atomic operand sits at byte offset PA[5:0] and is aligned to its size.
   The slice ignores PA[1:0] of a 32-bit and PA[2:0] of a 64-bit atomic.
   Values are little-endian, and the returned old value sits in
@@ -761,8 +763,9 @@ Responses
      - RSP
      - 0
      - 0
-     - No entry for the request. Resend it after a PCrdGrant, with
-       ``allow_retry`` = 0.
+     - No entry for the request. After a PCrdGrant, resend it unchanged
+       with ``allow_retry`` = 0, even if a snoop has changed the line's
+       state meanwhile.
    * - ``RspPCrdGrant``
      - RSP
      - 1
@@ -1277,9 +1280,14 @@ is full. A write is answered at its B handshake and a read at the handshake
 of its last R beat, so a response that is waiting for ``b_ready`` or
 ``r_ready`` still holds its place. When both AR and AW are offered it takes them in turn. A port
 with nothing in flight takes a new burst two cycles after its valid rises.
-With CLOCK_GATE.IO0 (IO1) set and the port's clock stopped it takes three,
-because the port's address turn and room flags are clocked by the gated
-clock and settle on its first edge. A burst may wait one cycle more while
+With CLOCK_GATE.IO0 (IO1) set and the port's clock stopped, it still takes
+a burst on the address channel of its last burst (AW after reset) two cycles
+after its valid rises, and a burst on the other channel three cycles after.
+For example, with CLOCK_GATE = 0xF and port 0 idle for 40 cycles and its
+GATED_IO0 counter rising every cycle, an AR that follows an AR is taken two
+cycles after ``ar_valid`` rises, and an AR that follows an AW three cycles
+after.
+A burst may wait one cycle more while
 the other address channel holds the turn.
 
 An R beat carries the whole aligned 32-byte half of the line that holds the
@@ -1334,6 +1342,8 @@ I/O write without dirty data, which carries the burst's strobes. At most
 at most ``MaxWrites`` (16) writes from AW handshake to B. R beats may come
 back in any order and interleaved between IDs. The slice may hold ``r_ready``
 and ``b_ready`` low. The memory must never answer EXOKAY.
+A write can wait behind reads that ARREADY holds back, so the memory must
+not hold ARREADY low until a write arrives.
 
 Errors
 ======
@@ -2057,7 +2067,8 @@ write clears the register).
      - RESP
      - 3:2
      - RO
-     - The AXI response (2 SLVERR, 3 DECERR).
+     - The AXI response (2 SLVERR, 3 DECERR), for a read the worse of its
+       two beats.
    * - COUNTER_CTRL
      - FREEZE
      - 0
@@ -2077,6 +2088,10 @@ of the next word written into the chosen array, by any operation or walk, and
 then ARM clears. Note that an injected error in a wide way whose narrow valid
 bit is clear is never seen.
 
+ECC_LOG, MEM_ERR_LOG, the ECC counts and IRQ_STATUS show an error some
+cycles after the R beat or B response that carries it, or after the lookup
+that meets it, and the number of cycles is free.
+
 Event counters
 --------------
 
@@ -2094,7 +2109,8 @@ are never counted.
      - Counts
    * - 0
      - CYCLES
-     - Clock cycles.
+     - Clock cycles. Unless the counters have been frozen or cleared, a read
+       whose setup phase is in cycle *k* returns *k* - 1.
    * - 1 + *c*
      - REQ\_\ *class*
      - Requests of class *c* that got an entry. A RetryAck'd flit is not
