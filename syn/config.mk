@@ -77,3 +77,4 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # synthesis and global routing sees estimated wires, and the ingress's first
 # layout ended 1 ps short of hold at a macro's address pin once routed.
 export HOLD_SLACK_MARGIN ?= 20
+export PRE_CTS_TCL = $(DHN_ROOT)/syn/hold_repair.tcl
