@@ -189,10 +189,23 @@ output holds for 40 ps after its own clock edge, and its receiver counts on
 only 20 ps after its own. A flop's clock-to-output time at the fast corner
 (32 ps for ``DFFHQNx1``) does not reach 40 ps alone, so the flow pads the
 outputs that need it. The 20 ps between the two is the allowance for the
-skew between the two units' flops, so the slice's clock tree must never
-clock a receiving unit more than 20 ps later than the unit that sends to it.
-A unit that meets hold at both corners with these budgets then meets it at
-the slice under that skew, without a slice-level hold repair.
+clock skew between two units. Each unit's run times its own flops against
+its reference pin, so the allowance applies between reference pins. At both
+corners the slice's clock tree must place the reference pin of a receiving
+unit at most 20 ps later than that of the unit that sends to it. Because
+data also flows the other way, the skew must stay within 20 ps in both
+directions, and a receiver clocked up to 20 ps early takes its setup loss out
+of the wire's 174 ps. A unit that meets hold at both corners with these
+budgets then meets it at the slice under that skew.
+
+The slice's own ports keep the same budgets, counted from the reference pin
+of the unit behind each port. The logic in ``dhn_slice`` outside the units
+(the reset synchronizer, the link registers and the ALU's clock gate) has no
+run of its own, so its hold at the unit boundaries is not shown. The BI
+tracker is clocked from the clock gate inside power and maintenance
+(``bi_clk_o``), whose delay neither unit's run balances against the other
+units, so the tracker's skew to its neighbours is not shown either (Known
+issues in the README).
 
 ``rst_ni`` keeps the port delays, because inside the slice it comes from the
 reset synchronizer's flop. Until placement the reset net is unbuffered (one
