@@ -81,8 +81,9 @@ module dhn_victim_bi #(
     output logic [RegionW-1:0] region_dec_index_o,
 
     // Writeback error log
-    output logic             wb_err_valid_o,
-    output logic [LineW-1:0] wb_err_line_o
+    output logic                           wb_err_valid_o,
+    output logic               [LineW-1:0] wb_err_line_o,
+    output dhn_pkg::resp_err_e             wb_err_resp_o
 );
 
   localparam int unsigned EntryW = (Entries > 1) ? $clog2(Entries) : 1;
@@ -551,6 +552,7 @@ module dhn_victim_bi #(
       bi_new_line_o  <= '0;
       wb_err_valid_o <= 1'b0;
       wb_err_line_o  <= '0;
+      wb_err_resp_o  <= dhn_pkg::RespOkay;
     end else begin
       bi_new_valid_o <= bi_alloc_valid_i;
       if (bi_alloc_valid_i) begin
@@ -558,7 +560,10 @@ module dhn_victim_bi #(
         bi_new_line_o <= bi_alloc_i.entry.line;
       end
       wb_err_valid_o <= mem_done_valid_i && mem_failed;
-      if (mem_done_valid_i && mem_failed) wb_err_line_o <= failed_line;
+      if (mem_done_valid_i && mem_failed) begin
+        wb_err_line_o <= failed_line;
+        wb_err_resp_o <= mem_done_i.err;
+      end
     end
   end
 

@@ -264,6 +264,7 @@ module dhn_slice #(
   mem_done_t                    bi_mem_done;
   logic                         wb_err_valid;
   logic        [     LineW-1:0] wb_err_line;
+  resp_err_e                    wb_err_resp;
 
 
   dhn_victim_bi #(
@@ -305,7 +306,8 @@ module dhn_slice #(
       .region_dec_valid_o(bi_dec_valid),
       .region_dec_index_o(bi_dec_index),
       .wb_err_valid_o    (wb_err_valid),
-      .wb_err_line_o     (wb_err_line)
+      .wb_err_line_o     (wb_err_line),
+      .wb_err_resp_o     (wb_err_resp)
   );
 
   // Snoop-filter pipeline
@@ -1039,7 +1041,7 @@ module dhn_slice #(
   assign mem_err_line[0] = handoff_err_valid ? handoff_err_line : poc_mem_done_line;
   assign mem_err_valid[1] = wb_err_valid;
   assign mem_err_write[1] = 1'b1;
-  assign mem_err_resp[1] = RespSlvErr;
+  assign mem_err_resp[1] = wb_err_resp;
   assign mem_err_line[1] = wb_err_line;
 
   dhn_pm #(

@@ -36,7 +36,7 @@ module victim_bi_checker #(
     int unsigned due;
     int unsigned index;
     bit dirty;
-    bit failed;
+    resp_err_e resp;
   } reply_t;
 
   // Device under test
@@ -76,6 +76,7 @@ module victim_bi_checker #(
   logic [RegionIdxW-1:0] region_dec_index;
   logic wb_err_valid;
   logic [LineW-1:0] wb_err_line;
+  resp_err_e wb_err_resp;
 
   dhn_victim_bi #(
       .CFG(CFG)
@@ -116,7 +117,8 @@ module victim_bi_checker #(
       .region_dec_valid_o(region_dec_valid),
       .region_dec_index_o(region_dec_index),
       .wb_err_valid_o    (wb_err_valid),
-      .wb_err_line_o     (wb_err_line)
+      .wb_err_line_o     (wb_err_line),
+      .wb_err_resp_o     (wb_err_resp)
   );
 
   // Model state
@@ -135,6 +137,7 @@ module victim_bi_checker #(
   bit error_pending = 1'b0;
   int released = -1;
   logic [LineW-1:0] error_line;
+  resp_err_e error_resp;
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -143,6 +146,7 @@ module victim_bi_checker #(
   int unsigned ev_complete = 0;
   int unsigned ev_writeback = 0;
   int unsigned ev_errors = 0;
+  int unsigned ev_decode_errors = 0;
   int unsigned ev_ties = 0;
   int unsigned ev_excluded_cheaper = 0;
   int unsigned ev_full = 0;
@@ -270,7 +274,11 @@ module victim_bi_checker #(
 
     // Writeback error notice
     check(wb_err_valid == error_pending, "writeback error notice");
-    if (error_pending && wb_err_valid) check(wb_err_line == error_line, "writeback error line");
+    if (error_pending && wb_err_valid) begin
+      check(wb_err_line == error_line, "writeback error line");
+      check(wb_err_resp == error_resp, $sformatf(
+            "writeback error response %0d want %0d", wb_err_resp, error_resp));
+    end
     error_pending = 1'b0;
 
     // Tracker state
@@ -339,7 +347,7 @@ module victim_bi_checker #(
         entries[i].phase  = PhaseSnoopWait;
         if (holder_count(entries[i].holders) == 0) ev_no_holders++;
         snoop_replies.push_back('{due: now + $urandom_range(1, 25), index: i,
-                                dirty: $urandom_range(1) == 1, failed: 1'b0});
+                                dirty: $urandom_range(1) == 1, resp: RespOkay});
       end
     end
 
@@ -347,6 +355,7 @@ module victim_bi_checker #(
     mem_job_ready = $urandom_range(3) != 0;
     if (mem_job_valid && mem_job_ready) begin
       int unsigned i;
+      resp_err_e   resp;
       i = entry_of(mem_job.home_txn);
       check(i < Entries && entries[i].phase == PhaseWrite, $sformatf("memory job for entry %0d", i
             ));
@@ -356,8 +365,10 @@ module victim_bi_checker #(
               entries[i].buffer && mem_job.strb == '1,
             "memory job fields");
         entries[i].phase = PhaseWriteWait;
+        resp = RespOkay;
+        if ($urandom_range(9) == 0) resp = $urandom_range(1) == 0 ? RespSlvErr : RespDecErr;
         mem_replies.push_back('{due: now + $urandom_range(3, 40), index: i, dirty: 1'b1,
-                              failed: $urandom_range(9) == 0});
+                              resp: resp});
       end
     end
 
@@ -387,12 +398,14 @@ module victim_bi_checker #(
         mem_done_valid = 1'b1;
         mem_done.home_txn = HomeTxnW'(BiTxnBase + i);
         mem_done.write = 1'b1;
-        mem_done.err = mem_replies[r].failed ? RespSlvErr : RespOkay;
+        mem_done.err = mem_replies[r].resp;
         entries[i].phase = PhaseDone;
-        if (mem_replies[r].failed) begin
+        if (mem_replies[r].resp != RespOkay) begin
           error_pending = 1'b1;
           error_line = entries[i].line;
+          error_resp = mem_replies[r].resp;
           ev_errors++;
+          if (error_resp == RespDecErr) ev_decode_errors++;
         end
         mem_replies.delete(r);
         break;
@@ -475,11 +488,14 @@ module victim_bi_checker #(
     end
     check(ev_alloc > 100 && ev_complete > 100, "too little tracker traffic");
     check(ev_writeback > 0 && ev_errors > 0, "no writeback or no writeback error");
+    check(ev_decode_errors > 0 && ev_decode_errors < ev_errors,
+          "writeback errors not of both kinds");
     check(ev_ties > 0 && ev_excluded_cheaper > 0, "no victim ties or no excluded cheaper way");
     check(ev_full > 0, "tracker never full");
     check(ev_no_holders > 0, "no entry without holders");
     $display("ways=%0d entries=%0d: allocations %0d, completions %0d, writebacks %0d, errors %0d",
              NumWays, Entries, ev_alloc, ev_complete, ev_writeback, ev_errors);
+    $display("ways=%0d: DECERR %0d of the writeback errors", NumWays, ev_decode_errors);
     $display("ways=%0d: victim ties %0d, cheaper way excluded %0d, tracker full %0d cycles",
              NumWays, ev_ties, ev_excluded_cheaper, ev_full);
     $display("ways=%0d: %0d passed, %0d failed", NumWays, passed, failed);
