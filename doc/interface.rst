@@ -1503,6 +1503,14 @@ ones, and it writes an invalid entry and narrow word into every way of every
 set, four banks in parallel. STATUS.INIT_DONE is set in the cycle of the first
 REQ credit pulse.
 
+With ``test_en_i`` high, ``rst_ni`` passes around the synchronizer, so the
+flops leave reset at edge E1 and the outputs hold their reset values only
+while ``rst_ni`` is low. Every cycle in the table above then comes two cycles
+earlier, except for APB. For example, the first RSP-in and DAT-in credit
+pulses are in cycle 1, and at full size the first REQ credit pulse comes in
+cycles 1,023 to 1,054. An APB access whose setup phase is in cycle 1 still
+takes its wait state and completes in cycle 3.
+
 A reset in mid-traffic loses every transaction, credit, directory entry and
 region register, and it returns every register to its reset value. The link
 partners, the agents, the memory and the I/O masters must be reset with the

@@ -2,6 +2,7 @@
 module dhn_reset_sync (
     input  logic clk_i,
     input  logic rst_ni,
+    input  logic test_en_i,
     output logic rst_no
 );
 
@@ -15,6 +16,8 @@ module dhn_reset_sync (
     end
   end
 
-  assign rst_no = sync_q[1];
+  // The scan bypass sits after the flops, so that the tester drives every
+  // reset in the slice from rst_ni. Functional timing holds test_en_i low.
+  assign rst_no = test_en_i ? rst_ni : sync_q[1];
 
 endmodule

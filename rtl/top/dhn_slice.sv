@@ -82,9 +82,10 @@ module dhn_slice #(
   logic rst_n;
 
   dhn_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .test_en_i(test_en_i),
+      .rst_no   (rst_n)
   );
 
   // Link receivers

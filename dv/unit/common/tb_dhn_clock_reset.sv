@@ -6,6 +6,7 @@ module tb_dhn_clock_reset;
   logic test_enable = 1'b0;
   logic gated_clk;
   logic rst_n = 1'b0;
+  logic reset_test_enable = 1'b0;
   logic rst_sync_n;
 
   dhn_clock_gate u_gate (
@@ -16,9 +17,10 @@ module tb_dhn_clock_reset;
   );
 
   dhn_reset_sync u_sync (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(rst_sync_n)
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .test_en_i(reset_test_enable),
+      .rst_no   (rst_sync_n)
   );
 
   int unsigned passed = 0;
@@ -75,9 +77,19 @@ module tb_dhn_clock_reset;
     stimulus_done = 1;
   end
 
-  // Synchronizer: assertion at once, release on the second rising edge
+  // Synchronizer: assertion at once, release on the second rising edge, or
+  // at once while the test enable passes rst_ni through
   int unsigned edges_since_release;
-  bit released;
+
+  function automatic bit sync_model();
+    return reset_test_enable ? rst_n : edges_since_release >= 2;
+  endfunction
+
+  function automatic void check_sync(string when);
+    string what;
+    what = $sformatf("%s: reset %b after %0d edges", when, rst_sync_n, edges_since_release);
+    check(rst_sync_n == sync_model(), {what, reset_test_enable ? " in test mode" : ""});
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,20 +101,30 @@ module tb_dhn_clock_reset;
 
   initial begin
     int unsigned releases = 0;
+    int unsigned bypassed = 0;
     #1;
     check(rst_sync_n == 1'b0, "reset not asserted at start");
     repeat (300) begin
-      // Release at a random point of the cycle
+      // Release at a random point of the cycle, a third of them in test mode
+      reset_test_enable = $urandom_range(2) == 0;
       #($urandom_range(9) + 1);
       rst_n = 1'b1;
       releases++;
+      if (reset_test_enable) bypassed++;
+      #1;
+      check_sync("release");
       repeat ($urandom_range(
           6
       )) begin
         @(posedge clk);
         #1;
-        check(rst_sync_n == (edges_since_release >= 2), $sformatf(
-              "synchronized reset %b after %0d edges", rst_sync_n, edges_since_release));
+        check_sync("edge");
+        // Test enable changed with rst_ni high
+        if ($urandom_range(7) == 0) begin
+          reset_test_enable = !reset_test_enable;
+          #1;
+          check_sync("test enable change");
+        end
       end
       // Assert in mid-cycle
       #($urandom_range(9) + 1);
@@ -117,6 +139,7 @@ module tb_dhn_clock_reset;
     check(gated_edges == expected_edges, $sformatf(
           "%0d gated edges, want %0d", gated_edges, expected_edges));
     check(releases == 300, "release count");
+    check(bypassed > 50 && bypassed < 250, $sformatf("%0d releases in test mode", bypassed));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

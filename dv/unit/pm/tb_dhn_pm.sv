@@ -121,9 +121,10 @@ module tb_dhn_pm #(
   end
 
   dhn_reset_sync u_reset_sync (
-      .clk_i (clk),
-      .rst_ni(rst_raw_n),
-      .rst_no(rst_sync_n)
+      .clk_i    (clk),
+      .rst_ni   (rst_raw_n),
+      .test_en_i(1'b0),
+      .rst_no   (rst_sync_n)
   );
 
   //--------------------------------------------------------------------------
