@@ -412,6 +412,14 @@ module dhn_pm #(
   a_bi_clocked: assert property (bi_alloc_i || bi_valid_i != '0 |-> bi_clock_on_q || test_en_i);
   a_way_state_disjoint: assert property ((way_draining_o & ~way_enable_o) == '0
       && (way_enable_o & way_power_off_o) == '0);
+
+  // Power switches. Power-good falls only on a request, except in the first
+  // cycles after reset for a cut that began before it, and once down it stays
+  // down while the request is up.
+  a_power_good_falls_on_request: assert property ($past(rst_ni)
+      |-> (~way_power_good_i & $past(way_power_good_i) & ~way_power_off_o) == '0);
+  a_power_good_held_down: assert property ((way_power_good_i & ~$past(way_power_good_i)
+      & way_power_off_o & $past(way_power_off_o)) == '0);
   // verilog_format: on
 `endif
 

@@ -141,6 +141,32 @@ module dhn_pm_ways #(
   assign start_fire = start_valid_o && start_ready_i;
 
   //--------------------------------------------------------------------------
+  // Power handshake
+
+  // The synchronizer shows power-good as it was two cycles ago, so a level
+  // counts only when the power-off bit already had its present value in that
+  // cycle. A low then answers the request, and a high seen in power wait is a
+  // rise after the request was withdrawn, never a level from before the cut.
+  logic [NumWays-1:0] power_off_past_q[2];
+  logic [NumWays-1:0] power_down_seen;
+  logic [NumWays-1:0] power_up_seen;
+
+  assign power_down_seen = way_power_off_o & power_off_past_q[0] & power_off_past_q[1]
+      & ~power_good_i;
+  assign power_up_seen = ~way_power_off_o & ~power_off_past_q[0] & ~power_off_past_q[1]
+      & power_good_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_off_past_q[0] <= '0;
+      power_off_past_q[1] <= '0;
+    end else begin
+      power_off_past_q[0] <= way_power_off_o;
+      power_off_past_q[1] <= power_off_past_q[0];
+    end
+  end
+
+  //--------------------------------------------------------------------------
   // Way states
 
   logic flush_take;
@@ -181,12 +207,13 @@ module dhn_pm_ways #(
               drained[w] = 1'b1;
             end
           end
+          // The power-off bit stays up until the switch has answered it
           WayOff: begin
-            if (want_i[w]) state_d[w] = WayPowerWait;
+            if (want_i[w] && power_down_seen[w]) state_d[w] = WayPowerWait;
           end
           WayPowerWait: begin
             if (!want_i[w]) state_d[w] = WayOff;
-            else if (power_good_i[w]) state_d[w] = WayInitQueued;
+            else if (power_up_seen[w]) state_d[w] = WayInitQueued;
           end
           WayInitQueued: begin
             if (start_fire && batch[w]) state_d[w] = WayInitializing;
@@ -296,7 +323,7 @@ module dhn_pm_ways #(
   assign flush_busy_o = flush_pending_q || flush_running_q;
   // A drain stopped by WAY_ENABLE still counts until its walk has ended
   assign drain_busy_o = drain_running_q || (drain_queued | draining | held | fenced) != '0;
-  assign way_init_busy_o = (power_wait | init_queued | initializing) != '0;
+  assign way_init_busy_o = ((off & want_i) | power_wait | init_queued | initializing) != '0;
 
   // Every way where WAY_ENABLE puts it, and no flush
   assign settled_o = started_q && !flush_busy_o && ((want_i & ~is_on) | (~want_i & ~off)) == '0;
@@ -370,6 +397,15 @@ module dhn_pm_ways #(
   a_held_returns: assert property (held != '0 |=> ##1 (held & $past(held, 2)) == '0);
   a_held_only_damaged: assert property ((held & ~$past(held)) != '0 |-> $past(passes_done_i)
       && (held & ~$past(held) & ~$past(damaged_i)) == '0);
+  // Power handshake
+  a_off_until_answered: assert property ((~way_power_off_o & $past(way_power_off_o)
+      & ($past(power_good_i) | ~$past(way_power_off_o, 2) | ~$past(way_power_off_o, 3))) == '0);
+  a_wait_after_answer: assert property ((power_wait & ~$past(power_wait)
+      & ~$past(off & ~power_good_i)) == '0);
+  a_init_after_rise: assert property ((init_queued & ~$past(init_queued)
+      & (~$past(power_good_i) | $past(way_power_off_o, 2) | $past(way_power_off_o, 3))) == '0);
+  a_init_ways_powered: assert property (start_fire && start_kind_o == dhn_pkg::WalkWayInit
+      |-> (start_ways_o & ~power_good_i) == '0);
   a_no_underflow: assert property (free_q && !alloc_q |-> occupancy_q != '0);
   a_no_overflow: assert property (alloc_q && !free_q |-> 32'(occupancy_q) < Capacity);
   // verilog_format: on

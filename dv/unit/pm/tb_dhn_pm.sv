@@ -1647,10 +1647,9 @@ module tb_dhn_pm #(
   // send it back off
   task automatic test_power_good_missing();
     int unsigned rows_before;
-    power_follows = 1'b0;
-    for (int w = 0; w < Ways; w++) way_power_good[w] = 1'b1;
     apb_write(AddrWayEnable, 32'hFFFF);
     wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows, "way 9 back");
+    power_follows = 1'b0;
     apb_write(AddrWayEnable, 32'h7FFF);
     wait_for(AddrWayPower, 32'h0000_8000, 32'h0000_8000, DrainLimit, "way 15 off");
     @(negedge clk);
@@ -1665,10 +1664,236 @@ module tb_dhn_pm #(
     cycles(3);
     check(way_power_off[15], "way 15 off again");
     read_expect(AddrStatus, StatusInitDone, "nothing busy");
-    way_power_good[15] = 1'b1;
     apb_write(AddrWayEnable, 32'hFFFF);
+    cycles(3);
+    check(!way_power_off[15], "power-off released again");
+    @(negedge clk);
+    way_power_good[15] = 1'b1;
     wait_for(AddrWayStatus, 32'hFFFF, 32'hFFFF, 4 * Rows, "way 15 enabled once powered");
     check_eq(64'(walk_log.size() - rows_before), 64'(Rows), "one way init walk");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Ideal power switch of one way. It cuts the supply in cycle cut_cycle, or
+  // in any cycle while cut_on_request is set, if the request is high in that
+  // cycle, and power-good falls in the cycle of the cut. It restores the
+  // supply RestoreDelay cycles after the request fell, acting on the request
+  // of the previous cycle like a registered switch, so power-good can rise in
+  // the cycle in which the request rises again. A request that comes back
+  // before then keeps the supply off.
+
+  localparam int unsigned RestoreDelay = 1500;
+
+  bit switch_on = 1'b0;
+  int unsigned switch_way;
+  int unsigned cut_cycle;
+  bit cut_on_request;
+  bit cut_forced;
+  bit supply_up = 1'b1;
+  bit request_before;
+  int unsigned low_run;
+  int unsigned restore_cycle;
+  int unsigned cut_count;
+
+  always @(negedge clk) begin
+    if (switch_on) begin
+      low_run = request_before ? 0 : low_run + 1;
+      if (!supply_up && !request_before && low_run >= RestoreDelay) begin
+        supply_up = 1'b1;
+        restore_cycle = cycle;
+        way_power_good[switch_way] <= 1'b1;
+      end else if (supply_up && (cycle == cut_cycle || cut_on_request)
+                   && (way_power_off[switch_way] || cut_forced)) begin
+        supply_up = 1'b0;
+        cut_count++;
+        way_power_good[switch_way] <= 1'b0;
+      end
+      request_before = way_power_off[switch_way];
+    end
+  end
+
+  // Checks of that way against its supply: no lookup, allocation or walk row
+  // while the supply is off, no walk row before power-good has passed the
+  // synchronizer, a full way init walk between power-good and allocations,
+  // and a power-off bit that falls only three cycles after power-good was low
+  int unsigned supply_faults;
+  int unsigned races;
+  int unsigned enabled_cycle;
+  logic [2:0] good_history;
+  logic off_before;
+  logic enabled_before;
+
+  string last_fault;
+
+  function automatic void supply_fault(string what);
+    if (what != last_fault) $display("supply fault in cycle %0d: %s", cycle, what);
+    last_fault = what;
+    supply_faults++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (switch_on && rst_sync_n) begin
+      automatic int unsigned w = switch_way;
+      automatic logic enabled = way_enable[w] && !way_draining[w];
+      if (!supply_up && way_enable[w]) supply_fault("way looked up without its supply");
+      if (walk_valid && walk_ready && walk.ways[w] && walk.kind inside {WalkInit, WalkWayInit}) begin
+        if (!supply_up) supply_fault("walk row into a way without its supply");
+        else if (cycle < restore_cycle + 2) supply_fault("walk row before power-good was synchronized");
+      end
+      if (enabled && !enabled_before) begin
+        enabled_cycle = cycle;
+        if (cut_count != 0 && cycle < restore_cycle + Rows) begin
+          supply_fault($sformatf("enabled in cycle %0d, power-good from %0d", cycle, restore_cycle));
+        end
+      end
+      if (off_before && !way_power_off[w] && good_history[2]) begin
+        supply_fault("power-off fell without power-good low three cycles earlier");
+      end
+      if (!off_before && way_power_off[w] && !good_history[0] && way_power_good[w]) races++;
+      good_history = {good_history[1:0], way_power_good[w]};
+      off_before = way_power_off[w];
+      enabled_before = enabled;
+    end else if (!rst_sync_n) begin
+      good_history = {3{way_power_good[switch_way]}};
+      off_before = 1'b0;
+      enabled_before = 1'b0;
+    end
+  end
+
+  task automatic start_switch(input int unsigned way);
+    switch_way = way;
+    cut_cycle = 0;
+    cut_on_request = 1'b0;
+    cut_forced = 1'b0;
+    supply_up = way_power_good[way];
+    request_before = way_power_off[way];
+    low_run = RestoreDelay;
+    restore_cycle = 0;
+    cut_count = 0;
+    supply_faults = 0;
+    races = 0;
+    good_history = {3{way_power_good[way]}};
+    off_before = way_power_off[way];
+    enabled_before = way_enable[way] && !way_draining[way];
+    switch_on = 1'b1;
+  endtask
+
+  // Drains the way with the switch standing still, so power-good stays high
+  task automatic drain_unanswered(input int unsigned way, input string when);
+    cut_on_request = 1'b0;
+    cut_cycle = 0;
+    apb_write(AddrWayEnable, 32'hFFFF & ~(32'h1 << way));
+    wait_for(AddrWayPower, 32'h1 << way, 32'h1 << way, DrainLimit, {"power-off ", when});
+    cycles(20);
+    check(supply_up && way_power_good[way] && way_power_off[way], {"switch not yet acted ", when});
+  endtask
+
+  task automatic wait_enabled(input int unsigned way, input string when);
+    int unsigned start = cycle;
+    while (!(way_enable[way] && !way_draining[way]) && cycle - start < RestoreDelay + 4 * Rows) begin
+      @(negedge clk);
+    end
+    read_expect(AddrWayStatus, 32'h0000FFFF, {"WAY_STATUS ", when});
+  endtask
+
+  // A power-good level from before a power-off never counts as the supply
+  // being back. The switch cuts the supply in a cycle swept around the
+  // WAY_ENABLE write that sets the bit again, including the cycle just
+  // before the slice could drop its request.
+  task automatic test_power_handshake();
+    localparam int unsigned Way = 11;
+    int unsigned start;
+    int unsigned target;
+    int unsigned cuts;
+    logic [31:0] rdata;
+    clear_directory();
+    power_follows = 1'b0;
+    ready_percent = 100;
+    start_switch(Way);
+
+    for (int offset = -2; offset <= 9; offset++) begin
+      string when = $sformatf("with the cut %0d cycles after the write's setup", offset);
+      int unsigned cuts_before = cut_count;
+      drain_unanswered(Way, when);
+      @(negedge clk);
+      start = cycle;
+      cut_cycle = start + 3 + offset;
+      cycles(3);
+      apb_write(AddrWayEnable, 32'hFFFF);
+      wait_enabled(Way, when);
+      check_eq(64'(cut_count - cuts_before), 64'(1), {"the request held until the switch cut ", when});
+      check(enabled_cycle >= restore_cycle + Rows, $sformatf(
+            "WAY_STATUS.ENABLED in cycle %0d, power-good from cycle %0d, %s",
+            enabled_cycle,
+            restore_cycle,
+            when
+            ));
+    end
+    check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (cut swept)");
+
+    // A switch that does not answer keeps the way off and the request up
+    supply_faults = 0;
+    drain_unanswered(Way, "for an unanswered request");
+    apb_write(AddrWayEnable, 32'hFFFF);
+    cycles(300);
+    check(way_power_off[Way] && !way_enable[Way], "the request stays up while power-good is high");
+    read_expect(AddrStatus, StatusInitDone | StatusWayInitBusy, "WAY_INIT_BUSY while the switch has not cut");
+    read_expect(AddrWayStatus, 32'h0000F7FF, "way 11 not enabled while the switch has not cut");
+    cut_cycle = cycle + 2;
+    wait_enabled(Way, "after a late cut");
+    check(enabled_cycle >= restore_cycle + Rows, "enabled a way init walk after the late power-good");
+    check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (late cut)");
+
+    // Power-off asked for again while the supply comes back, with the second
+    // request rising around the cycle in which power-good rises
+    supply_faults = 0;
+    cut_on_request = 1'b1;
+    for (int delta = -3; delta <= 3; delta++) begin
+      string when = $sformatf("with the second request %0d cycles from power-good", delta);
+      apb_write(AddrWayEnable, 32'hFFFF & ~(32'h1 << Way));
+      wait_for(AddrWayPower, 32'h0800_0800, 32'h0000_0800, DrainLimit, {"way 11 cut ", when});
+      apb_write(AddrWayEnable, 32'hFFFF);
+      while (way_power_off[Way]) @(negedge clk);
+      // A write with its setup in cycle s raises the request in cycle s + 4
+      target = cycle + RestoreDelay + delta - 4;
+      while (cycle < target) @(negedge clk);
+      apb_write(AddrWayEnable, 32'hFFFF & ~(32'h1 << Way));
+      apb_write(AddrWayEnable, 32'hFFFF);
+      wait_enabled(Way, when);
+      check(enabled_cycle >= restore_cycle + Rows, {"enabled a way init walk after power-good ", when});
+    end
+    check(races > 0, "a request rose in the cycle in which power-good rose");
+    check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (second request)");
+
+    // Reset while the request is up: the switch cut the cycle before, or
+    // cuts in cycle 1 on the request it saw before the reset
+    supply_faults = 0;
+    cut_on_request = 1'b0;
+    drain_unanswered(Way, "before a reset");
+    @(negedge clk);
+    cut_cycle = cycle + 1;
+    cycles(2);
+    check(!supply_up, "cut before the reset");
+    reset_slice(16'hFFFF & ~(16'h1 << Way));
+    wait (init_done === 1'b1);
+    cycles(4);
+    check_init_walk(restore_cycle + 1);
+    read_expect(AddrWayStatus, 32'h0000FFFF, "every way after a reset in mid-handshake");
+
+    drain_unanswered(Way, "before a reset with a late cut");
+    cuts = cut_count;
+    reset_slice(16'hFFFF);
+    cut_cycle = 1;
+    cut_forced = 1'b1;
+    wait (init_done === 1'b1);
+    cycles(4);
+    check(cut_count == cuts + 1 && restore_cycle > 1, "the late cut happened after the reset");
+    check_init_walk(restore_cycle + 1);
+    check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (reset)");
+    cut_forced = 1'b0;
+    switch_on = 1'b0;
+    apb_read(AddrStatus, rdata);
+    check_eq(64'(rdata), 64'(StatusInitDone), "STATUS after the handshake test");
   endtask
 
   // Walks run one at a time in the order asked for: a flush, then a drain,
@@ -2036,6 +2261,7 @@ module tb_dhn_pm #(
     test_auto_victim_enable();
     test_auto_damaged();
     test_carry();
+    test_power_handshake();
     test_reset_mid_walk();
 
     $display("longest run of flush and drain passes on consecutive cycles %0d", longest_pass_run);
