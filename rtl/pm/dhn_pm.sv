@@ -413,13 +413,11 @@ module dhn_pm #(
   a_way_state_disjoint: assert property ((way_draining_o & ~way_enable_o) == '0
       && (way_enable_o & way_power_off_o) == '0);
 
-  // Power switches. Power-good falls only on a request, except in the first
-  // cycles after reset for a cut that began before it, and once down it stays
-  // down while the request is up.
-  a_power_good_falls_on_request: assert property ($past(rst_ni)
-      |-> (~way_power_good_i & $past(way_power_good_i) & ~way_power_off_o) == '0);
-  a_power_good_held_down: assert property ((way_power_good_i & ~$past(way_power_good_i)
-      & way_power_off_o & $past(way_power_off_o)) == '0);
+  // Power switches answer the power-off bit and change power-good no other way
+  a_power_good_falls_on_request: assert property ((~way_power_good_i & $past(way_power_good_i)
+      & ~way_power_off_o) == '0);
+  a_power_good_rises_on_release: assert property ((way_power_good_i & ~$past(way_power_good_i)
+      & way_power_off_o) == '0);
   // verilog_format: on
 `endif
 

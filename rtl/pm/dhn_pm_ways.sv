@@ -143,10 +143,10 @@ module dhn_pm_ways #(
   //--------------------------------------------------------------------------
   // Power handshake
 
-  // The synchronizer shows power-good as it was two cycles ago, so a level
-  // counts only when the power-off bit already had its present value in that
-  // cycle. A low then answers the request, and a high seen in power wait is a
-  // rise after the request was withdrawn, never a level from before the cut.
+  // The power-off bit changes only after power-good has answered its present
+  // value. The synchronizer shows power-good as it was two cycles ago, so a
+  // level counts only if the bit already had its present value in that cycle,
+  // and a level from before the last change of the bit never counts.
   logic [NumWays-1:0] power_off_past_q[2];
   logic [NumWays-1:0] power_down_seen;
   logic [NumWays-1:0] power_up_seen;
@@ -207,13 +207,13 @@ module dhn_pm_ways #(
               drained[w] = 1'b1;
             end
           end
-          // The power-off bit stays up until the switch has answered it
           WayOff: begin
             if (want_i[w] && power_down_seen[w]) state_d[w] = WayPowerWait;
           end
+          // A way no longer wanted goes back off without an init walk, but
+          // only once the switch has answered the release
           WayPowerWait: begin
-            if (!want_i[w]) state_d[w] = WayOff;
-            else if (power_up_seen[w]) state_d[w] = WayInitQueued;
+            if (power_up_seen[w]) state_d[w] = want_i[w] ? WayInitQueued : WayOff;
           end
           WayInitQueued: begin
             if (start_fire && batch[w]) state_d[w] = WayInitializing;
@@ -400,6 +400,8 @@ module dhn_pm_ways #(
   // Power handshake
   a_off_until_answered: assert property ((~way_power_off_o & $past(way_power_off_o)
       & ($past(power_good_i) | ~$past(way_power_off_o, 2) | ~$past(way_power_off_o, 3))) == '0);
+  a_on_until_answered: assert property ((way_power_off_o & ~$past(way_power_off_o)
+      & (~$past(power_good_i) | $past(way_power_off_o, 2) | $past(way_power_off_o, 3))) == '0);
   a_wait_after_answer: assert property ((power_wait & ~$past(power_wait)
       & ~$past(off & ~power_good_i)) == '0);
   a_init_after_rise: assert property ((init_queued & ~$past(init_queued)

@@ -1643,8 +1643,9 @@ module tb_dhn_pm #(
     ready_percent = 100;
   endtask
 
-  // Power-good that never comes leaves the way closed, and WAY_ENABLE can
-  // send it back off
+  // Power-good that never comes leaves the way closed. Clearing its
+  // WAY_ENABLE bit sends it back off once power-good has come, without a way
+  // init walk.
   task automatic test_power_good_missing();
     int unsigned rows_before;
     apb_write(AddrWayEnable, 32'hFFFF);
@@ -1661,9 +1662,17 @@ module tb_dhn_pm #(
     read_expect(AddrStatus, StatusInitDone | StatusWayInitBusy, "WAY_INIT_BUSY without power-good");
     check_eq(64'(walk_log.size() - rows_before), 64'(0), "no way init walk without power-good");
     apb_write(AddrWayEnable, 32'h7FFF);
-    cycles(3);
-    check(way_power_off[15], "way 15 off again");
+    cycles(300);
+    check(!way_power_off[15], "power-off held down until power-good comes");
+    read_expect(AddrStatus, StatusInitDone | StatusWayInitBusy, "still waiting for power-good");
+    @(negedge clk);
+    way_power_good[15] = 1'b1;
+    cycles(5);
+    check(way_power_off[15], "way 15 off again once powered");
     read_expect(AddrStatus, StatusInitDone, "nothing busy");
+    check_eq(64'(walk_log.size() - rows_before), 64'(0), "no way init walk for the way sent back off");
+    @(negedge clk);
+    way_power_good[15] = 1'b0;
     apb_write(AddrWayEnable, 32'hFFFF);
     cycles(3);
     check(!way_power_off[15], "power-off released again");
@@ -1677,10 +1686,8 @@ module tb_dhn_pm #(
   // Ideal power switch of one way. It cuts the supply in cycle cut_cycle, or
   // in any cycle while cut_on_request is set, if the request is high in that
   // cycle, and power-good falls in the cycle of the cut. It restores the
-  // supply RestoreDelay cycles after the request fell, acting on the request
-  // of the previous cycle like a registered switch, so power-good can rise in
-  // the cycle in which the request rises again. A request that comes back
-  // before then keeps the supply off.
+  // supply RestoreDelay cycles after the request fell, and a request that
+  // comes back before then keeps the supply off.
 
   localparam int unsigned RestoreDelay = 1500;
 
@@ -1688,7 +1695,6 @@ module tb_dhn_pm #(
   int unsigned switch_way;
   int unsigned cut_cycle;
   bit cut_on_request;
-  bit cut_forced;
   bit supply_up = 1'b1;
   bit request_before;
   int unsigned low_run;
@@ -1702,8 +1708,7 @@ module tb_dhn_pm #(
         supply_up = 1'b1;
         restore_cycle = cycle;
         way_power_good[switch_way] <= 1'b1;
-      end else if (supply_up && (cycle == cut_cycle || cut_on_request)
-                   && (way_power_off[switch_way] || cut_forced)) begin
+      end else if (supply_up && way_power_off[switch_way] && (cycle == cut_cycle || cut_on_request)) begin
         supply_up = 1'b0;
         cut_count++;
         way_power_good[switch_way] <= 1'b0;
@@ -1715,14 +1720,13 @@ module tb_dhn_pm #(
   // Checks of that way against its supply: no lookup, allocation or walk row
   // while the supply is off, no walk row before power-good has passed the
   // synchronizer, a full way init walk between power-good and allocations,
-  // and a power-off bit that falls only three cycles after power-good was low
+  // and a power-off bit that changes only three cycles after power-good has
+  // answered its present value
   int unsigned supply_faults;
-  int unsigned races;
   int unsigned enabled_cycle;
   logic [2:0] good_history;
   logic off_before;
   logic enabled_before;
-
   string last_fault;
 
   function automatic void supply_fault(string what);
@@ -1738,22 +1742,27 @@ module tb_dhn_pm #(
       if (!supply_up && way_enable[w]) supply_fault("way looked up without its supply");
       if (walk_valid && walk_ready && walk.ways[w] && walk.kind inside {WalkInit, WalkWayInit}) begin
         if (!supply_up) supply_fault("walk row into a way without its supply");
-        else if (cycle < restore_cycle + 2) supply_fault("walk row before power-good was synchronized");
+        else if (cycle < restore_cycle + (walk.kind == WalkInit ? 2 : 3)) supply_fault("walk row too early");
       end
       if (enabled && !enabled_before) begin
         enabled_cycle = cycle;
-        if (cut_count != 0 && cycle < restore_cycle + Rows) begin
+        if (cut_count != 0 && cycle < restore_cycle + 3 + Rows) begin
           supply_fault($sformatf("enabled in cycle %0d, power-good from %0d", cycle, restore_cycle));
         end
       end
       if (off_before && !way_power_off[w] && good_history[2]) begin
         supply_fault("power-off fell without power-good low three cycles earlier");
       end
-      if (!off_before && way_power_off[w] && !good_history[0] && way_power_good[w]) races++;
+      if (!off_before && way_power_off[w] && !good_history[2]) begin
+        supply_fault("power-off rose without power-good high three cycles earlier");
+      end
       good_history = {good_history[1:0], way_power_good[w]};
       off_before = way_power_off[w];
       enabled_before = enabled;
     end else if (!rst_sync_n) begin
+      // Cycles count again from the reset, and a supply that stays on counts
+      // as restored before cycle 1
+      if (supply_up) restore_cycle = 0;
       good_history = {3{way_power_good[switch_way]}};
       off_before = 1'b0;
       enabled_before = 1'b0;
@@ -1764,14 +1773,12 @@ module tb_dhn_pm #(
     switch_way = way;
     cut_cycle = 0;
     cut_on_request = 1'b0;
-    cut_forced = 1'b0;
     supply_up = way_power_good[way];
     request_before = way_power_off[way];
     low_run = RestoreDelay;
     restore_cycle = 0;
     cut_count = 0;
     supply_faults = 0;
-    races = 0;
     good_history = {3{way_power_good[way]}};
     off_before = way_power_off[way];
     enabled_before = way_enable[way] && !way_draining[way];
@@ -1796,15 +1803,16 @@ module tb_dhn_pm #(
     read_expect(AddrWayStatus, 32'h0000FFFF, {"WAY_STATUS ", when});
   endtask
 
-  // A power-good level from before a power-off never counts as the supply
-  // being back. The switch cuts the supply in a cycle swept around the
-  // WAY_ENABLE write that sets the bit again, including the cycle just
-  // before the slice could drop its request.
+  // A power-good level from before a change of the power-off bit never
+  // counts. The switch cuts the supply in a cycle swept around the WAY_ENABLE
+  // write that sets the bit again, including the cycle just before the slice
+  // could first drop its request.
   task automatic test_power_handshake();
     localparam int unsigned Way = 11;
+    int deltas[] = '{-1000, -3, -2, -1, 0, 1, 2, 3, 40};
     int unsigned start;
     int unsigned target;
-    int unsigned cuts;
+    int unsigned rows_before;
     logic [31:0] rdata;
     clear_directory();
     power_follows = 1'b0;
@@ -1822,7 +1830,7 @@ module tb_dhn_pm #(
       apb_write(AddrWayEnable, 32'hFFFF);
       wait_enabled(Way, when);
       check_eq(64'(cut_count - cuts_before), 64'(1), {"the request held until the switch cut ", when});
-      check(enabled_cycle >= restore_cycle + Rows, $sformatf(
+      check(supply_up && restore_cycle > cut_cycle && enabled_cycle >= restore_cycle + Rows, $sformatf(
             "WAY_STATUS.ENABLED in cycle %0d, power-good from cycle %0d, %s",
             enabled_cycle,
             restore_cycle,
@@ -1839,58 +1847,73 @@ module tb_dhn_pm #(
     check(way_power_off[Way] && !way_enable[Way], "the request stays up while power-good is high");
     read_expect(AddrStatus, StatusInitDone | StatusWayInitBusy, "WAY_INIT_BUSY while the switch has not cut");
     read_expect(AddrWayStatus, 32'h0000F7FF, "way 11 not enabled while the switch has not cut");
+    read_expect(AddrWayPower, 32'hFFFF0800, "WAY_POWER while the switch has not cut");
     cut_cycle = cycle + 2;
     wait_enabled(Way, "after a late cut");
-    check(enabled_cycle >= restore_cycle + Rows, "enabled a way init walk after the late power-good");
+    check(supply_up && restore_cycle > cut_cycle && enabled_cycle >= restore_cycle + Rows,
+          "enabled a way init walk after the late power-good");
     check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (late cut)");
 
-    // Power-off asked for again while the supply comes back, with the second
-    // request rising around the cycle in which power-good rises
+    // Power-off asked for again while the way waits for power-good, long
+    // before it rises and in the cycles around its rise. The request rises
+    // again only once power-good has been seen high.
     supply_faults = 0;
     cut_on_request = 1'b1;
-    for (int delta = -3; delta <= 3; delta++) begin
-      string when = $sformatf("with the second request %0d cycles from power-good", delta);
+    foreach (deltas[i]) begin
+      string when = $sformatf("with WAY_ENABLE cleared %0d cycles from power-good", deltas[i]);
       apb_write(AddrWayEnable, 32'hFFFF & ~(32'h1 << Way));
       wait_for(AddrWayPower, 32'h0800_0800, 32'h0000_0800, DrainLimit, {"way 11 cut ", when});
       apb_write(AddrWayEnable, 32'hFFFF);
       while (way_power_off[Way]) @(negedge clk);
-      // A write with its setup in cycle s raises the request in cycle s + 4
-      target = cycle + RestoreDelay + delta - 4;
+      // A write with its setup in cycle s clears the bit in cycle s + 3
+      target = cycle + RestoreDelay + deltas[i] - 3;
       while (cycle < target) @(negedge clk);
+      rows_before = walk_log.size();
       apb_write(AddrWayEnable, 32'hFFFF & ~(32'h1 << Way));
+      wait_for(AddrWayPower, 32'h0000_0800, 32'h0000_0800, 2 * RestoreDelay + Rows, {"power-off again ", when});
+      if (deltas[i] < -3) check_eq(64'(way_init_rows_since(rows_before)), 64'(0), {"no way init walk ", when});
       apb_write(AddrWayEnable, 32'hFFFF);
       wait_enabled(Way, when);
-      check(enabled_cycle >= restore_cycle + Rows, {"enabled a way init walk after power-good ", when});
+      check(supply_up && enabled_cycle >= restore_cycle + Rows, {"enabled a way init walk after power-good ", when});
     end
-    check(races > 0, "a request rose in the cycle in which power-good rose");
-    check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (second request)");
+    check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (cleared while waiting)");
 
-    // Reset while the request is up: the switch cut the cycle before, or
-    // cuts in cycle 1 on the request it saw before the reset
+    // Reset in each phase of the handshake: the switch has cut the supply
+    // and the request is still up, the request is up and the switch, which is
+    // reset with the slice, never cuts, and the request is down and the
+    // supply on its way back
     supply_faults = 0;
     cut_on_request = 1'b0;
     drain_unanswered(Way, "before a reset");
     @(negedge clk);
     cut_cycle = cycle + 1;
     cycles(2);
-    check(!supply_up, "cut before the reset");
+    check(!supply_up && way_power_off[Way], "cut before the reset, request still up");
     reset_slice(16'hFFFF & ~(16'h1 << Way));
     wait (init_done === 1'b1);
     cycles(4);
     check_init_walk(restore_cycle + 1);
-    read_expect(AddrWayStatus, 32'h0000FFFF, "every way after a reset in mid-handshake");
+    read_expect(AddrWayStatus, 32'h0000FFFF, "every way after a reset with the supply cut");
 
-    drain_unanswered(Way, "before a reset with a late cut");
-    cuts = cut_count;
+    drain_unanswered(Way, "before a reset with no cut");
     reset_slice(16'hFFFF);
-    cut_cycle = 1;
-    cut_forced = 1'b1;
     wait (init_done === 1'b1);
     cycles(4);
-    check(cut_count == cuts + 1 && restore_cycle > 1, "the late cut happened after the reset");
+    check_init_walk(0);
+    read_expect(AddrWayStatus, 32'h0000FFFF, "every way after a reset with no cut");
+
+    cut_on_request = 1'b1;
+    apb_write(AddrWayEnable, 32'hFFFF & ~(32'h1 << Way));
+    wait_for(AddrWayPower, 32'h0800_0800, 32'h0000_0800, DrainLimit, "way 11 cut before a reset");
+    apb_write(AddrWayEnable, 32'hFFFF);
+    while (way_power_off[Way]) @(negedge clk);
+    cycles(300);
+    reset_slice(16'hFFFF & ~(16'h1 << Way));
+    wait (init_done === 1'b1);
+    cycles(4);
+    check(supply_up && restore_cycle > 1000, "the supply came back after the reset");
     check_init_walk(restore_cycle + 1);
     check_eq(64'(supply_faults), 64'(0), "no access to the way without its supply (reset)");
-    cut_forced = 1'b0;
     switch_on = 1'b0;
     apb_read(AddrStatus, rdata);
     check_eq(64'(rdata), 64'(StatusInitDone), "STATUS after the handshake test");
