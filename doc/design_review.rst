@@ -9,7 +9,8 @@ the interface specification had to settle, and a third review, after the
 first bandwidth measurements, covered the hashed set index, the request
 queue and the bandwidth budget. A fourth review covered the read hand-off,
 a later one covered the walks over damaged entries, and the last covered
-the timing changes of the whole slice. Every fault below
+the timing changes of the whole slice. A fault that case 5 left open was
+found later in the RTL and is given at the end. Every fault below
 was fixed in the plan or in the specification. The last column names the
 test or run that covers it and its result, or says what is not yet covered.
 
@@ -631,3 +632,51 @@ M-8 when the hand-off of reads at their memory read was added.
      - Run ``case_wb_shared`` of ``make -C model counterexamples`` (the
        property fails as expected), and test ``handoff_wb_shared`` on both
        builds.
+
+Way power handshake
+===================
+
+The fix of case 5 gave each way a synchronized power-good input, but let a
+level from before the power-off count as the supply being back. The fix
+below changed the specification (Way power) and the port connection for a
+slice without power switches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 26 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-28
+     - Way *w* is drained and its power-off bit rises before its switch
+       acts. Software sets the WAY_ENABLE bit again, and the switch cuts the
+       supply in the cycle before the request falls. The synchronizer still
+       shows power-good high, so the way init walk writes the unpowered way
+       and the way takes allocations from 1,038 cycles after the request
+       fell, while power-good stays low until 1,500 cycles after it fell.
+       The lost writes leave random words behind valid narrow bits.
+     - Data corruption
+     - The power-off bit and power-good form a four-phase handshake, and
+       the bit changes only after power-good has answered its present value.
+       It stays high until power-good has been seen low, and a way that
+       waits for power-good is initialized, or sent back off, only once
+       power-good has been seen high. Only levels sampled after the last
+       change of the bit count. The power switches are reset with the
+       slice, and a slice without switches connects power-good to the
+       inverse of the power-off bit.
+     - The ``pm_full`` and ``pm_ptr`` unit tests (pass). An ideal switch of
+       one way cuts the supply in each cycle from two before to nine after
+       the setup of the write that sets the bit again, does not answer at
+       all, and meets a WAY_ENABLE clear long before and in the cycles
+       around the return of power-good and a reset in each phase. On the
+       RTL without the fix both tests fail, with walk rows and lookups in
+       the unpowered way when the cut is one cycle before the old request
+       fell. The top-level tests ``way_enable_late``, ``way_enable_never``,
+       ``auto_ways``, ``auto_victims``, ``auto_victims_enable``,
+       ``reset_walks`` and ``way_garbage`` pass on Full-map, and
+       ``auto_victims``, ``auto_victims_enable`` and ``drain_traffic`` on
+       Pointer, with the testbench's switches answering as the
+       specification requires.

@@ -270,12 +270,15 @@ below. Every port is synchronous to ``clk_i`` except ``rst_ni`` and
      - out
      - [NumWays-1:0]
      - Bit *w* high asks the integrator to switch off the power of filter
-       way *w* in all four banks.
+       way *w* in all four banks. Driven straight from a flop, so it does
+       not glitch.
    * - ``way_power_good_i``
      - in
      - [NumWays-1:0]
      - Bit *w* high says way *w* is powered. Asynchronous, synchronized by two
-       flops. Tie it high where there are no power switches.
+       flops. The switch of way *w* answers ``way_power_off_o`` as `Way
+       power`_ describes. Where there are no power switches, connect each bit
+       to the inverse of the same bit of ``way_power_off_o``.
 
 Link layer
 ==========
@@ -1505,11 +1508,11 @@ REQ credit pulse.
 
 A reset in mid-traffic loses every transaction, credit, directory entry and
 region register, and it returns every register to its reset value. The link
-partners, the agents, the memory and the I/O masters must be reset with the
-slice. Agents drop every line of this slice without writing it back, and the
-memory keeps its contents, except that a write whose B response had not been
-received may or may not have happened. After the reset, memory contents are
-the reference for every line.
+partners, the agents, the memory, the I/O masters and the way power switches
+must be reset with the slice. Agents drop every line of this slice without
+writing it back, and the memory keeps its contents, except that a write whose
+B response had not been received may or may not have happened. After the
+reset, memory contents are the reference for every line.
 
 Way power
 =========
@@ -1524,13 +1527,103 @@ holds no valid entry and the walk's last writes have reached the array, its
 ``way_power_off_o`` bit goes high. From then on the way is neither read nor
 written, and its contents are lost.
 
-Setting the bit of a powered-off way clears its ``way_power_off_o`` bit. Once
-its ``way_power_good_i`` bit has been seen high through the two-flop
-synchronizer, the walk engine writes invalid entries into that way in every
-set (NumSets/NumBanks cycles, 1,024 at full size). The way takes no reads,
-writes or allocations from the power-off until that walk ends. Setting the
-bit of a way that is still draining stops the drain, and the way takes
-allocations again with the entries it still holds.
+The power-off bit and the way's ``way_power_good_i`` bit form a four-phase
+handshake with the way's power switch:
+
+#. The slice raises ``way_power_off_o[w]`` at the end of the drain.
+#. The switch cuts the supply of way *w*, or decides not to, and lowers
+   ``way_power_good_i[w]``.
+#. Once the WAY_ENABLE bit is set again and power-good has been seen low
+   through the two-flop synchronizer, the slice clears the power-off bit.
+#. The switch restores the supply and raises power-good. Once that rise has
+   been seen, the walk engine writes invalid entries into the way in every
+   set (NumSets/NumBanks cycles, 1,024 at full size), and the way then takes
+   allocations again.
+
+The way takes no reads, writes or allocations from the power-off until that
+walk ends. Setting the bit of a way that is still draining stops the drain,
+and the way takes allocations again with the entries it still holds.
+Clearing the bit of a way that waits for power-good leaves its power-off bit
+low until power-good has been seen high, and the way then goes back to
+power-off without a way init walk.
+
+The slice changes the power-off bit only after power-good has answered its
+present value, so a power-good level from before a change of the bit never
+counts, and the switch may take any number of cycles to act. For way *w*,
+with cycle F a cycle in which ``way_power_off_o[w]`` falls and cycle P the
+first cycle from F on in which ``way_power_good_i[w]`` is high:
+
+- ``way_power_off_o[w]`` falls in cycle *k* only if ``way_power_good_i[w]``
+  was low in cycle *k* - 3 and the bit was high in cycles *k* - 3 to
+  *k* - 1. It rises in cycle *k* only if power-good was high in cycle
+  *k* - 3 and the bit was low in cycles *k* - 3 to *k* - 1.
+- The way init walk writes its first row no earlier than cycle P + 3, and
+  WAY_STATUS.ENABLED[w] reads 1 no earlier than cycle P + 3 +
+  NumSets/NumBanks.
+
+The switch must keep these rules for way *w*:
+
+- Power-good is low in every cycle from the first cycle of a cut of the
+  supply until the supply is fully back. It does not glitch.
+- Power-good falls only in a cycle in which ``way_power_off_o[w]`` is high,
+  and rises only in a cycle in which the bit is low.
+- While the bit is high, power-good must fall at some point, and while it is
+  low, power-good must rise once the supply is back. The slice sets no time
+  limit on either.
+
+For example, an ideal switch cuts the supply in cycle C while the power-off
+bit is high and lowers power-good in the same cycle, then restores the supply
+1,500 cycles after the bit falls. The bit then falls in cycle C + 3 at the
+earliest, and at full size WAY_STATUS.ENABLED[w] reads 1 no earlier than
+cycle C + 3 + 1,500 + 1,027. Connecting each bit of ``way_power_good_i`` to
+the inverse of ``way_power_off_o`` also keeps the rules. Power-good then
+falls in the cycle in which the bit rises and rises in the cycle in which it
+falls, so a way comes back as soon as its bit is set and its way init walk
+has run.
+
+A switch that never lowers power-good keeps the power-off bit high and the way
+closed, and so does a power-good input tied high. Power-good falling while the
+power-off bit is low breaks these rules. The slice then goes on using the way,
+WAY_POWER.POWER_GOOD shows the fall, and the contents of the way are
+undefined.
+
+The phases of a way that is powered off or on its way back read as follows.
+WAY_STATUS.ENABLED and WAY_STATUS.DRAINING are 0 in each of them, and
+WAY_POWER.POWER_GOOD shows the synchronized power-good.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Phase
+     - ``way_power_off_o[w]``
+     - Counts in STATUS.WAY_INIT_BUSY
+     - Allows a settled cycle
+   * - Powered off, WAY_ENABLE bit clear
+     - 1
+     - No
+     - Yes
+   * - Powered off, bit set, power-good not yet seen low
+     - 1
+     - Yes
+     - No
+   * - Waiting for power-good to be seen high, bit set or clear
+     - 0
+     - Yes
+     - No
+   * - Way init walk queued or running
+     - 0
+     - Yes
+     - No
+
+A reset clears ``way_power_off_o`` at once, so it can end a handshake in any
+phase, and the power switches are reset with the slice (Reset). A switch in
+reset begins no cut, even one that it had decided on before, and it restores
+the supply of a way that it has cut, with power-good low until the supply is
+back. The synchronizer leaves reset low and first samples
+``way_power_good_i`` at edge E3, and the init walk starts only when every
+bit has been seen high, so the init walk never writes a way whose supply is
+not back.
 
 A drain cannot empty a way that holds a damaged entry. When the drain walk
 has passed every set, the slice sets that way's WAY_ENABLE bit again, and the
@@ -1573,7 +1666,8 @@ write while CTRL.AUTO_WAYS is set.
 
 In automatic mode (CTRL.AUTO_WAYS = 1) the controller acts whenever no walk
 is running or queued and every way is where WAY_ENABLE puts it, so no way is
-draining or waiting for power-good. We call such a cycle settled. Let E be the
+draining or waiting for its switch. We call such a cycle settled. A way whose
+switch does not answer therefore stops the controller. Let E be the
 number of set bits of WAY_ENABLE, N the value of OCCUPANCY and F the
 controller's floor, described below. In a settled cycle the controller takes
 the first of these actions whose conditions hold, and no other:
@@ -1878,7 +1972,8 @@ write clears the register).
      - WAY_INIT_BUSY
      - 3
      - RO
-     - A powered-on way is waiting for power-good or being initialized.
+     - A way is waiting for power-good or has its way init walk queued or
+       running, or its WAY_ENABLE bit is set while it is still powered off.
    * - STATUS
      - WALK_DAMAGED
      - 4

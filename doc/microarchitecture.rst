@@ -1232,19 +1232,38 @@ writes.
      - The drain has moved every entry out. The way is closed and waits for
        the end of the walk.
    * - Off
-     - ``way_power_off_o`` is high.
+     - ``way_power_off_o`` is high. The way leaves for Power wait once its
+       WAY_ENABLE bit is set and the switch has answered with power-good
+       low.
    * - Power wait
-     - WAY_ENABLE set, waiting for the synchronized power-good.
+     - ``way_power_off_o`` is low, waiting for power-good to rise. A way
+       whose WAY_ENABLE bit is cleared meanwhile stays here until then and
+       goes to Off without a way init walk.
    * - Init queued
      - Power is good, waiting for its turn.
    * - Initializing
      - Its way init walk is running. It goes to On at the end of the walk.
 
-Writing a way whose supply is still ramping would leave random entries
-behind, which the narrow rebuild after an uncorrectable error would later
-trust, so a returning way is written only after power-good. ECC errors are
-acted on only in ways whose narrow valid bit is set, except while the narrow
-word itself is being rebuilt, so a powered-off way never raises one.
+Writing a way whose supply is still ramping would leave random entries behind,
+which the narrow rebuild after an uncorrectable error would later trust, so a
+returning way is written only after power-good. ECC errors are acted on only
+in ways whose narrow valid bit is set, except while the narrow word itself is
+being rebuilt, so a powered-off way never raises one.
+
+The two-flop synchronizer shows power-good as it was two cycles earlier, and a
+switch may cut the supply at any time while the request is up. If we left Off
+as soon as the bit was set and trusted the synchronized level, a switch that
+cut the supply in the cycle before the request fell would still be seen
+powered for two cycles, and the way init walk would write an unpowered way. So
+way control changes a power-off bit only after power-good has answered its
+present value, in both directions, and it keeps each bit for two more cycles.
+A low power-good counts as the answer to a raised bit only if the bit was
+already high when that level was sampled, and a high one counts as the supply
+being back only if the bit was already low. Because a way that waits for
+power-good keeps its bit low even when it is no longer wanted, a low level
+left over from an earlier power-off can never answer a new request, and a
+switch that acts many cycles after it sees the bit cannot cut a way that has
+been brought back.
 
 A drain that ends with a way in the damaged mask sends that way to Held
 rather than Fenced. Held asks the register block to set the way's WAY_ENABLE
