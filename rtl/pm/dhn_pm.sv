@@ -412,6 +412,12 @@ module dhn_pm #(
   a_bi_clocked: assert property (bi_alloc_i || bi_valid_i != '0 |-> bi_clock_on_q || test_en_i);
   a_way_state_disjoint: assert property ((way_draining_o & ~way_enable_o) == '0
       && (way_enable_o & way_power_off_o) == '0);
+
+  // Power switches answer the power-off bit and change power-good no other way
+  a_power_good_falls_on_request: assert property ((~way_power_good_i & $past(way_power_good_i)
+      & ~way_power_off_o) == '0);
+  a_power_good_rises_on_release: assert property ((way_power_good_i & ~$past(way_power_good_i)
+      & way_power_off_o) == '0);
   // verilog_format: on
 `endif
 
