@@ -23,6 +23,12 @@ pnr_cfg = $(or $(PNR_CFG_$(1)),$(PNR_CFG))
 PNR_HOLD_MARGIN_dhn_data_buffer ?= 0
 pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
 
+# Setup is repaired past zero where a unit's first layout ended a few ps
+# short, because the hold buffers on its outputs are added after the setup
+# repair of clock tree synthesis
+PNR_SETUP_MARGIN_dhn_victim_bi ?= 20
+pnr_setup = $(if $(PNR_SETUP_MARGIN_$(1)),SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN_$(1)))
+
 # Detailed routing holds a worker per thread, so the two units past 60,000
 # cells route with two threads to stay inside the machine's memory
 PNR_CORES_dhn_sf_pipe ?= 2
@@ -70,7 +76,7 @@ endef
 define pnr_unit
   ( work=$(abspath $(PNR_DIR))/$(1); report=$$work/$(call pnr_cfg,$(1)); \
     flow_args="WORK_HOME=$$work DESIGN_NAME=$(1) DHN_CFG=$(call pnr_cfg,$(1)) \
-      FLOW_VARIANT=$(call pnr_cfg,$(1)) NUM_CORES=$(call pnr_cores,$(1)) $(call pnr_hold,$(1))"; \
+      FLOW_VARIANT=$(call pnr_cfg,$(1)) NUM_CORES=$(call pnr_cores,$(1)) $(call pnr_hold,$(1)) $(call pnr_setup,$(1))"; \
     mkdir -p $$report; rm -f $$report/summary.txt $$report/peak.txt; \
     echo "pnr $(1) $(call pnr_cfg,$(1))"; \
     if ! /usr/bin/time -f "peak_rss_kb %M" -o $$report/peak.txt \
