@@ -10,8 +10,9 @@ first bandwidth measurements, covered the hashed set index, the request
 queue and the bandwidth budget. A fourth review covered the read hand-off,
 a later one covered the walks over damaged entries, and the last covered
 the timing changes of the whole slice. Every fault below
-was fixed in the plan or in the specification. The last column names the
-test or run that covers it and its result, or says what is not yet covered.
+was fixed in the plan or in the specification, except DR-8, whose target
+is missed. The last column names the test or run that covers it and its
+result, or says what is not yet covered.
 
 First review
 ============
@@ -110,21 +111,24 @@ First review
        only wide reads gives 97% avoided at any number of region registers
        while the narrow word is read every time. Counted by accesses, no exact
        design can pass 57% on that workload.
-     - Target figure without meaning
-     - Count bits read from both arrays against all 16 wide ways for every
-       coherent request, and report per class the fractions of requests that
-       read no array and no wide way, at 16, 32 and 64 registers for all
-       three workloads.
-     - The ``tag_reads`` measurements (``make measure``, tests
-       ``measure_filter_r16``, ``_r32`` and ``_r64``) report all three
-       figures for all three workloads at 16, 32 and 64 registers, and each
-       run passed. With the partial tag folded from every tag bit,
-       ``measure_filter_r64`` meets the target on private streaming in its
-       three placements, on a tree from before the read hand-off and again
-       at commit 10d1b48, which has it. The
-       figures are in the microarchitecture document (Filtering as
-       measured). The short forms in ``make test`` (``tags_contiguous``,
-       ``tags_apart``, ``tags_pages``) pass.
+     - Target missed
+     - None in the design. The target is counted per request as the
+       requirements state it. A request whose first lookup reads any wide
+       way is one tag-array read, against one for every request, and we
+       report beside it the share that read neither array and the
+       tag-array bits avoided, at 16, 32 and 64 registers for all three
+       workloads. The miss is listed under Known issues in the README.
+     - With 64 registers, ``measure_filter_r64`` and
+       ``measure_filter_ptr_contiguous``, ``_apart`` and ``_pages`` (``make
+       measure``) measure 57.1% of requests with no wide way read on private
+       streaming with contiguous and apart buffers in both builds, and
+       51.3% (Full-map) and 51.1% (Pointer) as pages, at commit 152dc17.
+       These four runs fail on the target, and so does the short form
+       ``tags_pages`` (69.4%). The short forms ``tags_contiguous`` and
+       ``tags_apart`` pass at 75.0% on their shorter streams, and
+       ``measure_filter_r16`` and ``_r32`` report all three workloads and
+       pass. The figures are in the microarchitecture document (Filtering
+       as measured).
    * - DR-9
      - F0 held a pick over 64 entries, a 64:1 mux of the line and a
        64-register region match in series, about 2.6 ns against 1.64 ns.
@@ -281,8 +285,9 @@ Review of the hashed set index and the bandwidth budget
        and P-3 below, and the POC unit test
        ``poc_full``, which fills all 64 slots (passes). At the shipped
        Full-map size the three ``top_full_tags_*`` runs of ``make test``
-       hand off every read served from memory and pass, with no request
-       open longer than 654 cycles. With the hand-off, the bandwidth runs
+       hand off every read served from memory, with no request open longer
+       than 654 cycles, and pass every check except the tag-read target in
+       ``top_full_tags_pages`` (DR-8). With the hand-off, the bandwidth runs
        meet the target at 8 and 16 per agent (``measure_bandwidth_aligned_8``
        and the others, the microarchitecture document, Read bandwidth as
        measured).

@@ -2206,11 +2206,18 @@ Targets and their measurement
      - Measurement
    * - Tag reads avoided
      - 70% on private streaming with 64 region registers
-     - 1 - (NARROW_BITS + WIDE_BITS) / BASELINE_BITS over the run, with the
-       counters cleared at its start. Reported for private streaming,
-       producer-consumer and the read-mostly table, at 16, 32 and 64 region
-       registers, together with NO_ARRAY\_\ *c* / REQ\_\ *c* and
-       NO_WIDE\_\ *c* / REQ\_\ *c* for every class.
+     - Counted per request. A request whose first lookup reads any wide way
+       is one tag-array read, and the baseline is one tag-array read for
+       every request counted in REQ. The figure is the sum of
+       NO_WIDE\_\ *c* over the sum of REQ\_\ *c*, taken over all nine
+       classes for the run, with the counters cleared at its start. It is
+       reported for private streaming, producer-consumer and the
+       read-mostly table, at 16, 32 and 64 region registers, together with
+       the share that read neither array (NO_ARRAY\_\ *c* over
+       REQ\_\ *c*, summed the same way), both ratios for every class, and
+       the tag-array bits avoided, 1 - (NARROW_BITS + WIDE_BITS) /
+       BASELINE_BITS. The bit figure is reported beside the target and is
+       not the target.
    * - Read bandwidth
      - 0.45 lines a cycle
      - Steady streaming at 8 requests outstanding per agent (aligned and
@@ -2238,7 +2245,8 @@ Targets and their measurement
        out. Pointer reports the same count as its overshoot.
 
 The workloads use one agent per cluster, each holding this slice's share of
-a 1 MiB L2 (2,048 lines). Private streaming reads this slice's share of
-4 MiB per agent (8,192 lines, in order). Producer-consumer hands 4 KiB tiles
-from one agent to the next. The read-mostly table is 256 KiB read by every
-agent, with 1% writes.
+a 1 MiB L2 (2,048 lines). In Pointer, whose agents are single cores, these
+are agents 0, 4, 8 and so on up to 60. Private streaming reads this slice's
+share of 4 MiB per agent (8,192 lines, in order). Producer-consumer hands
+4 KiB tiles from one agent to the next. The read-mostly table is 256 KiB
+read by every agent, with 1% writes.

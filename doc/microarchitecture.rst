@@ -496,64 +496,180 @@ most one for each damaged entry, and never lower.
 Filtering as measured
 ---------------------
 
-The tag-read measurement counts the bits read from the narrow and wide
-arrays against a read of all 16 wide ways for every coherent request, at the
-shipped set count (``make measure``, tests ``measure_filter_r64``, ``_r32``
-and ``_r16``). In private streaming every agent reads its whole 4 MiB buffer
-once, placed after the previous agent's, 512 MiB apart, or as 4 KiB pages at
-random. The region-miss figure is the share of coherent requests whose
-lookup at allocation found no covering register, counted by the testbench.
+The tag-read target is counted per request (interface specification,
+Targets and their measurement). A request whose first lookup reads any wide
+way is one tag-array read, so the figure is the share of requests that read
+no wide way, NO_WIDE over REQ summed over the classes. Beside it we give the
+share that read neither array (NO_ARRAY over REQ), the tag-array bits
+avoided, 1 - (NARROW_BITS + WIDE_BITS) / BASELINE_BITS, which is not the
+target, and the share of requests whose region lookup at allocation found
+no covering register, which the testbench counts. All runs use the shipped
+set count. In private streaming every agent reads its whole 4 MiB buffer
+once, placed after the previous agent's, 512 MiB apart, or as 4 KiB pages
+at random. The Pointer runs stream with agents 0, 4, 8 and so on up to 60.
 
 .. list-table::
    :header-rows: 1
-   :widths: 32 17 17 17 17
+   :widths: 12 30 10 12 12 12 12
 
-   * - Workload
-     - Bits avoided, 32
-     - Region misses, 32
-     - Bits avoided, 16
-     - Region misses, 16
-   * - Private streaming, contiguous
+   * - Build
+     - Workload
+     - Registers
+     - No wide way
+     - Neither array
+     - Bits avoided
+     - Region misses
+   * - Full-map
+     - Private streaming, contiguous
+     - 64
+     - 57.1%
+     - 0.0%
+     - 85.2%
+     - 0.09%
+   * - Full-map
+     - Private streaming, 512 MiB apart
+     - 64
+     - 57.1%
+     - 0.0%
+     - 85.2%
+     - 0.09%
+   * - Full-map
+     - Private streaming, 4 KiB pages
+     - 64
+     - 51.3%
+     - 0.0%
+     - 84.3%
+     - 0.06%
+   * - Full-map
+     - Producer-consumer
+     - 64
+     - 6.2%
+     - 0.0%
+     - 82.0%
+     - 5.86%
+   * - Full-map
+     - Read-mostly table
+     - 64
+     - 4.8%
+     - 0.0%
+     - 82.0%
+     - 0.82%
+   * - Full-map
+     - Private streaming, contiguous
+     - 32
+     - 57.1%
+     - 0.0%
      - 85.2%
      - 0.06%
-     - 85.2%
-     - 0.05%
-   * - Private streaming, 512 MiB apart
+   * - Full-map
+     - Private streaming, 512 MiB apart
+     - 32
+     - 57.1%
+     - 0.0%
      - 85.2%
      - 0.06%
-     - 85.2%
-     - 0.04%
-   * - Private streaming, 4 KiB pages
+   * - Full-map
+     - Private streaming, 4 KiB pages
+     - 32
+     - 51.2%
+     - 0.0%
      - 84.4%
+     - 0.05%
+   * - Full-map
+     - Producer-consumer
+     - 32
+     - 6.2%
+     - 0.0%
+     - 82.0%
+     - 3.96%
+   * - Full-map
+     - Read-mostly table
+     - 32
+     - 4.9%
+     - 0.0%
+     - 82.0%
+     - 0.48%
+   * - Full-map
+     - Private streaming, contiguous
+     - 16
+     - 57.1%
+     - 0.0%
+     - 85.2%
      - 0.04%
-     - 84.2%
+   * - Full-map
+     - Private streaming, 512 MiB apart
+     - 16
+     - 57.1%
+     - 0.0%
+     - 85.2%
      - 0.03%
-   * - Producer-consumer
+   * - Full-map
+     - Private streaming, 4 KiB pages
+     - 16
+     - 51.2%
+     - 0.0%
+     - 84.3%
+     - 0.03%
+   * - Full-map
+     - Producer-consumer
+     - 16
+     - 6.2%
+     - 0.0%
      - 82.0%
-     - 4.44%
+     - 2.29%
+   * - Full-map
+     - Read-mostly table
+     - 16
+     - 4.9%
+     - 0.0%
      - 82.0%
-     - 3.27%
-   * - Read-mostly table
-     - 82.0%
-     - 0.41%
-     - 82.0%
-     - 0.27%
+     - 0.36%
+   * - Pointer
+     - Private streaming, contiguous
+     - 64
+     - 57.1%
+     - 0.0%
+     - 87.6%
+     - 0.10%
+   * - Pointer
+     - Private streaming, 512 MiB apart
+     - 64
+     - 57.1%
+     - 0.0%
+     - 87.6%
+     - 0.07%
+   * - Pointer
+     - Private streaming, 4 KiB pages
+     - 64
+     - 51.1%
+     - 0.0%
+     - 86.6%
+     - 0.06%
 
-The table comes from ``measure_filter_r32`` and ``measure_filter_r16`` at
-commit 227884d, which has the RTL of the present tree, and both runs passed.
-The 64-register run (``make measure``, test ``measure_filter_r64``) at
-commit 10d1b48, whose RTL is that of the present tree and includes the read
-hand-off, passed (4,627,117 checks) with 85.2% contiguous, 85.2% apart and
-84.3% as pages on private streaming and 82.0% on the other two workloads,
-with region misses of 0.07%, 0.09% and 0.06% on private streaming, 5.9% on
-producer-consumer and 0.9% on the table.
+The Full-map rows come from ``make measure``, tests ``measure_filter_r64``,
+``_r32`` and ``_r16``, and the Pointer rows from
+``measure_filter_ptr_contiguous``, ``_apart`` and ``_pages``, all at commit
+152dc17, which has the RTL of the present tree. Every 64-register run misses
+the 70% target on private streaming and fails, and the 32 and 16 register
+runs, which carry no target, pass.
 
-Almost every request finds a covering register, so the region filter itself
-saves little on these workloads. The bits avoided come from the narrow
-way-valid word. A ReadShared of a line that nobody holds usually matches no
-partial tag and reads no wide way, and an Evict reads the one wide way of its
-line. The narrow word is read for every request and costs 120 of the 992
-baseline bits in Full-map, so no workload can pass 87.9% this way.
+No request of any run read neither array. The region registers miss on at
+most 6% of the requests here, and a read that misses still reads the narrow
+word, because it allocates an entry. The wide reads that are avoided are
+avoided by the narrow way-valid word. In the contiguous and apart
+placements every ReadShared of a line that nobody holds matched no partial
+tag and read no wide way, and every Evict read the one wide way of its
+line. An agent's 2,048-line cache is full after its first 2,048 reads, and
+from then on every read brings an Evict, so a buffer of 8,192 lines makes
+8,192 reads and 6,144 Evicts and 57.1% is the most these runs can reach. As
+4 KiB pages about 10.5% of the reads also read a wide way, through a
+partial-tag match or the victim of a fuller set. On producer-consumer and
+the read-mostly table most requests find their line held and read its wide
+way.
+
+The narrow word is read for every request and costs 120 of the 992 baseline
+bits in Full-map and of the 1,232 in Pointer, so the bit figure cannot pass
+87.9% (Full-map) or 90.3% (Pointer) this way.
 
 Victims and back-invalidation
 =============================
@@ -858,7 +974,9 @@ reordering AXI slave and checks that a ready CompData is overtaken at most
 once for each buffer line. At the top level the ``handoff_*`` tests build
 the design review's DR-18 to DR-20 cases on the small Full-map build, and
 each ``top_full_tags_*`` run streams 49,152 reads served from memory through
-the shipped Full-map size. All of these pass on the present RTL.
+the shipped Full-map size. Every check of these passes on the present RTL,
+except the tag-read target in ``top_full_tags_pages``, which is a known
+issue.
 
 Snoop engine, memory and data
 =============================

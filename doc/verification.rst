@@ -321,21 +321,29 @@ and fail when their target is missed.
      - Short forms of the tag-read target at the shipped set count and 64
        region registers. Every agent streams 3,072 lines of its own 4 MiB
        buffer, placed after the previous agent's, 512 MiB apart, or as 4 KiB
-       pages scattered at random. Each must avoid at least 70% of the
-       baseline tag-array bits.
+       pages scattered at random. In each, at least 70% of the requests
+       counted in REQ must have read no wide way (NO_WIDE over REQ, summed
+       over the classes).
    * - ``measure_filter_r16``, ``_r32``, ``_r64``
      - The tag-read measurement at the shipped set count with 16, 32 and 64
        region registers, from ``make measure``. Every agent reads its whole
        4 MiB buffer in each of the three placements above, then the agents
        hand 4 KiB tiles round (producer-consumer) and read a 256 KiB table
-       with 1% writes. Each workload reports the bits avoided and the
+       with 1% writes. Each workload prints REQ, NO_WIDE and NO_ARRAY per
+       class and summed, the shares of requests that read no wide way and
+       that read neither array, the tag-array bits avoided, and the
        fraction of coherent requests whose region lookup missed. The misses
        are counted by the testbench from the POC's registered region result
        (``u_poc.region_late_valid_q`` and ``region_late_hit_q``, through a
        hierarchical reference), against the requests that the reference
        model served. An entry that sleeps at allocation looks the registers
        up again when it wakes, which is not seen there, so it counts as a
-       hit. With 64 registers every placement must avoid 70%.
+       hit. With 64 registers every placement must reach 70% of requests
+       with no wide way read.
+   * - ``measure_filter_ptr_contiguous``, ``_apart``, ``_pages``
+     - The same private streaming on the shipped Pointer build, one
+       placement a run, with agents 0, 4, 8 and so on up to 60 streaming.
+       Each run must reach the same 70%.
    * - ``queue_retry``
      - The request queue filled by every agent at once, so that RetryAcks,
        round-robin PCrdGrants and credited resends happen. Every RetryAck is

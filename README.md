@@ -36,7 +36,7 @@ Every feature is in both builds and runs in `make test`, except where Known issu
 
 The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), and release 1.0 will read VERSION 0x01. The tree contains the RTL of both builds with its file lists, the ASAP7 wrappers, the unit and top-level testbenches with the reference model, the protocol models, the formal proofs, the mutant table, the synthesis and layout setup, the register header and the specification in `doc/`.
 
-The tree meets the four targets of the requirements in the runs that measure them at the shipped sizes, read bandwidth in both builds (Measured results). These release conditions of the requirements are not met yet, and each is in Known issues:
+In the runs that measure them at the shipped sizes, the tree meets the latency, read bandwidth (in both builds) and snoop accuracy targets of the requirements, and it misses the tag-read target (Measured results and Known issues). These release conditions of the requirements are not met yet, and each is in Known issues:
 
 - The whole slice meets the 575 MHz clock at synthesis in both builds on the present RTL (Full-map +88 ps, Pointer +43 ps, commit 2113622, no failing endpoint), but not every unit meets its own composed port budgets, and the slice is not laid out.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
@@ -171,9 +171,11 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.452 at 2 per agent, aligned, at commit b37592f, and 0.452 at 4 per agent at commit 10d1b48, which has not been repeated since. 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
 | Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase, at commit 10d1b48 | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered, and 12 (mean 7.97) in Pointer with 64 aligned streams (Known issues) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `measure_bandwidth_ptr_2` |
-| Tag-array bits avoided, private streaming, 64 registers | at least 70% | 85.2% contiguous, 85.2% with buffers 512 MiB apart, 84.3% as 4 KiB pages, at commit 10d1b48 | `make measure`, test `measure_filter_r64` |
-| Tag-array bits avoided, short forms | at least 70% | 86.3%, 86.3% and 85.6% | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag-array bits avoided, all workloads | reported at 16, 32 and 64 registers | With 32 registers 85.2%, 85.2% and 84.4% on private streaming and 82.0% on producer-consumer and on the read-mostly table, with 16 registers 85.2%, 85.2%, 84.2%, 82.0% and 82.0%, and with 64 registers 82.0% on both other workloads at commit 10d1b48. Region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Tag reads avoided, private streaming, 64 registers (requests whose first lookup read no wide way) | at least 70% | 57.1% with contiguous buffers, 57.1% with buffers 512 MiB apart and 51.3% as 4 KiB pages in Full-map, and 57.1%, 57.1% and 51.1% in Pointer, at commit 152dc17. The target is missed (Known issues) | `make measure`, tests `measure_filter_r64`, `measure_filter_ptr_contiguous`, `_apart`, `_pages` |
+| Requests that read neither array, private streaming, 64 registers | reported | 0.0% in every placement of both builds, from the same runs | as above |
+| Tag-array bits avoided, private streaming, 64 registers | reported beside the target, not the target | 85.2%, 85.2% and 84.3% in Full-map, and 87.6%, 87.6% and 86.6% in Pointer, from the same runs | as above |
+| Tag reads avoided, short forms | at least 70% | 75.0% contiguous and 75.0% apart, which pass, and 69.4% as pages, which fails (Known issues), at commit 152dc17. Each agent streams only 3,072 lines, so a quarter of the requests are Evicts against 43% over a whole buffer, and a pass here does not mean that the target is met | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
+| Tag reads avoided, all workloads | reported at 16, 32 and 64 registers | With 64 registers 6.2% of requests read no wide way on producer-consumer and 4.8% on the read-mostly table (bits avoided 82.0% on both). The figures at 16 and 32 registers, the bit figures and the region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
 | Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
@@ -215,6 +217,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 
 | Issue | Failing tests | Reason |
 |---|---|---|
+| The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.3% (Full-map) and 51.1% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 129 to 219 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.5% (Full-map) and 10.7% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | Layout is not complete | none | Seven units have a layout of their present RTL with the composed budgets: the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
 | Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
