@@ -2101,7 +2101,13 @@ are never counted.
        counted, its accepted resend is.
    * - 10 + *c*
      - NO_ARRAY\_\ *class*
-     - Requests of class *c* whose first lookup read neither array.
+     - Requests of class *c* whose first lookup read neither array. The
+       first lookup is the request's first pass through the filter
+       pipeline, whatever that pass decides. A request whose first pass
+       meets a correctable filter error is counted by that pass, and the
+       lookup redone after the correction is not counted. Nor is a lookup
+       made again after the request waited behind a BI entry, for a way or
+       for a free BI entry.
    * - 19 + *c*
      - NO_WIDE\_\ *class*
      - Requests of class *c* whose first lookup read no wide way (the

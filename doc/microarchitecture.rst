@@ -243,6 +243,19 @@ behind a BI entry (the line matched one that was created after this entry was
 accepted), or wait (the BI tracker is full or every way of the set is
 excluded) until any BI entry or any POC entry of the same set completes.
 
+F5 also reports every request pass to the event counters in
+``pipe_event_t``, with whether it read the narrow word and how many wide ways
+it read. NARROW_BITS and WIDE_BITS add up every pass, but NO_ARRAY and
+NO_WIDE look only at the first pass of each request. Each POC entry has a
+flag that is set at allocation and cleared when the entry issues, and the
+flag travels with the operation as ``pipe_op_t.first_pass``. For example,
+take an Evict whose line becomes a victim just before the Evict's first
+pass. That pass reads the narrow word and no wide way, and the Evict sleeps
+behind the BI entry. After the wake it is looked up again and finds no
+covering region register, but that pass goes out with the flag clear, so the
+Evict adds one to NO_WIDE and nothing to NO_ARRAY. Replays after a corrected
+error and lookups after a wait are treated the same way.
+
 Reads sent from F5
 ------------------
 

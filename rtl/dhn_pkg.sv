@@ -667,6 +667,7 @@ package dhn_pkg;
     logic [PocIdxW-1:0]   poc_idx;
     req_op_e              op;
     pipe_pass_e           pass;
+    logic                 first_pass;   // first pass since allocation
     logic [LineW-1:0]     line;
     logic [MaxSetW-1:0]   set;          // set_of(line), kept from allocation
     logic [AgentIdW-1:0]  requester;

@@ -193,6 +193,7 @@ module dhn_poc #(
   logic [N-1:0] buf_valid;
   logic [N-1:0][BufW-1:0] buf_idx;
   pipe_pass_e [N-1:0] pass;
+  logic [N-1:0] first_pass;
   logic [N-1:0] region_hit;
   logic [N-1:0][Agents-1:0] holders;
   logic [N-1:0] owner_valid;
@@ -798,6 +799,7 @@ module dhn_poc #(
       entry_pipe_op[entry].poc_idx = PocIdxW'(entry);
       entry_pipe_op[entry].op = entry_op[entry];
       entry_pipe_op[entry].pass = pass[entry];
+      entry_pipe_op[entry].first_pass = first_pass[entry];
       entry_pipe_op[entry].line = entry_line[entry];
       entry_pipe_op[entry].set = dhn_pkg::MaxSetW'(entry_set[entry]);
       entry_pipe_op[entry].requester = entry_src[entry];
@@ -916,6 +918,7 @@ module dhn_poc #(
         .wants_issue_o(wants_issue[entry]),
         .issue_i(issue_onehot[entry]),
         .pass_o(pass[entry]),
+        .first_pass_o(first_pass[entry]),
         .region_hit_o(region_hit[entry]),
         .holders_o(holders[entry]),
         .owner_valid_o(owner_valid[entry]),

@@ -48,6 +48,7 @@ module dhn_poc_entry #(
     output logic                                        wants_issue_o,
     input  logic                                        issue_i,
     output dhn_pkg::pipe_pass_e                         pass_o,
+    output logic                                        first_pass_o,
     output logic                                        region_hit_o,
     output logic                [           Agents-1:0] holders_o,
     output logic                                        owner_valid_o,
@@ -153,6 +154,7 @@ module dhn_poc_entry #(
   logic lookup_q;
   logic region_hit_q;
   logic pass_q;
+  logic first_q;
   logic rewrite_q;
   logic in_pipe_q;
   logic event_q;
@@ -287,6 +289,7 @@ module dhn_poc_entry #(
       lookup_q      <= 1'b0;
       region_hit_q  <= 1'b0;
       pass_q        <= 1'b0;
+      first_q       <= 1'b0;
       rewrite_q     <= 1'b0;
       in_pipe_q     <= 1'b0;
       event_q       <= 1'b0;
@@ -325,6 +328,7 @@ module dhn_poc_entry #(
       waiting_q   <= 1'b0;
       lookup_q    <= 1'b0;
       pass_q      <= 1'b0;
+      first_q     <= 1'b0;
       rewrite_q   <= 1'b0;
       in_pipe_q   <= 1'b0;
       decided_q   <= 1'b0;
@@ -339,6 +343,7 @@ module dhn_poc_entry #(
       lookup_q     <= !alloc_awake_i || alloc_lookup_i;
       region_hit_q <= 1'b1;
       pass_q       <= 1'b1;
+      first_q      <= 1'b1;
       rewrite_q    <= 1'b0;
       in_pipe_q    <= 1'b0;
       event_q      <= 1'b0;
@@ -388,6 +393,7 @@ module dhn_poc_entry #(
       // Issue and completion events seen while in the pipeline
       if (issue_i) begin
         in_pipe_q <= 1'b1;
+        first_q   <= 1'b0;
         event_q   <= 1'b0;
       end else if (wait_event_i) begin
         event_q <= 1'b1;
@@ -570,6 +576,10 @@ module dhn_poc_entry #(
   assign owner_valid_o = owner_valid_q;
   assign owner_o = owner_q;
 
+  // The event counters take a request on its first pass alone, so the passes
+  // after a sleep, a wait or a replay go out with the flag clear
+  assign first_pass_o = first_q;
+
   assign wants_buf_o = awake_q && !buf_valid_q && buf_wanted;
   assign buf_valid_o = buf_valid_q;
   assign buf_idx_o = buf_idx_q;
@@ -657,6 +667,21 @@ module dhn_poc_entry #(
     end
   end
   a_one_read: assert property (read_issued_q |-> !direct_sent_i && !(mem_take_i && !mem_write_q));
+
+  // Exactly one first pass in an entry's life, and it is a lookup
+  logic passed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= 1'b0;
+    end else if (retire_i || alloc_i) begin
+      passed_q <= 1'b0;
+    end else if (issue_i) begin
+      passed_q <= 1'b1;
+    end
+  end
+  a_first_pass_once: assert property (issue_i |-> first_pass_o == !passed_q);
+  a_first_pass_lookup: assert property (issue_i && first_pass_o |-> pass_o == PassLookup);
+  a_retire_passed: assert property (retire_i |-> passed_q);
   // verilog_format: on
 `endif
 

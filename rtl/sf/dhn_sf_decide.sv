@@ -319,6 +319,8 @@ module dhn_sf_decide #(
 
   // Not needed for the decision
   logic unused_fields;
-  assign unused_fields = ^{op_i.poc_idx, op_i.line, op_i.set, op_i.region_late, op_i.txn, op_i.direct};
+  assign unused_fields = ^{
+      op_i.poc_idx, op_i.first_pass, op_i.line, op_i.set, op_i.region_late, op_i.txn, op_i.direct
+  };
 
 endmodule

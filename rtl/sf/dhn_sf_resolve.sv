@@ -538,7 +538,7 @@ module dhn_sf_resolve #(
     pipe_event_o = '0;
     pipe_event_o.valid = f5_request;
     pipe_event_o.req_class = dhn_pkg::req_class(f5_i.op.op);
-    pipe_event_o.first_pass = f5_i.op.pass == dhn_pkg::PassLookup;
+    pipe_event_o.first_pass = f5_i.op.first_pass;
     pipe_event_o.narrow_read = f5_i.narrow_read;
     pipe_event_o.wide_ways_read = (WayW + 1)'($countones(f5_narrow_i.read));
     pipe_event_o.victim = use_victim;
@@ -592,6 +592,8 @@ module dhn_sf_resolve #(
   a_new_entry_region_open: assert property (f6_write_q && inc_valid_q
       |-> f6_data_q.wide[PayloadW-1-:RegionW] == '0);
   a_region_miss_no_hit: assert property (f5_request && !f5_i.op.region_hit |-> !clean_hit);
+  a_first_pass_lookup: assert property (f5_request && f5_i.op.first_pass
+      |-> f5_i.op.pass == dhn_pkg::PassLookup);
   a_walk_left_unmoved: assert property (walk_done_valid_o
       |-> ((walk_done_held_o | walk_done_damaged_o) & ~walk_done_remaining_o) == '0
           && (walk_done_held_o & walk_done_damaged_o) == '0);

@@ -47,6 +47,8 @@ module tb_dhn_poc #(
     int entry;
     bit retired;
     bit issued_once;
+    int passes;
+    pipe_outcome_e last_outcome;
     bit bi_sleep;
     int bi_idx;
     bit decided;
@@ -429,6 +431,7 @@ module tb_dhn_poc #(
   int unsigned n_entry_grant = 0;
   int unsigned n_slot_handoff = 0;
   int unsigned n_queue_wait = 0;
+  int unsigned n_lookup_again[4];
 
   // Latency probes
   longint accept_cycle[int];
@@ -532,6 +535,8 @@ module tb_dhn_poc #(
     x.born = 0;
     {x.retried, x.resent, x.accepted, x.retired, x.issued_once, x.bi_sleep} = '0;
     x.entry = -1;
+    x.passes = 0;
+    x.last_outcome = OutProceed;
     x.bi_idx = -1;
     {x.decided, x.snoop_exp, x.snoop_sent, x.snoop_done} = '0;
     x.snoop_op = SnpOnce;
@@ -1314,6 +1319,16 @@ module tb_dhn_poc #(
               "operation set %0h for line %0h", op.set, op.line));
         check(head_of_line(t), $sformatf("txn %0d issued while not first of its line", t));
         check(!txns[t].bi_sleep, $sformatf("txn %0d issued while asleep behind BI", t));
+
+        // Only the first pass since allocation is counted by the pipeline
+        check(op.first_pass == !txns[t].issued_once, $sformatf(
+              "txn %0d: %s pass %0d after %s has first_pass %0b", t, op.pass.name(),
+              txns[t].passes + 1, txns[t].last_outcome.name(), op.first_pass));
+        if (txns[t].issued_once && op.pass == PassLookup) begin
+          n_lookup_again[int'(txns[t].last_outcome)]++;
+        end
+        txns[t].passes++;
+
         if (!txns[t].issued_once) issue_cycle[t] = cycle;
         txns[t].issued_once = 1'b1;
       end
@@ -1399,7 +1414,12 @@ module tb_dhn_poc #(
       buf_owner[line_idx] = -1;
     end
 
-    if (result_valid) n_outcome[int'(result.outcome)]++;
+    if (result_valid) begin
+      n_outcome[int'(result.outcome)]++;
+      if (entry_txn[int'(result.poc_idx)] >= 0) begin
+        txns[entry_txn[int'(result.poc_idx)]].last_outcome = result.outcome;
+      end
+    end
     if (ing_rsp_valid && ing_rsp_ready && ing_rsp_flit.op == RspRetryAck) n_retry++;
     if (ing_rsp_valid && ing_rsp_ready && ing_rsp_flit.op == RspPCrdGrant) n_grant++;
     if (alloc_valid && alloc_ready && !u_poc.alloc_awake) n_chain_sleep++;
@@ -2207,6 +2227,60 @@ module tb_dhn_poc #(
     $display("test bi_chain: %0s", failed == fail_before ? "ok" : "FAILED");
   endtask
 
+  // An Evict whose line becomes a victim while the Evict waits for F0 sleeps
+  // behind the BI entry and is looked up again. A read that replays is looked
+  // up again too. Only the first pass of each may be marked first, which the
+  // issue check covers, so here we make sure that both cases happened.
+  task automatic test_first_pass();
+    line_t line = pool_line(17);
+    int evict;
+    int read;
+    int fail_before = failed;
+    cover_pct = 0;
+    replay_pct = 0;
+    quiet_timing = 0;
+    set_line(line, DirS, onehot_agent(0) | onehot_agent(1), -1);
+    hold_pipe = 1;
+    evict = next_txn;
+    new_request(0, ReqEvict, line);
+    wait_cycles(10);
+    check(txns[evict].accepted && !txns[evict].issued_once, "first pass setup");
+
+    // Victim of another request's allocation, as the pipeline would move it
+    for (int b = 0; b < BiN; b++) begin
+      if (!bis[b].valid) begin
+        bis[b].valid = 1'b1;
+        bis[b].line = line;
+        bis[b].holders = dir[line].holders;
+        bis[b].done_at = cycle + 30;
+        cache[1][line] = CacheI;
+        way_used[set_of(line)][dir[line].way] = 1'b0;
+        dir.delete(line);
+        bi_new_q.push_back(b);
+        break;
+      end
+    end
+    wait_cycles(4);
+    hold_pipe = 0;
+    wait_idle(2000, "first pass, Evict");
+    check(txns[evict].retired && txns[evict].passes == 2, $sformatf(
+          "Evict behind a BI entry took %0d passes, expected 2", txns[evict].passes));
+
+    // Replays
+    replay_pct = 100;
+    read = next_txn;
+    new_request(2, ReqReadShared, pool_line(19));
+    wait_cycles(40);
+    replay_pct = 0;
+    wait_idle(2000, "first pass, replay");
+    check(txns[read].retired && txns[read].passes > 2, $sformatf(
+          "replayed read took %0d passes", txns[read].passes));
+    check_quiet("first pass");
+    cover_pct = 20;
+    replay_pct = 3;
+    $display("test first_pass: %0s", failed == fail_before ? "ok" : "FAILED");
+  endtask
+
   // Damaged entries: broadcast, then a rewrite pass with the exact holders
   task automatic test_broadcast();
     line_t owned = pool_line(11);
@@ -2492,7 +2566,10 @@ module tb_dhn_poc #(
   task automatic test_random();
     int fail_before = failed;
     int count_before = next_txn;
-    for (int k = 0; k < 4; k++) n_outcome[k] = 0;
+    for (int k = 0; k < 4; k++) begin
+      n_outcome[k] = 0;
+      n_lookup_again[k] = 0;
+    end
     {n_retry, n_grant, n_fwd_fallback, n_early_read, n_chain_sleep, n_bi_new} = '0;
     {n_direct, n_direct_refused, n_handoff, n_late_handoff} = '0;
     {n_slot_grant, n_entry_grant, n_slot_handoff, n_queue_wait} = '0;
@@ -2515,6 +2592,8 @@ module tb_dhn_poc #(
              failed == fail_before ? "ok" : "FAILED");
     $display("  outcomes: %0d proceed, %0d replay, %0d sleep on BI, %0d wait", n_outcome[0],
              n_outcome[1], n_outcome[2], n_outcome[3]);
+    $display("  lookups again: %0d after a replay, %0d after a BI sleep, %0d after a wait",
+             n_lookup_again[OutReplay], n_lookup_again[OutSleepBi], n_lookup_again[OutWait]);
     $display("  %0d RetryAck, %0d PCrdGrant, %0d chain sleepers, %0d BI entries", n_retry, n_grant,
              n_chain_sleep, n_bi_new);
     $display("  %0d reads before F5, %0d forwarding fallbacks", n_early_read, n_fwd_fallback);
@@ -2527,6 +2606,8 @@ module tb_dhn_poc #(
           "random traffic sent no read from F5, refused none or handed off no read");
     check(n_slot_handoff > 0 && n_queue_wait > 0 && (Full || n_entry_grant > 0),
           "random traffic did not use the CompAck table, fill it and queue requests");
+    check(n_lookup_again[OutReplay] + n_lookup_again[OutSleepBi] + n_lookup_again[OutWait] > 0,
+          "random traffic looked no request up again");
   endtask
 
   // CompAck table: a request meets its line in the table and sleeps until the
@@ -2601,7 +2682,10 @@ module tb_dhn_poc #(
     trace = $test$plusargs("trace");
     for (int e = 0; e < N; e++) entry_txn[e] = -1;
     for (int i = 0; i < BufN; i++) buf_owner[i] = -1;
-    for (int k = 0; k < 4; k++) n_outcome[k] = 0;
+    for (int k = 0; k < 4; k++) begin
+      n_outcome[k] = 0;
+      n_lookup_again[k] = 0;
+    end
     for (int a = 0; a < Agents; a++) begin
       outstanding[a] = 0;
       credits[a] = 0;
@@ -2659,6 +2743,7 @@ module tb_dhn_poc #(
 
     test_latency();
     test_bi_chain();
+    test_first_pass();
     test_writeback();
     test_broadcast();
     test_atomic();

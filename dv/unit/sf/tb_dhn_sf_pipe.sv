@@ -688,6 +688,8 @@ module tb_dhn_sf_pipe #(
     pipe_result_t last_result;
     bit direct;
     int txn;
+    int passes;
+    bit first_sent;
   } tb_op_t;
 
   tb_op_t ops[int];
@@ -718,6 +720,8 @@ module tb_dhn_sf_pipe #(
     o.replays = 0;
     o.sleeps = 0;
     o.waits = 0;
+    o.passes = 0;
+    o.first_sent = 1'b0;
     o.broadcasted = 1'b0;
     o.last_outcome = OutProceed;
     o.last_result = '0;
@@ -826,6 +830,7 @@ module tb_dhn_sf_pipe #(
       op.poc_idx <= PocIdxW'(o.slot);
       op.op <= o.kind;
       op.pass <= o.pass;
+      op.first_pass <= o.passes == 0 && o.pass == PassLookup;
       op.line <= LineW'(o.line);
       op.set <= MaxSetW'(set_of(o.line));
       op.requester <= AgentIdW'(o.requester);
@@ -876,6 +881,7 @@ module tb_dhn_sf_pipe #(
   endfunction
 
   bit expect_event_checks = 1'b1;
+  int lookups_again = 0;
   int ecc_events_correctable = 0;
   int ecc_events_uncorrectable = 0;
 
@@ -1152,6 +1158,12 @@ module tb_dhn_sf_pipe #(
             wide
             ));
         check(pipe_event.req_class == req_class(o.kind), "event class");
+
+        // Only the first pass counts toward NO_ARRAY and NO_WIDE
+        check(pipe_event.first_pass == o.first_sent, $sformatf(
+              "%s line %0h pass %0d: event first_pass %0b, sent %0b", o.kind.name(), o.line,
+              o.passes, pipe_event.first_pass, o.first_sent));
+        if (o.passes > 1 && o.pass == PassLookup) lookups_again++;
       end
 
       // Errors seen by this operation
@@ -1811,6 +1823,8 @@ module tb_dhn_sf_pipe #(
         ops[slot_owner[int'(op.poc_idx)]].excl_recorded = 1'b0;
         ops[slot_owner[int'(op.poc_idx)]].status = OpInFlight;
         ops[slot_owner[int'(op.poc_idx)]].region_hit = op.region_hit;
+        ops[slot_owner[int'(op.poc_idx)]].first_sent = op.first_pass;
+        ops[slot_owner[int'(op.poc_idx)]].passes++;
         check(!set_locked(int'(op.set[SetW-1:0])), "issued into a locked set");
       end
       check_commit();
@@ -2012,6 +2026,7 @@ module tb_dhn_sf_pipe #(
     check(commits_checked > 0, "region commits were checked");
     check(same_cycle_commits > 0, "a BI decrement met an F6 commit");
     check(bi_allocs > 0 && walk_moves > 0, "victims and walks moved entries");
+    check(lookups_again > 0, "operations were looked up again");
     if (CFG.WriteQueueDepth > 2) begin
       check(queue_lock_waits > 0, "a queued write held back an operation of its set");
       check(same_bank_in_flight > 0, "operations of one bank overlapped");
@@ -2020,6 +2035,7 @@ module tb_dhn_sf_pipe #(
              victim_stalls, bi_allocs, walk_moves, queue_lock_waits);
     $display("%0d results, %0d correctable and %0d uncorrectable events", results_seen,
              ecc_events_correctable, ecc_events_uncorrectable);
+    $display("%0d lookups after a replay, a sleep or a wait", lookups_again);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
