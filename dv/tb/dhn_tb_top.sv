@@ -105,17 +105,53 @@ module dhn_tb_top;
   // stays unpowered until the test lets it go.
   int unsigned power_delay = 20;
   logic [CFG.NumWays-1:0] power_hold = '0;
+  logic [CFG.NumWays-1:0] power_good_follow;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) way_power_good <= '1;
+    if (!rst_n) power_good_follow <= '1;
     else
       for (int way = 0; way < CFG.NumWays; way++) begin
-        if (way_power_off[way]) way_power_good[way] <= 1'b0;
-        else if (!way_power_good[way] && !power_hold[way] && chance(100 / (power_delay + 1))) begin
-          way_power_good[way] <= 1'b1;
+        if (way_power_off[way]) power_good_follow[way] <= 1'b0;
+        else if (!power_good_follow[way] && !power_hold[way] && chance(100 / (power_delay + 1))) begin
+          power_good_follow[way] <= 1'b1;
         end
       end
   end
+
+  // Ideal switches, chosen by power_ideal. A way's supply is cut only in the
+  // cycle that power_cut_at names and only while its request is high, and it
+  // comes back power_restore cycles after the request falls. They act at the
+  // falling edge, so that they see the request of the cycle they act in.
+  bit power_ideal = 1'b0;
+  int unsigned power_restore = 1500;
+  longint power_cut_at[CFG.NumWays] = '{default: -1};
+  longint power_back_at[CFG.NumWays];
+  logic [CFG.NumWays-1:0] power_good_ideal;
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_good_ideal <= '1;
+      foreach (power_back_at[way]) power_back_at[way] = -1;
+    end else begin
+      for (int way = 0; way < CFG.NumWays; way++) begin
+        if (power_good_ideal[way]) begin
+          if (way_power_off[way] && power_cut_at[way] == edge_count) power_good_ideal[way] <= 1'b0;
+        end else if (way_power_off[way]) begin
+          power_back_at[way] = -1;
+        end else if (power_back_at[way] < 0) begin
+          power_back_at[way] = edge_count + longint'(power_restore);
+        end else if (edge_count >= power_back_at[way]) begin
+          power_good_ideal[way] <= 1'b1;
+          power_back_at[way] = -1;
+        end
+      end
+    end
+  end
+
+  assign way_power_good = power_ideal ? power_good_ideal : power_good_follow;
+
+  // Scan test enable, changed by reset_system while rst_n is low
+  logic test_en = 1'b0;
 
   // Device under test
 `ifdef DHN_TB_HOME_STUB
@@ -137,7 +173,7 @@ module dhn_tb_top;
   ) u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .test_en_i(1'b0),
+      .test_en_i(test_en),
       .slice_id_i(slice_id_value),
       .req_valid_i(req_valid),
       .req_flit_i(req_flit),
@@ -326,7 +362,15 @@ module dhn_tb_top;
       .rsp_i(io1_rsp)
   );
 
-  // Outputs at their reset values while rst_n is low and in cycles 0 to 2
+  // The synchronizer holds the flops in reset until edge E3. With test_en
+  // high it passes rst_n straight through, so they leave reset at E1 and
+  // every first transfer after a reset comes two cycles earlier.
+  function automatic longint reset_lead();
+    return test_en ? 2 : 0;
+  endfunction
+
+  // Outputs at their reset values while rst_n is low and until the flops
+  // leave reset
   function automatic string loud_outputs();
     string names = "";
     if (snp_valid) names = {names, " snp_valid"};
@@ -373,7 +417,7 @@ module dhn_tb_top;
   always @(posedge clk) begin
     edges_in_reset <= rst_n ? 0 : edges_in_reset + 1;
     if ((!rst_n && edges_in_reset >= UncheckedResetEdges && !(SkipTimeZero && $time == 0))
-        || (rst_n && edge_count <= 2)) begin
+        || (rst_n && edge_count <= 2 - reset_lead())) begin
       automatic string loud = loud_outputs();
       reset_checks++;
       tb_check(loud == "", $sformatf("outputs not at reset values %s(cycle %0d):%s", rst_n ? "" : "under reset ",
@@ -384,6 +428,8 @@ module dhn_tb_top;
   // Link start-up. RSP and DAT credits come on consecutive cycles from cycle 3,
   // and REQ credits after the init walk.
   longint first_req_credit;
+  longint first_rsp_in_credit;
+  longint first_dat_in_credit;
   longint first_req_flit;
   int unsigned rsp_in_credits_seen;
   int unsigned dat_in_credits_seen;
@@ -392,15 +438,21 @@ module dhn_tb_top;
   always @(posedge clk) begin
     if (!rst_n) begin
       first_req_credit <= -1;
+      first_rsp_in_credit <= -1;
+      first_dat_in_credit <= -1;
       first_req_flit <= -1;
       rsp_in_credits_seen <= 0;
       dat_in_credits_seen <= 0;
       req_credits_seen <= 0;
     end else begin
       automatic longint now = edge_count;
+      automatic longint first_link = 3 - reset_lead();
+      automatic longint walk_end = longint'(CFG.NumSets / CFG.NumBanks) - reset_lead();
       if (req_valid && first_req_flit < 0) first_req_flit <= now;
+      if (rsp_in_crd && first_rsp_in_credit < 0) first_rsp_in_credit <= now;
+      if (dat_in_crd && first_dat_in_credit < 0) first_dat_in_credit <= now;
       if (rsp_in_credits_seen < CFG.RspLinkDepth) begin
-        if (now >= 3) begin
+        if (now >= first_link) begin
           tb_check(rsp_in_crd, $sformatf("RSP-in initial credit %0d missing in cycle %0d", rsp_in_credits_seen, now));
           rsp_in_credits_seen <= rsp_in_credits_seen + 1;
         end else if (now >= 0 && rsp_in_crd) begin
@@ -408,7 +460,7 @@ module dhn_tb_top;
         end
       end
       if (dat_in_credits_seen < CFG.DatLinkDepth) begin
-        if (now >= 3) begin
+        if (now >= first_link) begin
           tb_check(dat_in_crd, $sformatf("DAT-in initial credit %0d missing in cycle %0d", dat_in_credits_seen, now));
           dat_in_credits_seen <= dat_in_credits_seen + 1;
         end else if (now >= 0 && dat_in_crd) begin
@@ -417,9 +469,8 @@ module dhn_tb_top;
       end
       if (req_credits_seen == 0 && req_crd && now >= 0) begin
         first_req_credit <= now;
-        tb_check(now >= CFG.NumSets / CFG.NumBanks + 1 && now <= CFG.NumSets / CFG.NumBanks + 32,
-                 $sformatf("first REQ credit in cycle %0d, expected %0d to %0d", now,
-                           CFG.NumSets / CFG.NumBanks + 1, CFG.NumSets / CFG.NumBanks + 32));
+        tb_check(now >= walk_end + 1 && now <= walk_end + 32,
+                 $sformatf("first REQ credit in cycle %0d, expected %0d to %0d", now, walk_end + 1, walk_end + 32));
         req_credits_seen <= 1;
       end else if (req_credits_seen != 0 && req_credits_seen < CFG.ReqLinkDepth) begin
         tb_check(req_crd, $sformatf("REQ initial credit %0d not on consecutive cycle %0d", req_credits_seen, now));
@@ -558,9 +609,10 @@ module dhn_tb_top;
 
   // Reset is asserted in the middle of a cycle and released on a clock edge,
   // so the next edge is E1.
-  task automatic reset_system(int unsigned cycles);
+  task automatic reset_system(int unsigned cycles, bit test_enable = 1'b0);
     #400ps;
     rst_n = 1'b0;
+    test_en = test_enable;
     in_reset = 1'b1;
     power_hold = '0;
     dhn_ref_pkg::ref_reset();
