@@ -27,6 +27,17 @@ Top-level environment
 
    * - Component
      - Job
+   * - ``dv/tb/dhn_tb_top.sv``
+     - Clock, reset and the power switches, with the checks of the reset
+       values and of the first transfer on each link after a reset. The
+       usual switch drops a way's power-good as soon as its power-off bit
+       rises and raises it at random, 20 cycles after the bit falls on
+       average, or later while a test holds it. A test can choose an ideal
+       switch instead, which cuts a way's supply only in a cycle that the
+       test names and only while the bit is high, and restores it 1,500
+       cycles after the bit falls. A test can also hold ``test_en_i`` high through
+       a reset, and the start-up checks then expect every first transfer
+       two cycles earlier, because the flops leave reset at E1.
    * - ``dv/tb/dhn_tb_agent.sv``
      - One caching agent per agent number. Loads, stores, Evict on clean and
        WriteBackFull on dirty evictions, snoop answers from what it holds
@@ -626,6 +637,45 @@ and fail when their target is missed.
        after A's, the line must get no snoop, no second memory read, no
        memory write and no answer to the other request until A's CompAck,
        and an atomic or I/O write must leave A without the line. Both
+       builds.
+
+   * - ``way_power_cut``
+     - A drained way's power-off bit rises while its power-good stays
+       high, and the way is then set again in WAY_ENABLE. The ideal switch
+       cuts the supply 1 to 9 cycles after the setup phase of that write,
+       if the bit is still high then, and power comes back 1,500 cycles
+       after the bit falls, when the way's rows take copies of other
+       entries and random words. Where the supply was cut, WAY_STATUS.ENABLED
+       must read 0 until NumSets/NumBanks cycles after power-good rose, and
+       the way must take no entry and no write until then. Traffic over
+       every set afterwards must use the way and pass the data checks and
+       the invariants. Both builds.
+   * - ``test_en_reset``
+     - Resets of five cycles with ``test_en_i`` low, then twice held high
+       and then low again, with agent and I/O traffic after each. The first
+       RSP-in and DAT-in credit pulses must come in cycle 3 with
+       ``test_en_i`` low and in cycle 1 with it high, because the reset
+       synchronizer then passes ``rst_ni`` straight through. Both builds.
+   * - ``bi_write_err``
+     - A dirty line written back by a flush, by a victim choice and by a
+       drain of its way, then by its owner's WriteBackFull, and a full-line
+       I/O write of a line that nobody holds. The memory answers the write
+       with DECERR and, in a second round, SLVERR. MEM_ERR_LOG must read
+       0x0000000F or 0x0000000B with the line's address in MEM_ERR_ADDR_LO
+       and MEM_ERR_ADDR_HI, IRQ_STATUS.WB_ERR must be set, and the I/O
+       write's B must carry the memory's response. Both builds.
+   * - ``first_lookup_counts``
+     - With one way enabled, agent 0 holds line A and agent 1 reads line B
+       of the same set, so A becomes the victim, and its BI snoop waits at
+       agent 0. Agent 0's Evict or WriteBackFull of A, agent 2's AtomicAdd
+       of A or a full-line I/O write of A follows 0 to 8 cycles later, and
+       the REQ, NO_ARRAY and NO_WIDE counters of its class are read before
+       and after. B does not share A's partial tag, so where A was
+       back-invalidated with the request behind B, REQ and NO_WIDE must grow
+       by 1. The sweep runs once with A alone in its region
+       register, where NO_ARRAY may grow by 0 or 1, and once with every
+       register also holding a line of agent 3, where it must not grow. In
+       every case the growth must keep NO_ARRAY <= NO_WIDE <= REQ. Both
        builds.
 
 ``io_wake`` was written when the specification gave a gated port one cycle

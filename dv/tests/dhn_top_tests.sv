@@ -1039,6 +1039,7 @@ module dhn_top_tests #(
 `include "dhn_tests_wb_shared.svh"
 `include "dhn_tests_direct.svh"
 `include "dhn_tests_spec.svh"
+`include "dhn_tests_faults.svh"
 
   task automatic run(input string name, output bit known);
     req_op_e sweep = ReqEvict;
@@ -1088,6 +1089,7 @@ module dhn_top_tests #(
         if (!known) run_wb_shared(name, known);
         if (!known) run_direct(name, known);
         if (!known) run_spec(name, known);
+        if (!known) run_faults(name, known);
       end
     endcase
     if (sweep != ReqEvict) begin

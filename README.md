@@ -229,6 +229,10 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | The reference model accepts a broadcast for any request once a wide double-bit error has been injected | none | After an uncorrectable wide injection the model accepts either the normal flow or the damaged-entry broadcast for every later request until the next reset, because it does not track which lines share a partial tag with the damaged way. A broadcast of a line that does not share one would pass the ECC tests. |
 | The tests of the slice timing review pass without the direct read | none | `dr23_direct_stream`, `dr24_region_miss`, `dr25_ar_stall` and `dr26_victim_pair` pass on the RTL in which the POC sends every memory read, which keeps the same rules, so they check the pipeline's direct read and the memory master's credited queue once those are in, but do not show that reads take that path. |
 | A data-buffer line that never comes back is not detected | none | The interface specification exposes no free count of the data buffer. `dr24_region_miss` prints the lines that hold read data while every DAT input is held, before and after its I/O reads, but that figure depends on the POC entries and CompAck slots that delivered reads keep and varies by one or two lines between seeds (11 to 13 in Full-map, 10 to 11 in Pointer), so it is not checked. A lost line shows only as lower throughput. |
+| A way set again as its switch cuts the supply is initialized unpowered | `top_full_way_power_cut`, `top_ptr_way_power_cut` | When the supply is cut in the last cycle before the way's `way_power_off_o` bit falls, the synchronizer still shows power-good from before the cut and the way init walk runs at once. WAY_STATUS.ENABLED reads 1 85 cycles after the bit falls (109 in Pointer), while power-good rises only 1,500 cycles after it, and the way takes 16 entries while unpowered. Once power is back the lost entries give coherence and data errors, and an assertion of the slice stops the run (`a_dec_index_range` of the region filter in Full-map, `a_entry_way_onehot` of the pipeline in Pointer). A cut two or three cycles earlier is handled correctly. |
+| `test_en_i` does not pass `rst_ni` through the reset synchronizer | `top_full_test_en_reset`, `top_ptr_test_en_reset` | With `test_en_i` high the first RSP-in and DAT-in credits come in cycle 3, as with it low, instead of cycle 1. |
+| A back-invalidation write that fails with DECERR is logged as SLVERR | `top_full_bi_write_err`, `top_ptr_bi_write_err` | When a flush, a victim choice or a drain writes a dirty line back and the memory answers DECERR, MEM_ERR_LOG reads 0x0000000B instead of 0x0000000F. The address and IRQ_STATUS.WB_ERR are right, SLVERR is logged right, and DECERR on a WriteBackFull or an I/O write gives 0x0000000F. |
+| NO_ARRAY and NO_WIDE count a request again after it waits behind a back-invalidation | `top_full_first_lookup_counts`, `top_ptr_first_lookup_counts` | An Evict, WriteBackFull or AtomicAdd of a line whose BI entry is in flight, and a full-line I/O write whose AW comes up to two cycles after the request that made the victim, add 1 to REQ, 1 to NO_ARRAY and 2 to NO_WIDE of their class, so NO_WIDE passes REQ. The lookup after the wake is counted as well as the first one. With the line's region register kept by another line, NO_ARRAY grows by 0 and NO_WIDE still by 2. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
 
 ## Repository layout
