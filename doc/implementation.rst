@@ -1857,11 +1857,11 @@ from an earlier tree or earlier budgets says so.
      - Run
    * - ``dhn_ingress``
      - ``DhnFullPnrCfg``
-     - 3,999 and 4 macros
+     - 4,349 and 4 macros
      - every net, no violation
-     - +52, +162
-     - +41, +16
-     - present RTL and the composed budgets of commit 8e4e02f, 4.7 GB peak
+     - +19, +145
+     - +38, +18
+     - present RTL and hold budgets, commit 72257d2, 5.4 GB peak
    * - ``dhn_region_filter``
      - ``DhnFullPnrReducedCfg``
      - 20,412 at synthesis
@@ -1878,11 +1878,11 @@ from an earlier tree or earlier budgets says so.
      - stopped in global routing for memory
    * - ``dhn_victim_bi``
      - ``DhnFullPnrCfg``
-     - 11,654
+     - 11,811
      - every net, no violation
-     - +6, +140
-     - +37, +36
-     - present RTL and composed budgets, commit b37592f, 5.1 GB peak
+     - -4, +138
+     - +28, +18
+     - present RTL and hold budgets, commit 1fb2dd3, 4.3 GB peak, with setup repaired 20 ps past zero. Setup misses at the slow corner on ``vsel_way_o``, encoded behind the victim register. The first run with these budgets, without the setup margin, missed by under 1 ps on the same path
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 74,091 at synthesis
@@ -1934,11 +1934,11 @@ from an earlier tree or earlier budgets says so.
      - present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on ``job_i`` into the job queue's head, an input from the POC
    * - ``dhn_pm``
      - ``DhnFullPnrCfg``
-     - 32,034
+     - 32,426
      - every net, no violation
-     - +19, +97
-     - +25, +18
-     - present RTL and composed budgets, commit b37592f, 11.1 GB peak
+     - +11, +92
+     - +31, +14
+     - present RTL and hold budgets, commit 73e9020, 10.5 GB peak
 
 The units that do not depend on the set count (ingress, memory master, ALU,
 I/O port, data buffer and DAT egress) are laid out at their full
@@ -1980,10 +1980,12 @@ synthesis) was stopped twice in detailed routing: once at half of the first
 iteration, to free memory, and once in the second iteration with 5,347
 violations left, when the time for this layout ran out.
 
-The present ``dhn_victim_bi`` layout has the set hash and the present
-victim count. Its worst setup path is still the victim choice from
-``vsel_entries_i`` to ``rotate_q``, as in its first layout (+229 ps then)
-and in synthesis.
+The ``dhn_victim_bi`` layout with the hold budgets misses setup at the slow
+corner on ``vsel_way_o``. The victim pick is registered one-hot and encoded
+to a way number behind the register, and that encoder (four gates in the
+layout) leaves the output a few ps after its 15% share. The pipeline decodes
+the number back to one-hot, so sending the one-hot pick would take the
+encoder off the path. That change to both units has not been made.
 
 The whole slice is synthesized and timed but not laid out (Whole slice).
 

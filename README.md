@@ -196,10 +196,10 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
-| `dhn_ingress` | `DhnFullPnrCfg` | 3,999 and 4 macros | every net, no violation | +52, +162 | +41, +16 | present RTL and the composed budgets of commit 8e4e02f, 4.7 GB peak |
+| `dhn_ingress` | `DhnFullPnrCfg` | 4,349 and 4 macros | every net, no violation | +19, +145 | +38, +18 | present RTL and hold budgets, commit 72257d2, 5.4 GB peak |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
 | `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
-| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,654 | every net, no violation | +6, +140 | +37, +36 | present RTL and composed budgets, commit b37592f, 5.1 GB peak |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,811 | every net, no violation | -4, +138 | +28, +18 | present RTL and hold budgets, commit 1fb2dd3, 4.3 GB peak, with setup repaired 20 ps past zero. Setup misses at the slow corner on `vsel_way_o`, encoded behind the victim register. The first run with these budgets, without the setup margin, missed by under 1 ps on the same path |
 | `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
@@ -207,7 +207,7 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 | `dhn_io_port` | `DhnFullPnrCfg` | 17,736 | every net, no violation | +8, +164 | +60, +37 | present RTL and composed budgets, commit 89fefa0, 7.1 GB peak |
 | `dhn_data_buffer` | `DhnFullPnrCfg` | 8,336 and 8 macros | every net, no violation | -597, -195 | +43, +11 | present RTL and composed budgets, commit 89fefa0. Setup misses on `agent_rsv_req_i` into the registered offers, the same path as in synthesis |
 | `dhn_dat_egress` | `DhnFullPnrCfg` | 6,329 | every net, no violation | -31, +81 | +28, +31 | present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC |
-| `dhn_pm` | `DhnFullPnrCfg` | 32,034 | every net, no violation | +19, +97 | +25, +18 | present RTL and composed budgets, commit b37592f, 11.1 GB peak |
+| `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | present RTL and hold budgets, commit 73e9020, 10.5 GB peak |
 
 The rows with commits 8e4e02f, 89fefa0 and b37592f hold the present RTL of their unit and were laid out one at a time with the composed port budgets (`syn/constraint.sdc` and `syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 31 ps at the slow corner on an input from the POC, and the data buffer by 597 ps on the POC's reservation request, the same path that misses in its synthesis. Every other row is from the earlier budget of 20% for the neighbour on every port and predates its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
 
@@ -217,7 +217,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.3% (Full-map) and 51.1% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 129 to 219 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.5% (Full-map) and 10.7% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. |
+| The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.3% (Full-map) and 51.1% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 129 to 219 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.5% (Full-map) and 10.7% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | Layout is not complete | none | Seven units have a layout of their present RTL with the composed budgets: the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
 | Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
@@ -232,6 +232,9 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | The reference model accepts a broadcast for any request once a wide double-bit error has been injected | none | After an uncorrectable wide injection the model accepts either the normal flow or the damaged-entry broadcast for every later request until the next reset, because it does not track which lines share a partial tag with the damaged way. A broadcast of a line that does not share one would pass the ECC tests. |
 | The tests of the slice timing review pass without the direct read | none | `dr23_direct_stream`, `dr24_region_miss`, `dr25_ar_stall` and `dr26_victim_pair` pass on the RTL in which the POC sends every memory read, which keeps the same rules, so they check the pipeline's direct read and the memory master's credited queue once those are in, but do not show that reads take that path. |
 | A data-buffer line that never comes back is not detected | none | The interface specification exposes no free count of the data buffer. `dr24_region_miss` prints the lines that hold read data while every DAT input is held, before and after its I/O reads, but that figure depends on the POC entries and CompAck slots that delivered reads keep and varies by one or two lines between seeds (11 to 13 in Full-map, 10 to 11 in Pointer), so it is not checked. A lost line shows only as lower throughput. |
+| Hold across unit boundaries is not shown for the slice's own logic or the BI clock | none | Every unit is laid out with inputs counted from 20 ps and outputs held for 40 ps after its reference pin, which compose under 20 ps of skew between units (implementation document, Constraints). The logic in `dhn_slice` outside the units (the reset synchronizer, the link registers and the ALU's clock gate) has no layout or timing run of its own, and the BI tracker is clocked through the clock gate in power and maintenance (`bi_clk_o`), whose delay no run balances against the other units. No slice-level clock tree has been built to show the 20 ps. |
+| The kept seeds may no longer replay their cases | none | `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `_seed18`, `top_full_io_order_seed17` and `top_ptr_mix_seed3` were kept for faults that they once found. The testbench's ideal power switch and test-enable control changed the random stream of every fixed seed (`mix_seed1` now runs 102,256 checks against 101,610 before), so these tests still pass but may no longer build the case they were kept for. |
+| The specification leaves two outcomes of the fault tests open | none | A request that reaches the slice while its line's BI entry is in flight may be looked up before it waits or only after, so its NO_ARRAY may grow by 0 or 1, and `first_lookup_counts` accepts both where the line's region register is its own. The specification also does not say whether MEM_ERR_ADDR holds the line or the burst address of a failed partial I/O write, nor what memory holds after a write that failed, and `bi_write_err` uses only full-line writes. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
 
 ## Repository layout
