@@ -1301,7 +1301,7 @@ inputs in the same cycle.
        maintenance
    * - ``dhn_sf_pipe``
      - ``bi_alloc_o``, ``result_o``
-     - ``vsel_way_i``
+     - ``vsel_way_onehot_i``
      - Round trip of victim selection, and on into the POC
    * - ``dhn_sf_pipe``
      - ``bi_wake_o``

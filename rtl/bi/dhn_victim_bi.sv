@@ -18,7 +18,6 @@ module dhn_victim_bi #(
     localparam int unsigned NumWays = CFG.NumWays,
     localparam int unsigned Entries = CFG.BiEntries,
     localparam int unsigned LineW = dhn_pkg::LineW,
-    localparam int unsigned WayW = dhn_pkg::WayIdxW,
     localparam int unsigned BiW = dhn_pkg::BiIdxW,
     localparam int unsigned BufW = dhn_pkg::BufIdxW,
     localparam int unsigned RegionW = dhn_pkg::RegionIdxW
@@ -30,7 +29,7 @@ module dhn_victim_bi #(
     input  logic                    vsel_valid_i,
     input  dir_info_t               vsel_entries_i   [NumWays],
     input  logic      [NumWays-1:0] vsel_candidates_i,
-    output logic      [   WayW-1:0] vsel_way_o,
+    output logic      [NumWays-1:0] vsel_way_onehot_o,
     output logic                    vsel_found_o,
 
     // Allocation from F5
@@ -113,11 +112,10 @@ module dhn_victim_bi #(
 
   // Victim select
 
-  logic [CostW-1:0] way_cost[NumWays];
+  logic [  CostW-1:0] way_cost [NumWays];
   logic [WaySelW-1:0] way_order[NumWays];
   logic [WaySelW-1:0] rotate_q;
   logic [NumWays-1:0] victim;
-  logic [WaySelW-1:0] victim_index;
 
   // A Pointer entry names at most NumPointers agents, or whole groups once it
   // is coarse. We count its pointers in a few bits and its groups rather than
@@ -159,20 +157,19 @@ module dhn_victim_bi #(
     assign victim[w] = vsel_candidates_i[w] && (beats == '1);
   end
 
-  // The pick is registered one-hot, without an enable, and encoded behind
-  // the register. The pipeline presents the same entries in both cycles of a
-  // victim's F5 and reads the way only in the second, and never asks in two
-  // cycles running, so the tie-break start can move a cycle after the pick.
-  // The increment is folded into the encoder constants.
+  // The pick is registered one-hot, without an enable, and leaves one-hot
+  // because an encoder behind the register misses the output budget. The
+  // pipeline presents the same entries in both cycles of a victim's F5 and
+  // reads the way only in the second, and never asks in two cycles running,
+  // so the tie-break start can move a cycle after the pick. The increment is
+  // folded into the encoder constants of rotate_next.
   logic [NumWays-1:0] victim_q;
   logic vsel_taken_q;
   logic [WaySelW-1:0] rotate_next;
 
   always_comb begin
-    victim_index = '0;
-    rotate_next  = '0;
+    rotate_next = '0;
     for (int unsigned w = 0; w < NumWays; w++) begin
-      victim_index |= victim_q[w] ? WaySelW'(w) : '0;
       rotate_next |= victim_q[w] ? WaySelW'(w + 1) : '0;
     end
   end
@@ -193,7 +190,7 @@ module dhn_victim_bi #(
     end
   end
 
-  assign vsel_way_o = WayW'(victim_index);
+  assign vsel_way_onehot_o = victim_q;
 
   // Tracker entries
 
@@ -577,6 +574,8 @@ module dhn_victim_bi #(
   a_victim_found: assert property ((vsel_candidates_i != '0) == (victim != '0));
   a_victim_candidate: assert property ((victim & ~vsel_candidates_i) == '0);
   a_vsel_apart: assert property (vsel_valid_i |=> !vsel_valid_i);
+  a_vsel_way_onehot: assert property ($onehot0(vsel_way_onehot_o));
+  a_vsel_way_found: assert property (vsel_found_o == (vsel_way_onehot_o != '0));
   for (genvar w = 0; w < NumWays; w++) begin : g_cost_checks
     a_cost_exact: assert property (vsel_valid_i && vsel_candidates_i[w] |->
         int'(way_cost[w]) == $countones(vsel_entries_i[w].holders[CFG.NumAgents-1:0]));

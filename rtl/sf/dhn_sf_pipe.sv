@@ -14,7 +14,6 @@ module dhn_sf_pipe #(
     localparam int unsigned BiEntries = CFG.BiEntries,
     localparam int unsigned SetW = dhn_pkg::set_w(CFG),
     localparam int unsigned LineW = dhn_pkg::LineW,
-    localparam int unsigned WayW = dhn_pkg::WayIdxW,
     localparam int unsigned RegionW = dhn_pkg::RegionIdxW,
     localparam int unsigned NumLocks = 6 + CFG.NumBanks * CFG.WriteQueueDepth
 ) (
@@ -57,7 +56,7 @@ module dhn_sf_pipe #(
     output logic                             vsel_valid_o,
     output dhn_pkg::dir_info_t               vsel_entries_o   [NumWays],
     output logic               [NumWays-1:0] vsel_candidates_o,
-    input  logic               [   WayW-1:0] vsel_way_i,
+    input  logic               [NumWays-1:0] vsel_way_onehot_i,
     input  logic                             vsel_found_i,
 
     // Region filter
@@ -442,7 +441,7 @@ module dhn_sf_pipe #(
       .vsel_valid_o         (vsel_valid_o),
       .vsel_entries_o       (vsel_entries_o),
       .vsel_candidates_o    (vsel_candidates_o),
-      .vsel_way_i           (vsel_way_i),
+      .vsel_way_onehot_i    (vsel_way_onehot_i),
       .vsel_found_i         (vsel_found_i),
       .choice_i             (choice_i),
       .inc_valid_o          (inc_valid_o),

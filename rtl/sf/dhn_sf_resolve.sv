@@ -50,7 +50,7 @@ module dhn_sf_resolve #(
     output logic                             vsel_valid_o,
     output dhn_pkg::dir_info_t               vsel_entries_o   [NumWays],
     output logic               [NumWays-1:0] vsel_candidates_o,
-    input  logic               [   WayW-1:0] vsel_way_i,
+    input  logic               [NumWays-1:0] vsel_way_onehot_i,
     input  logic                             vsel_found_i,
 
     // Region commit, from the F6 registers
@@ -237,7 +237,7 @@ module dhn_sf_resolve #(
 
   assign free_way = lowest_way(f5_wide_i.free);
   assign have_free = f5_wide_i.free != '0;
-  assign victim_way = NumWays'(1) << vsel_way_i;
+  assign victim_way = vsel_way_onehot_i;
   assign have_victim = f5_wide_i.victim && bi_free_q && (f5_wide_i.candidate != '0);
   assign alloc_way = have_free ? free_way : victim_way;
   assign entry_way = decision.allocate ? alloc_way : clean_hit_ways;
@@ -581,6 +581,7 @@ module dhn_sf_resolve #(
   a_victim_expected: assert property (use_victim |-> f5_wide_i.victim && second_q);
   a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_i.candidate != '0));
   a_victim_candidate: assert property (use_victim |-> (f5_wide_i.candidate & victim_way) != '0);
+  a_victim_way_onehot: assert property (use_victim |-> $onehot(victim_way));
   a_moved_entry: assert property (bi_alloc_valid_o |-> bi_alloc_o.entry == way_info[bi_alloc_o.way]);
   a_direct_read: assert property (direct_read |-> proceed && !decision.snoop_valid
       && (decision.grant == dhn_pkg::GrantAtomic

@@ -246,7 +246,7 @@ module dhn_slice #(
   logic                         vsel_valid;
   dir_info_t                    vsel_entries        [  NumWays];
   logic        [   NumWays-1:0] vsel_candidates;
-  logic        [   WayIdxW-1:0] vsel_way;
+  logic        [   NumWays-1:0] vsel_way_onehot;
   logic                         vsel_found;
   logic                         bi_buf_rsv_req;
   logic                         bi_buf_rsv_gnt;
@@ -276,7 +276,7 @@ module dhn_slice #(
       .vsel_valid_i      (vsel_valid),
       .vsel_entries_i    (vsel_entries),
       .vsel_candidates_i (vsel_candidates),
-      .vsel_way_o        (vsel_way),
+      .vsel_way_onehot_o (vsel_way_onehot),
       .vsel_found_o      (vsel_found),
       .bi_alloc_valid_i  (bi_alloc_valid),
       .bi_alloc_i        (bi_alloc),
@@ -370,7 +370,7 @@ module dhn_slice #(
       .vsel_valid_o         (vsel_valid),
       .vsel_entries_o       (vsel_entries),
       .vsel_candidates_o    (vsel_candidates),
-      .vsel_way_i           (vsel_way),
+      .vsel_way_onehot_i    (vsel_way_onehot),
       .vsel_found_i         (vsel_found),
       .choose_valid_o       (choose_valid),
       .choose_line_o        (choose_line),

@@ -44,7 +44,7 @@ module victim_bi_checker #(
   logic vsel_valid = 1'b0;
   dir_info_t vsel_entries[NumWays];
   logic [NumWays-1:0] vsel_candidates = '0;
-  logic [WayIdxW-1:0] vsel_way;
+  logic [NumWays-1:0] vsel_way_onehot;
   logic vsel_found;
   logic bi_alloc_valid = 1'b0;
   bi_alloc_t bi_alloc = '0;
@@ -86,7 +86,7 @@ module victim_bi_checker #(
       .vsel_valid_i      (vsel_valid),
       .vsel_entries_i    (vsel_entries),
       .vsel_candidates_i (vsel_candidates),
-      .vsel_way_o        (vsel_way),
+      .vsel_way_onehot_o (vsel_way_onehot),
       .vsel_found_o      (vsel_found),
       .bi_alloc_valid_i  (bi_alloc_valid),
       .bi_alloc_i        (bi_alloc),
@@ -247,9 +247,11 @@ module victim_bi_checker #(
     if (vsel_pending) begin
       check(vsel_found == (vsel_expected >= 0), $sformatf("found %b", vsel_found));
       if (vsel_expected >= 0) begin
-        check(int'(vsel_way) == vsel_expected, $sformatf(
-              "victim way %0d want %0d", vsel_way, vsel_expected));
+        check(vsel_way_onehot == NumWays'(1) << vsel_expected, $sformatf(
+              "victim ways %b want way %0d", vsel_way_onehot, vsel_expected));
         rotate = (vsel_expected + 1) % NumWays;
+      end else begin
+        check(vsel_way_onehot == '0, $sformatf("victim ways %b, no candidate", vsel_way_onehot));
       end
     end
 

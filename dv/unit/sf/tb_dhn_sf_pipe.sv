@@ -77,7 +77,7 @@ module tb_dhn_sf_pipe #(
   logic vsel_valid;
   dir_info_t vsel_entries[NumWays];
   logic [NumWays-1:0] vsel_candidates;
-  logic [WayIdxW-1:0] vsel_way;
+  logic [NumWays-1:0] vsel_way_onehot;
   logic vsel_found;
   logic choose_valid;
   logic [LineW-1:0] choose_line;
@@ -132,7 +132,7 @@ module tb_dhn_sf_pipe #(
       .vsel_valid_o         (vsel_valid),
       .vsel_entries_o       (vsel_entries),
       .vsel_candidates_o    (vsel_candidates),
-      .vsel_way_i           (vsel_way),
+      .vsel_way_onehot_i    (vsel_way_onehot),
       .vsel_found_i         (vsel_found),
       .choose_valid_o       (choose_valid),
       .choose_line_o        (choose_line),
@@ -621,8 +621,8 @@ module tb_dhn_sf_pipe #(
         best_count = $countones(vsel_entries[w].holders);
       end
     end
-    vsel_way   <= WayIdxW'(best);
-    vsel_found <= vsel_valid && vsel_candidates != '0;
+    vsel_way_onehot <= (vsel_candidates != '0) ? NumWays'(1) << best : '0;
+    vsel_found      <= vsel_valid && vsel_candidates != '0;
   end
 
   // Back-invalidation entries
@@ -1974,7 +1974,7 @@ module tb_dhn_sf_pipe #(
     bi_dec_index = '0;
     tb_lookup_line = '0;
     check_lookup_line = '0;
-    vsel_way = '0;
+    vsel_way_onehot = '0;
     vsel_found = 1'b0;
     for (int i = 0; i < BiEntries; i++) begin
       bi[i].valid  = 1'b0;

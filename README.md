@@ -220,7 +220,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.3% (Full-map) and 51.1% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 129 to 219 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.5% (Full-map) and 10.7% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | Layout is not complete | none | Seven units have a layout of their present RTL with the composed budgets: the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
-| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
+| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_onehot_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs at commit b37592f still meet the target (Measured results). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
