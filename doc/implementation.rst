@@ -1878,11 +1878,11 @@ from an earlier tree or earlier budgets says so.
      - stopped in global routing for memory
    * - ``dhn_victim_bi``
      - ``DhnFullPnrCfg``
-     - 11,811
+     - 11,725
      - every net, no violation
-     - -4, +138
-     - +28, +18
-     - present RTL and hold budgets, commit 1fb2dd3, 4.3 GB peak, with setup repaired 20 ps past zero. Setup misses at the slow corner on ``vsel_way_o``, encoded behind the victim register. The first run with these budgets, without the setup margin, missed by under 1 ps on the same path
+     - +37, +159
+     - +40, +17
+     - present RTL and hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 74,091 at synthesis
@@ -1906,11 +1906,11 @@ from an earlier tree or earlier budgets says so.
      - earlier run, before the read hand-off and the F5 read queue
    * - ``dhn_atomic_alu``
      - ``DhnFullPnrCfg``
-     - 10,419
+     - 10,454
      - every net, no violation
-     - +21, +174
-     - +39, +30
-     - present RTL and composed budgets, commit 89fefa0, 5.2 GB peak
+     - +18, +173
+     - +41, +19
+     - present RTL and hold budgets, commit 73e9020, 4.4 GB peak
    * - ``dhn_io_port``
      - ``DhnFullPnrCfg``
      - 17,736
@@ -1927,11 +1927,11 @@ from an earlier tree or earlier budgets says so.
      - present RTL and composed budgets, commit 89fefa0. Setup misses on ``agent_rsv_req_i`` into the registered offers, the same path as in synthesis
    * - ``dhn_dat_egress``
      - ``DhnFullPnrCfg``
-     - 6,329
+     - 6,338
      - every net, no violation
-     - -31, +81
-     - +28, +31
-     - present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on ``job_i`` into the job queue's head, an input from the POC
+     - -30, +81
+     - +54, +18
+     - present RTL and hold budgets, commit 73e9020, 3.4 GB peak. Setup misses at the slow corner on ``job_i`` into the job queue's head, an input from the POC, as with the earlier budgets
    * - ``dhn_pm``
      - ``DhnFullPnrCfg``
      - 32,426
@@ -1980,12 +1980,13 @@ synthesis) was stopped twice in detailed routing: once at half of the first
 iteration, to free memory, and once in the second iteration with 5,347
 violations left, when the time for this layout ran out.
 
-The ``dhn_victim_bi`` layout with the hold budgets misses setup at the slow
-corner on ``vsel_way_o``. The victim pick is registered one-hot and encoded
-to a way number behind the register, and that encoder (four gates in the
-layout) leaves the output a few ps after its 15% share. The pipeline decodes
-the number back to one-hot, so sending the one-hot pick would take the
-encoder off the path. That change to both units has not been made.
+The first two ``dhn_victim_bi`` layouts with the hold budgets missed setup
+at the slow corner on ``vsel_way_o`` by under 1 ps and by 4 ps, the second
+with setup repaired 20 ps past zero. The victim pick was registered one-hot
+and encoded to a way number behind the register, and the pipeline decoded
+the number back to one-hot. The tracker now sends the registered one-hot pick
+(``vsel_way_onehot_o``), so the output leaves straight from its flops, and
+its worst setup path is the BI allocation into the new-entry registers.
 
 The whole slice is synthesized and timed but not laid out (Whole slice).
 

@@ -179,11 +179,11 @@ Figures marked as from an earlier tree were measured before a later RTL change n
 | Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
-| Line and branch coverage | at least 90% each, every cover point and bin | 97.2% of line points and 98.9% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
+| Line and branch coverage | at least 90% each, every cover point and bin | 97.2% of line points and 99.2% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
 | Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree |
 | Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 11, 10 and 16 | `make formal` in the CI run of the present tree |
-| Lint, test and elab time | about 10 minutes | 1,277 s on 8 cores shared with other work, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
-| CI time, all six steps | half an hour | 1,679 s on 8 cores shared with other work, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
+| Lint, test and elab time | about 10 minutes | 1,064 s on 8 cores shared with two layouts, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
+| CI time, all six steps | half an hour | 1,648 s on 8 cores shared with two layouts, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18` | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
 | Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass, at commit b37592f | `make gate` |
@@ -199,14 +199,14 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 | `dhn_ingress` | `DhnFullPnrCfg` | 4,349 and 4 macros | every net, no violation | +19, +145 | +38, +18 | present RTL and hold budgets, commit 72257d2, 5.4 GB peak |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
 | `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
-| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,811 | every net, no violation | -4, +138 | +28, +18 | present RTL and hold budgets, commit 1fb2dd3, 4.3 GB peak, with setup repaired 20 ps past zero. Setup misses at the slow corner on `vsel_way_o`, encoded behind the victim register. The first run with these budgets, without the setup margin, missed by under 1 ps on the same path |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,725 | every net, no violation | +37, +159 | +40, +17 | present RTL and hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero |
 | `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
-| `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,419 | every net, no violation | +21, +174 | +39, +30 | present RTL and composed budgets, commit 89fefa0, 5.2 GB peak |
+| `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,454 | every net, no violation | +18, +173 | +41, +19 | present RTL and hold budgets, commit 73e9020, 4.4 GB peak |
 | `dhn_io_port` | `DhnFullPnrCfg` | 17,736 | every net, no violation | +8, +164 | +60, +37 | present RTL and composed budgets, commit 89fefa0, 7.1 GB peak |
 | `dhn_data_buffer` | `DhnFullPnrCfg` | 8,336 and 8 macros | every net, no violation | -597, -195 | +43, +11 | present RTL and composed budgets, commit 89fefa0. Setup misses on `agent_rsv_req_i` into the registered offers, the same path as in synthesis |
-| `dhn_dat_egress` | `DhnFullPnrCfg` | 6,329 | every net, no violation | -31, +81 | +28, +31 | present RTL and composed budgets, commit 89fefa0. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC |
+| `dhn_dat_egress` | `DhnFullPnrCfg` | 6,338 | every net, no violation | -30, +81 | +54, +18 | present RTL and hold budgets, commit 73e9020, 3.4 GB peak. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC, as with the earlier budgets |
 | `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | present RTL and hold budgets, commit 73e9020, 10.5 GB peak |
 
 The rows with commits 8e4e02f, 89fefa0 and b37592f hold the present RTL of their unit and were laid out one at a time with the composed port budgets (`syn/constraint.sdc` and `syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 31 ps at the slow corner on an input from the POC, and the data buffer by 597 ps on the POC's reservation request, the same path that misses in its synthesis. Every other row is from the earlier budget of 20% for the neighbour on every port and predates its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
@@ -226,7 +226,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
-| Lint, test and elab take about 21 minutes on 8 cores | none | The three steps took 1,277 s on the present tree on a shared 8-core machine, and 1,123 s on an idle one on an earlier tree, against an aim of about ten minutes. Most of the test step is the compile of the five top-level builds (the two small ones, the 64-agent Pointer one and the two shipped ones for the short bandwidth runs) and the two `io_write_bi` runs that follow their builds (verification document, Build time). Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| Lint, test and elab take about 18 minutes on 8 cores | none | The three steps took 1,064 s on the present tree on an 8-core machine shared with two layouts, and 1,123 s on an idle one on an earlier tree, against an aim of about ten minutes. Most of the test step is the compile of the five top-level builds (the two small ones, the 64-agent Pointer one and the two shipped ones for the short bandwidth runs) and the two `io_write_bi` runs that follow their builds (verification document, Build time). Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
 | The reference model lets Evicts and WriteBackFulls change their place in the line order | none | The model checks that agent requests of one line are served in the order of their REQ flits, except Evicts and WriteBackFulls, whose Comp I it cannot place exactly. A slice that served a later request ahead of an accepted Evict or WriteBackFull would pass the random tests. `leaving_first` checks that order at the ports for the cases it builds, and passes on both small builds. |
 | The reference model accepts a broadcast for any request once a wide double-bit error has been injected | none | After an uncorrectable wide injection the model accepts either the normal flow or the damaged-entry broadcast for every later request until the next reset, because it does not track which lines share a partial tag with the damaged way. A broadcast of a line that does not share one would pass the ECC tests. |
