@@ -1842,7 +1842,8 @@ power figures compare units rather than predict a workload.
 Each row below was measured by ``make pnr-<unit>`` with extracted
 parasitics, and the README's layout table gives the same rows. Slacks are
 in picoseconds, WC then BC. Power is in each run's ``summary.txt``. A row
-from an earlier tree or earlier budgets says so.
+from an earlier tree or earlier budgets says so, and a row that does not name
+the hold budgets predates them.
 
 .. list-table::
    :header-rows: 1
@@ -1913,18 +1914,18 @@ from an earlier tree or earlier budgets says so.
      - present RTL and hold budgets, commit 73e9020, 4.4 GB peak
    * - ``dhn_io_port``
      - ``DhnFullPnrCfg``
-     - 17,736
+     - 17,818
      - every net, no violation
-     - +8, +164
-     - +60, +37
-     - present RTL and composed budgets, commit 89fefa0, 7.1 GB peak
+     - +1, +166
+     - +47, +10
+     - present RTL and hold budgets, commit 0d32c5e, 6.5 GB peak
    * - ``dhn_data_buffer``
      - ``DhnFullPnrCfg``
-     - 8,336 and 8 macros
+     - 8,853 and 8 macros
      - every net, no violation
-     - -597, -195
-     - +43, +11
-     - present RTL and composed budgets, commit 89fefa0. Setup misses on ``agent_rsv_req_i`` into the registered offers, the same path as in synthesis
+     - -590, -187
+     - +28, +7
+     - present RTL and hold budgets, commit 73e9020, 4.5 GB peak. Setup misses on ``agent_rsv_req_i`` into the registered offers, the same path as in synthesis
    * - ``dhn_dat_egress``
      - ``DhnFullPnrCfg``
      - 6,338

@@ -204,12 +204,12 @@ The verification document (Seed sweep) says which commit each part of the sweep 
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
 | `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,454 | every net, no violation | +18, +173 | +41, +19 | present RTL and hold budgets, commit 73e9020, 4.4 GB peak |
-| `dhn_io_port` | `DhnFullPnrCfg` | 17,736 | every net, no violation | +8, +164 | +60, +37 | present RTL and composed budgets, commit 89fefa0, 7.1 GB peak |
-| `dhn_data_buffer` | `DhnFullPnrCfg` | 8,336 and 8 macros | every net, no violation | -597, -195 | +43, +11 | present RTL and composed budgets, commit 89fefa0. Setup misses on `agent_rsv_req_i` into the registered offers, the same path as in synthesis |
+| `dhn_io_port` | `DhnFullPnrCfg` | 17,818 | every net, no violation | +1, +166 | +47, +10 | present RTL and hold budgets, commit 0d32c5e, 6.5 GB peak |
+| `dhn_data_buffer` | `DhnFullPnrCfg` | 8,853 and 8 macros | every net, no violation | -590, -187 | +28, +7 | present RTL and hold budgets, commit 73e9020, 4.5 GB peak. Setup misses on `agent_rsv_req_i` into the registered offers, the same path as in synthesis |
 | `dhn_dat_egress` | `DhnFullPnrCfg` | 6,338 | every net, no violation | -30, +81 | +54, +18 | present RTL and hold budgets, commit 73e9020, 3.4 GB peak. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC, as with the earlier budgets |
 | `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | present RTL and hold budgets, commit 73e9020, 10.5 GB peak |
 
-The rows with commits 8e4e02f, 89fefa0 and b37592f hold the present RTL of their unit and were laid out one at a time with the composed port budgets (`syn/constraint.sdc` and `syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 31 ps at the slow corner on an input from the POC, and the data buffer by 597 ps on the POC's reservation request, the same path that misses in its synthesis. Every other row is from the earlier budget of 20% for the neighbour on every port and predates its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
+The rows with commits 72257d2, 73e9020 and 0d32c5e hold the present RTL of their unit and were laid out one at a time, or two side by side, with the present constraints: inputs counted from 20 ps and outputs held for 40 ps after the unit's reference pin (`syn/constraint.sdc`), and the composed port splits (`syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 30 ps at the slow corner on an input from the POC, and the data buffer by 590 ps on the POC's reservation request, the same path that misses in its synthesis, and both meet hold. Every other row predates the hold budgets and its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
 
 ## Known issues
 
@@ -219,7 +219,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 |---|---|---|
 | The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.3% (Full-map) and 51.1% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 129 to 219 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.5% (Full-map) and 10.7% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| Layout is not complete | none | Seven units have a layout of their present RTL with the composed budgets: the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, the DAT egress misses setup by 31 ps and the data buffer by 597 ps at the slow corner, each on an input from the POC. The snoop engine was stopped a third time in detailed routing (7,950 violations in the second iteration at 8.4 GB, after about 95 minutes beside other builds). The POC, the filter pipeline, the region filter and the memory master have no layout of their present RTL, and the POC and the pipeline have not been split along their module boundaries (Synthesis and layout, Layout). |
+| Layout is not complete | none | With the present hold budgets the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, and the DAT egress and the data buffer meet hold but miss setup by 30 ps and 590 ps at the slow corner, each on an input from the POC. The POC, the filter pipeline, the region filter, the snoop engine and the memory master have no layout of their present RTL or with the hold budgets. Each was stopped at least twice before in global or detailed routing, for memory or for time, and none was run again. Since their last runs the POC and the pipeline carry the first-pass flag of the event counters and the pipeline takes the one-hot victim pick, and the two have not been split along their module boundaries (Synthesis and layout, Layout). |
 | Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_onehot_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs at commit b37592f still meet the target (Measured results). |
