@@ -1439,7 +1439,10 @@ directory change as if there were no error. This holds for a read that has
 already handed its line to the CompAck table (see `CompAck table`_), and
 the CompAck is still required. An atomic whose read failed
 returns the old value that was read, with the error, and does not write
-memory. A write error goes back in the B response of an I/O write. Every
+memory. A write error goes back in the B response of an I/O write, and the
+directory changes as if there were no error. What memory holds for a line
+whose write failed is undefined. The slice does not retry the write, and a
+later read returns what memory returns. Every
 memory error, read or write, is recorded in the memory-error log, and every
 write error sets IRQ_STATUS.WB_ERR.
 
@@ -1879,12 +1882,12 @@ in cycle 12.
      - MEM_ERR_ADDR_LO
      - RO
      - 0
-     - Its address, PA[31:0]
+     - Its line's address, PA[31:0]
    * - 0x078
      - MEM_ERR_ADDR_HI
      - RO
      - 0
-     - Its address, PA[47:32] in bits [15:0]
+     - Its line's address, PA[47:32] in bits [15:0]
    * - 0x080
      - COUNTER_CTRL
      - RW
@@ -2183,6 +2186,10 @@ write clears the register).
      - W1S
      - Sets every counter to 0.
 
+MEM_ERR_ADDR_LO and MEM_ERR_ADDR_HI hold the address of the line whose read
+or write failed, with bits [5:0] 0. For a partial I/O write this is the
+line that holds the burst, not the burst's address.
+
 Both logs keep the first error seen while VALID is 0, with one exception. An
 uncorrectable filter error replaces a held record of a correctable one. The
 two ECC counts go up on every detection, so a damaged way is counted again by
@@ -2226,7 +2233,9 @@ are never counted.
        meets a correctable filter error is counted by that pass, and the
        lookup redone after the correction is not counted. Nor is a lookup
        made again after the request waited behind a BI entry, for a way or
-       for a free BI entry.
+       for a free BI entry. A request that reaches the slice while a BI
+       entry of its line is in flight is counted by its first pass, which
+       may come before or after its wait, so whether it counts is free.
    * - 19 + *c*
      - NO_WIDE\_\ *class*
      - Requests of class *c* whose first lookup read no wide way (the

@@ -234,7 +234,8 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | A data-buffer line that never comes back is not detected | none | The interface specification exposes no free count of the data buffer. `dr24_region_miss` prints the lines that hold read data while every DAT input is held, before and after its I/O reads, but that figure depends on the POC entries and CompAck slots that delivered reads keep and varies by one or two lines between seeds (11 to 13 in Full-map, 10 to 11 in Pointer), so it is not checked. A lost line shows only as lower throughput. |
 | Hold across unit boundaries is not shown for the slice's own logic or the BI clock | none | Every unit is laid out with inputs counted from 20 ps and outputs held for 40 ps after its reference pin, which compose under 20 ps of skew between units (implementation document, Constraints). The logic in `dhn_slice` outside the units (the reset synchronizer, the link registers and the ALU's clock gate) has no layout or timing run of its own, and the BI tracker is clocked through the clock gate in power and maintenance (`bi_clk_o`), whose delay no run balances against the other units. No slice-level clock tree has been built to show the 20 ps. |
 | The kept seeds may no longer replay their cases | none | `top_full_mix_seed1`, `top_full_reset_traffic_seed17` and `_seed18`, `top_full_io_order_seed17` and `top_ptr_mix_seed3` were kept for faults that they once found. The testbench's ideal power switch and test-enable control changed the random stream of every fixed seed (`mix_seed1` now runs 102,256 checks against 101,610 before), so these tests still pass but may no longer build the case they were kept for. |
-| The specification leaves two outcomes of the fault tests open | none | A request that reaches the slice while its line's BI entry is in flight may be looked up before it waits or only after, so its NO_ARRAY may grow by 0 or 1, and `first_lookup_counts` accepts both where the line's region register is its own. The specification also does not say whether MEM_ERR_ADDR holds the line or the burst address of a failed partial I/O write, nor what memory holds after a write that failed, and `bi_write_err` uses only full-line writes. |
+| A failed partial I/O write has no top-level test | none | The interface specification gives the line's address as the logged address of every failed read or write, a partial I/O write included, and says that the slice does not retry a failed write. `bi_write_err` and `atomic_err` make only full-line writes fail. The power and maintenance unit test checks that the address registers read the line with bits [5:0] 0, so for a partial write the logged address follows from the log's format, not from a run. |
+| Nine tests of the testbench top have no make target | none | `dhn_tb_top` holds `random`, `reset_mid_traffic`, `io_tieoff`, `apb_basic`, `latency`, `mem_errors`, `private_streaming`, `producer_consumer` and `read_mostly`, which no `Makefile.inc` lists, so `make test` never runs them. Their checks, such as the logged address of a failed read in `mem_errors`, are therefore not part of any result here. |
 | The pipeline and POC unit testbenches share authors with their RTL | none | Their reference models were written by the unit designers, so they are not independent checks. The top-level reference model checks both units independently, and the ALU has a second unit test, `atomic_spec`, written from the interface specification. |
 
 ## Repository layout
