@@ -141,11 +141,10 @@ First review
        now registered and applied a cycle later, and the region filter gets
        its own copy of the allocation choice. ``make synth-dhn_poc`` and
        ``make synth-dhn_region_filter`` then bounded the round trip at
-       +223 ps (Full-map) and +184 ps (Pointer) before wires. On the present
-       RTL the same bound from the worst port bits is -112 and -101 ps,
-       while the whole slice, which times the real path, misses the clock
-       on the F5 and I/O pick paths (Synthesis and layout, Results and
-       Whole slice).
+       +223 ps (Full-map) and +184 ps (Pointer) before wires. The region
+       filter now registers the lookup, so the match makes no round trip in
+       one cycle, and at commit ``3853922`` the POC's ``region_line_o`` and
+       ``region_hit_i`` meet their budgets (Synthesis and layout, Results).
    * - DR-10
      - A lookup with no snoop took 10 cycles (accept, allocation, F0, F1 to
        F5, buffer reservation, AR queue, ARVALID) against a budget of 9.
@@ -163,8 +162,9 @@ First review
      - The covering search runs in F4 and F5 corrects it only against the
        previous cycle's commit. An operation with a victim holds F5 two
        cycles.
-     - ``make synth-dhn_sf_pipe`` at full size on the present RTL (worst
-       slack +233 ps in Full-map and +214 ps in Pointer at the slow corner),
+     - ``make synth-dhn_sf_pipe`` at full size at commit ``3853922``
+       (between registers +574 ps in Full-map and +571 ps in Pointer at the
+       slow corner, with its port misses in Synthesis and layout, Results),
        and the region filter
        unit test of a commit meeting the previous cycle's commit (passes).
    * - DR-12
@@ -477,13 +477,13 @@ read.
        share add up to at most a clock, with registered outputs by default
        and explicit splits for connections that are combinational on both
        sides (``syn/constraint.sdc``, ``syn/port_splits.tcl``).
-     - ``make synth SYN_UNITS=dhn_slice`` at commit ``2113622``: the whole
-       slice meets the clock with no failing endpoint in both builds
-       (Full-map +88 ps, Pointer +43 ps).
-       Every combinational connection has a split, and ``make
-       synth-<unit>`` meets it in every unit run except the data buffer
-       (-625 ps). The POC and the pipeline were not synthesized against the
-       present table (README, Known issues).
+     - ``make synth SYN_UNITS=dhn_slice`` at commit ``3853922``: the
+       whole Full-map slice meets the clock with no failing endpoint
+       (+88 ps), and the Pointer slice misses by 95 ps on 348 paths from the
+       pipeline into the BI tracker (README, Known issues). Every
+       combinational connection has a split, and ``make synth-<unit>``
+       meets it in every unit run except the data buffer (-625 ps), the POC
+       (-279 and -284 ps) and the pipeline (-795 and -778 ps).
    * - DR-23
      - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4
        in the same cycle, copies the same line and slot from context staged

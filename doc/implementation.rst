@@ -23,10 +23,9 @@ with OpenSTA at the slow corner (SS, 0.63 V, 100 C). ``make synth-<unit>``
 runs one unit, and ``make synth-dhn_slice`` the slice alone. After
 everything has run, ``make synth-summary`` prints one line per unit and
 configuration, and the target fails when a netlist is missing or has
-negative setup slack. The units of the Full-map slice add up to about 470,000
-cells in the tables below (the I/O port counted twice), far more than the
-flow can place and route here, so the slice is synthesized and timed but
-never laid out.
+negative setup slack. The Full-map slice has about 640,000 cells
+(Whole slice), far more than the flow can place and route here, so the
+slice is synthesized and timed but never laid out.
 
 ``make pnr`` runs each unit at 512 sets (``DhnFullPnrCfg``) through the whole
 flow to a routed and reported design, and then checks it: every net routed,
@@ -1224,26 +1223,9 @@ matched.
      - not found
      - not found
 
-The whole Full-map slice at commit ``8e4e02f`` has -674 ps, but its paths
-between registers and macros, which include every path between two units,
-have at least +82 ps, so every failing endpoint is a slice output. The worst
-path starts at the ALU's write pointer, passes the data buffer's write
-ready, which depends on the beat of the same cycle, and leaves an I/O port
-on ``io0_rsp_o``. The
-rows of the data buffer's writers show it (-674 and -588 ps). The receivers
-that keep too little after their sender's share are the memory master's
-``buf_rd_ready_i`` (35 ps short, behind the data buffer's read ready) and
-``bi_job_i`` and ``poc_job_i`` of the same unit, whose paths to the job
-readies are being registered.
-
-The whole Pointer slice at the same commit has -713 ps on the same path, and
-it also fails between units. All 422 endpoints that fail across a unit
-boundary run from the pipeline's F5 wide register through ``dec_valid_o``
-into the region filter's counts (-149 ps at worst, 41 levels). The row gives
-the pipeline 50% (870 ps) for ``dec_valid_o`` from its earlier row. The
-region filter takes about 680 ps after its ``dec_valid_i`` in its own run,
-so the Pointer pipeline needs about 1,210 ps to the port, and this row needs
-a Pointer run of the pipeline or a register on the decrement.
+The last two columns come from commit ``8e4e02f``, when the whole slice
+still missed the clock on the I/O ports' responses and, in Pointer, on the
+region decrement. Whole slice gives the present figures.
 
 Paths through two boundaries
 ----------------------------
@@ -1319,72 +1301,9 @@ count.
 Units against the table
 -----------------------
 
-The units were synthesized by ``make synth-<unit>`` in both builds at
-commit ``926288d``, and the BI tracker and the region filter were timed
-again by ``make sta-<unit>`` against the table of commit ``ec2d8a9``, which
-dropped the rows of their registered outputs. Slacks are in picoseconds,
-Full-map and Pointer. The POC and the pipeline are from commit ``8e4e02f``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 16 14 52
-
-   * - Unit
-     - Cells
-     - Slack
-     - Worst path
-   * - ``dhn_ingress``
-     - 2,423, 5,869
-     - +118, +111
-     -
-   * - ``dhn_region_filter``
-     - 97,275
-     - +18, +18
-     - ``choice_o`` from its register
-   * - ``dhn_victim_bi``
-     - 9,500, 15,331
-     - +36, +31
-     - victim pick to ``vsel_way_o``
-   * - ``dhn_mem_master``
-     - 56,281
-     - +6, +6
-     - ``late_i`` to ``poc_done_o``
-   * - ``dhn_pm``
-     - 29,074, 28,621
-     - +60, +60
-     - ``mem_err_line_i`` into the error log
-   * - ``dhn_atomic_alu``
-     - 10,246
-     - +50, +50
-     - ``buf_rd_ready_i`` into the read skid
-   * - ``dhn_dat_egress``
-     - 6,201
-     - +14, +14
-     - ``job_i`` into the job queue's head
-   * - ``dhn_io_port``
-     - 16,763
-     - +14, +14
-     - ``rd_ready_i`` into the R beat count
-   * - ``dhn_data_buffer``
-     - 5,635
-     - -625, -625
-     - ``agent_rsv_req_i`` into the registered offers, 222 endpoints. The
-       POC's row gives the buffer 10% of the clock after that input
-   * - ``dhn_snoop``
-     - 20,855, 44,887
-     - +68, +68
-     - ``bi_job_valid_i`` to ``poc_job_ready_o``, at commit ``3888384``.
-       Its run at ``926288d`` stopped on the rows of the buffer query,
-       which the DAT-in router's own table has replaced
-   * - ``dhn_poc``
-     - 204,467, 231,359
-     - -997, -1,042
-     - ``mem_done_i`` to ``mem_job_o``, before the POC registered its
-       memory completions
-   * - ``dhn_sf_pipe``
-     - 104,476, 131,843
-     - -393, -414
-     - ``bi_valid_i`` to ``direct_valid_o``
+Every unit run of Results is timed against this table. Nine units meet it
+in both builds, and the data buffer, the POC and the pipeline miss it
+(Results).
 
 Reading the synthesis timing
 ============================
@@ -1398,23 +1317,20 @@ through one of them should be judged by its logic, not its slack.
 Paths are grouped by where they start and end (``reg2reg``, ``in2reg``,
 ``reg2out``, ``in2out``, and ``to_mem`` and ``from_mem`` for macro pins).
 The port budgets are estimates until the slice is timed as a whole, so
-``reg2reg`` is the figure to trust. A path from one unit into another has at
-least the sum of the two slacks that ``ports.rpt`` lists for its ends, less
-1,043 ps (the period less both port budgets), and a path that passes through
-a third unit's in-to-out logic loses another 1,043 ps. For example, the
-region match in the allocation cycle runs from the POC's ``region_line_o``
-(+774 ps) through the region filter's lookup (+399 ps) to the POC's
-``region_hit_i`` (+971 ps), so it had at least 774 + 399 + 971 - 2,086 =
-+58 ps before wires. That result now goes into a register in the POC and is
-used a cycle later. The figures for the present RTL are at the end of the
-results.
+``reg2reg`` is the figure to trust. Each port is timed against its own
+side's share of the Constraints table, so a path from one unit into another
+has at least the sum of the slacks that ``ports.rpt`` lists for its two
+ends, plus the wire's 174 ps. For example, the F0 pick leaves the POC on
+``op_o`` with +38 ps and meets the pipeline's ``op_i`` with +293 ps, so the
+path has at least 38 + 293 + 174 = +505 ps before wires.
 
 Results
 =======
 
-Measured by ``make synth`` on ``DhnFullCfg`` on the present RTL (slow corner,
-before placement).
-Slacks are in picoseconds and area is in square micrometres, macros included.
+Measured by ``make synth`` at commit ``3853922``, which holds the present
+RTL, at the slow corner before placement and against the port budgets of
+Constraints. Slacks are in picoseconds and area is in square micrometres,
+macros included. Full-map:
 
 .. list-table::
    :header-rows: 1
@@ -1428,104 +1344,104 @@ Slacks are in picoseconds and area is in square micrometres, macros included.
      - Worst slack
      - reg2reg slack
      - Worst path (levels)
-   * - ``dhn_region_filter``
-     - 82,010
-     - 7,110
-     - 0
-     - 11,114
-     - +399
-     - +755
-     - ``lookup_line_i`` to ``lookup_hit_o`` (12)
-   * - ``dhn_victim_bi``
-     - 9,773
-     - 1,232
-     - 0
-     - 1,316
-     - +435
-     - +881
-     - ``vsel_entries_i`` to ``rotate_q`` (18)
-   * - ``dhn_pm``
-     - 28,491
-     - 4,689
-     - 0
-     - 3,999
-     - +216
-     - +428
-     - ``apb_req_i`` to ``u_regs.rdata_q`` (22)
-   * - ``dhn_data_buffer``
-     - 5,635
-     - 464
-     - 8
-     - 2,489
-     - -548
-     - +727
-     - ``wr_beat_i`` to ``wr_ready_o`` (6)
-   * - ``dhn_dat_egress``
-     - 6,201
-     - 1,313
-     - 0
-     - 935
-     - +64
-     - +1,307
-     - ``head_valid`` to ``buf_rd_valid_o`` (3)
-   * - ``dhn_mem_master``
-     - 41,407
-     - 7,776
-     - 0
-     - 5,914
-     - +576
-     - +791
-     - ``bi_job_i`` to ``bi_job_ready_o`` (10)
-   * - ``dhn_sf_pipe``
-     - 107,078
-     - 10,778
-     - 272
-     - 211,013
-     - +233
-     - +635
-     - ``vsel_way_i`` to ``bi_alloc_o`` (17)
-   * - ``dhn_poc``
-     - 203,279
-     - 16,564
-     - 3
-     - 25,560
-     - +62
-     - +530
-     - ``result_i`` to ``mem_job_o`` (22)
    * - ``dhn_ingress``
      - 2,423
      - 483
      - 4
      - 1,472
-     - +909
+     - +118
      - +1,013
-     - ``alloc_ready_i`` to ``read_addr_q`` (7)
-   * - ``dhn_snoop``
-     - 22,687
-     - 3,924
+     - ``alloc_valid_o`` register to its port (2)
+   * - ``dhn_poc``
+     - 206,639
+     - 17,828
+     - 3
+     - 26,314
+     - -279
+     - +595
+     - ``mem_done_q`` register to ``mem_job_o`` (20)
+   * - ``dhn_sf_pipe``
+     - 106,738
+     - 10,876
+     - 272
+     - 210,980
+     - -795
+     - +574
+     - ``walk_i`` to ``op_ready_o`` (13)
+   * - ``dhn_region_filter``
+     - 97,275
+     - 7,151
      - 0
-     - 3,239
-     - +412
-     - +876
-     - ``buf_query_txn_i`` to ``buf_query_idx_o`` (14)
+     - 12,993
+     - +18
+     - +490
+     - ``choice_o`` register to its port (4)
+   * - ``dhn_victim_bi``
+     - 9,437
+     - 1,281
+     - 0
+     - 1,298
+     - +75
+     - +867
+     - ``bi_alloc_valid_i`` to the ``bi_line_o`` register (13)
+   * - ``dhn_snoop``
+     - 20,855
+     - 3,428
+     - 0
+     - 2,928
+     - +68
+     - +859
+     - ``bi_job_valid_i`` to ``poc_job_ready_o`` (3)
+   * - ``dhn_mem_master``
+     - 56,281
+     - 9,229
+     - 0
+     - 7,730
+     - +6
+     - +805
+     - ``late_i`` to the ``poc_done_o`` register (16)
+   * - ``dhn_data_buffer``
+     - 5,635
+     - 464
+     - 8
+     - 2,489
+     - -625
+     - +727
+     - ``agent_rsv_req_i`` into the registered offers (16)
+   * - ``dhn_dat_egress``
+     - 6,201
+     - 1,313
+     - 0
+     - 935
+     - +14
+     - +1,307
+     - ``job_i`` into the job queue's head (4)
    * - ``dhn_atomic_alu``
      - 10,246
      - 2,057
      - 0
      - 1,498
-     - +118
+     - +50
      - +1,015
-     - ``buf_wr_data_o`` register to its port (2)
+     - ``buf_rd_ready_i`` into the read skid (6)
    * - ``dhn_io_port``
      - 16,763
      - 3,229
      - 0
      - 2,371
-     - +100
+     - +14
      - +923
-     - ``u_data.r_valid_o`` register to ``axi_rsp_o`` (4)
+     - ``rd_ready_i`` into the R beat count (6)
+   * - ``dhn_pm``
+     - 28,536
+     - 4,813
+     - 0
+     - 4,101
+     - +60
+     - +351
+     - ``mem_err_line_i`` into the error log (3)
 
-Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
+Pointer:
 
 .. list-table::
    :header-rows: 1
@@ -1539,178 +1455,144 @@ Measured by ``make synth`` on ``DhnPtrCfg`` on the present RTL:
      - Worst slack
      - reg2reg slack
      - Worst path (levels)
-   * - ``dhn_region_filter``
-     - 82,010
-     - 7,110
-     - 0
-     - 11,114
-     - +399
-     - +755
-     - ``lookup_line_i`` to ``lookup_hit_o`` (12)
-   * - ``dhn_victim_bi``
-     - 15,039
-     - 1,232
-     - 0
-     - 2,003
-     - +193
-     - +871
-     - ``vsel_entries_i`` to ``vsel_way_o`` (22)
-   * - ``dhn_pm``
-     - 28,068
-     - 4,691
-     - 0
-     - 4,022
-     - -42
-     - +161
-     - ``apb_req_i`` to ``u_regs.rdata_q`` (27)
-   * - ``dhn_data_buffer``
-     - 5,635
-     - 464
-     - 8
-     - 2,489
-     - -548
-     - +727
-     - ``wr_beat_i`` to ``wr_ready_o`` (6)
-   * - ``dhn_dat_egress``
-     - 6,201
-     - 1,313
-     - 0
-     - 935
-     - +64
-     - +1,307
-     - ``head_valid`` to ``buf_rd_valid_o`` (3)
-   * - ``dhn_mem_master``
-     - 41,407
-     - 7,776
-     - 0
-     - 5,914
-     - +576
-     - +791
-     - ``bi_job_i`` to ``bi_job_ready_o`` (10)
-   * - ``dhn_sf_pipe``
-     - 132,208
-     - 12,754
-     - 272
-     - 389,969
-     - +214
-     - +605
-     - ``vsel_way_i`` to ``bi_alloc_o`` (21)
-   * - ``dhn_poc``
-     - 228,459
-     - 19,636
-     - 3
-     - 28,740
-     - -3
-     - +468
-     - ``result_i`` to ``mem_job_o`` (22)
    * - ``dhn_ingress``
      - 5,869
      - 965
      - 4
      - 1,956
+     - +111
      - +859
-     - +859
-     - ``pending_q`` to ``pending_q`` (13)
-   * - ``dhn_snoop``
-     - 47,281
-     - 8,028
+     - ``alloc_ready_i`` into the stored count (7)
+   * - ``dhn_poc``
+     - 230,770
+     - 20,948
+     - 3
+     - 29,542
+     - -284
+     - +566
+     - ``u_out.u_mem.idx_o`` register to ``mem_job_o`` (19)
+   * - ``dhn_sf_pipe``
+     - 132,505
+     - 12,852
+     - 272
+     - 389,979
+     - -778
+     - +571
+     - ``walk_i`` to ``op_ready_o`` (13)
+   * - ``dhn_region_filter``
+     - 97,275
+     - 7,151
      - 0
-     - 6,708
-     - +395
-     - +771
-     - ``buf_query_txn_i`` to ``buf_query_idx_o`` (16)
+     - 12,993
+     - +18
+     - +490
+     - ``choice_o`` register to its port (4)
+   * - ``dhn_victim_bi``
+     - 14,796
+     - 1,281
+     - 0
+     - 1,969
+     - +42
+     - +828
+     - ``vsel_entries_i`` to the ``vsel_way_onehot_o`` register (23)
+   * - ``dhn_snoop``
+     - 44,887
+     - 7,532
+     - 0
+     - 6,334
+     - +68
+     - +788
+     - ``bi_job_valid_i`` to ``poc_job_ready_o`` (3)
+   * - ``dhn_mem_master``
+     - 56,281
+     - 9,229
+     - 0
+     - 7,730
+     - +6
+     - +805
+     - ``late_i`` to the ``poc_done_o`` register (16)
+   * - ``dhn_data_buffer``
+     - 5,635
+     - 464
+     - 8
+     - 2,489
+     - -625
+     - +727
+     - ``agent_rsv_req_i`` into the registered offers (16)
+   * - ``dhn_dat_egress``
+     - 6,201
+     - 1,313
+     - 0
+     - 935
+     - +14
+     - +1,307
+     - ``job_i`` into the job queue's head (4)
    * - ``dhn_atomic_alu``
      - 10,246
      - 2,057
      - 0
      - 1,498
-     - +118
+     - +50
      - +1,015
-     - ``buf_wr_data_o`` register to its port (2)
+     - ``buf_rd_ready_i`` into the read skid (6)
    * - ``dhn_io_port``
      - 16,763
      - 3,229
      - 0
      - 2,371
-     - +100
+     - +14
      - +923
-     - ``u_data.r_valid_o`` register to ``axi_rsp_o`` (4)
+     - ``rd_ready_i`` into the R beat count (6)
+   * - ``dhn_pm``
+     - 28,537
+     - 4,815
+     - 0
+     - 4,101
+     - +60
+     - +202
+     - ``mem_err_line_i`` into the error log (3)
 
-The rows of ``dhn_data_buffer``, ``dhn_dat_egress``, ``dhn_atomic_alu`` and
-``dhn_io_port`` are from ``make synth-<unit>`` at commit ``4492518``, against
-the composed port budgets of the Constraints section. The other rows are
-from earlier runs against the earlier budgets of 20% for each neighbour. The
-ALU, the egress and the I/O port have no path from an input to an output and
-every output leaves from a register. The data buffer's remaining misses are
-all on its handshakes. Its write and read grants come from round-robin
-arbiters over the same cycle's requests (``wr_beat_i`` to ``wr_ready_o``,
--548 ps, and ``rd_beat_i`` to ``rd_ready_o``, -374 ps), the BI grant answers
-its request (``bi_rsv_req_i`` to ``bi_rsv_gnt_o``, -304 ps), and read data
-leaves the macros through the bank select (-28 ps). These need explicit
-splits or a change of the port protocol (README, Known issues).
+Nine units meet their budgets in both builds. ``dhn_region_filter``,
+``dhn_mem_master``, ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``
+and ``dhn_data_buffer`` do not depend on the directory format and give the
+same netlist in both builds. Three units miss, and the whole Full-map slice,
+which times the same paths without budgets, meets the clock (Whole slice).
 
-In the earlier runs every unit met timing at synthesis in both builds except two in Pointer.
-The POC's path from ``result_i`` to ``mem_job_o`` misses its port budgets by
-3 ps. That is the path of the F5 memory job, and the whole slice times it
-without budgets (Whole slice). Power and maintenance misses by 42 ps from
-``apb_req_i`` to the register read data, through 27 levels of address
-decode and read multiplexer behind the 348 ps input budget. The same path
-gave +193 ps in the run before the victim count moved onto registered
-inputs, a change that does not touch it, so abc's mapping of the read
-multiplexer varies by that much between runs. In the whole Pointer slice the
-worst path from ``apb_req_i`` has +130 ps. ``dhn_victim_bi`` used
-to miss by 68 ps in Pointer, from ``vsel_entries_i`` to ``rotate_q`` in 30
-logic levels, because it counted the 64 decoded holder bits of every
-candidate. It now counts the pointers of a precise entry in three bits, or
-the groups of a coarse one, and encodes the next rotate start straight from
-the one-hot victim, which gives +193 ps in Pointer and +435 ps in Full-map.
-``dhn_atomic_alu`` and ``dhn_io_port`` do not depend on the directory format
-and give the same netlist in both builds.
+- The data buffer misses by 625 ps on 222 endpoints, from the POC's
+  reservation request (``agent_rsv_req_i``) into its registered offers. The
+  POC's row gives the buffer 10% of the clock after that input.
+- The POC misses by 279 ps (Full-map) and 284 ps (Pointer) on 269 and 267
+  endpoints. The memory job leaves through the output choice of the memory
+  job queue (``mem_done_q`` and ``u_out.u_mem.idx_o`` to ``mem_job_o``, 19
+  and 20 levels) against its 40% share, and ``alu_done_valid_i`` reaches
+  the entries' memory-write flops with -204 and -170 ps against the 10% that
+  the ALU's row leaves. The ALU now sends ``done_valid_o`` from a register,
+  so that row no longer needs its 80% sender share.
+- The pipeline misses by 795 ps (Full-map) and 778 ps (Pointer) on 66 and
+  695 endpoints. ``op_ready_o`` and ``walk_ready_o`` still depend on the
+  walk request of the same cycle and take the default budgets (Paths through
+  two boundaries), and ``lock_set_o`` (-231 and -213 ps), ``vsel_entries_o``
+  (-61 and -85 ps) and, in Pointer, ``result_o`` (-59 ps) leave the lookup
+  stage's registers later than their rows allow.
 
-The wide arrays' write data used to
-fail by 2,641 ps, because one register drove the 64 wide macros of a bank
-(16 ways of four fakeram_256x64 rows). Each wide way now keeps its own copy
-of the bank write queue's head codeword, so a write data net drives the four
-macros of one way, and the worst path into a macro pin (``to_mem``) has
-+766 ps. The copies (16 ways of 62 bits in each of four banks, 3,968 flops in
-Full-map) account for most of the growth of ``dhn_sf_pipe`` from 5,663 to
-10,718 flops and from 81,862 to 104,961 cells. At 512 sets each bank has
-only 16 wide macros, so ``make pnr`` does not show the full-size fan-out.
+Each wide way keeps its own copy of the bank write queue's head codeword,
+so a write data net drives the four macros of one way rather than the 64 of
+a bank, and the worst path into a macro pin (``to_mem``) has +771 ps in
+Full-map and +597 ps in Pointer. The copies (16 ways of 62 bits in each of
+four banks, 3,968 flops in Full-map) are over a third of the pipeline's
+flops. At 512 sets each bank has only 16 wide macros, so ``make pnr`` does
+not show the full-size fan-out.
 
-The back-invalidation line compare now runs in F4, and F5 only masks the
-registered match with ``bi_valid_i``. The loop from the BI tracker through
-the pipeline and back has at least 1,173 + 666 + 852 - 2,086 = +605 ps before
-wires (``bi_valid_o`` of ``dhn_victim_bi``, the pipeline's
-``bi_alloc_valid_o`` and the tracker's ``bi_alloc_valid_i``), against +128 ps
-with the compare in F5, and ``bi_line_i`` itself has +980 ps.
+The back-invalidation line compare runs in F4, and F5 only masks the
+registered match with ``bi_valid_i``. In the pipeline's run ``bi_valid_i``
+has +80 ps and ``bi_line_i`` +955 ps, and the tracker's ``bi_valid_o`` has
++154 ps.
 
-The split of F4 and F5 holds at synthesis. The region filter's covering
-choice (``choice_o``, +485 ps) meets the pipeline's ``choice_i`` with at
-least +772 ps, and the commit path from the pipeline through the filter and
-back has at least +907 ps. The F0 pick leaves the POC about 1,016 ps after
-the clock (``op_o``, 19 levels) and meets the pipeline's ``op_i`` with at
-least +577 ps.
-
-The thinnest path between units is the region match, in which a line leaves
-the POC on ``region_line_o``, passes the region filter's lookup and comes
-back on ``region_hit_i`` in the same cycle. The POC has two such ports, one
-for the allocation line and one for the line of an entry that slept. The
-allocation line used to leave through the same 2:1 choice of the request
-that feeds the CAM, the entry registers and the BI compares, so abc put
-``region_line_o`` at the end of a chain of five buffers (about 290 ps) and
-the bound was 585 + 399 + 1,080 - 2,086 = -22 ps before wires.
-``dhn_poc_io`` now keeps its own copy of the source choice for the region
-port. The copy is two flops, stored inverted because Yosys merges flops
-that have equal inputs. With that copy ``make synth-dhn_poc`` gave +780 ps
-on ``region_line_o`` and +1,130 ps on ``region_hit_i`` in Full-map, for a
-bound of +223 ps. On the present RTL the POC gives +749 and +826 ps in
-Full-map and +722 and +864 ps in Pointer, so the bound is -112 and -101 ps,
-because the entry store and the CompAck table added logic behind
-``region_hit_i``. The bound adds the worst bit of each port, which need not
-lie on one path. The whole slice times the real path, and its failing
-endpoints inside the POC have not been sorted by whether they pass the
-region filter. The worst bit of ``region_line_o`` is on the second port,
-where the lookup scheduler's index selects one of the 64 entry lines.
+The region match of the allocation cycle makes no round trip within a
+cycle. The region filter registers the line it is given and answers from
+the register (``lookup_line_i`` +120 ps, ``lookup_hit_o`` +154 ps), and the
+POC's ``region_line_o`` and ``region_hit_i`` have +163 and +655 ps in
+Full-map and +165 and +666 ps in Pointer.
 
 Whole slice
 ===========
@@ -1728,12 +1610,12 @@ and ends in another.
 The flow's abc mapping of the flattened slice had not finished after 105
 minutes, so the slice keeps its hierarchy (``SYNTH_HIERARCHICAL`` with a keep
 size of 2,000 NAND2 equivalents in ``syn/config.mk``) and abc maps one module
-at a time. The runs below took 20 minutes (Full-map) and 27 minutes
+at a time. The runs below took 54 minutes (Full-map) and 60 minutes
 (Pointer) with ``NUM_CORES=6`` on a machine that other builds shared, with a
-peak of 3.8 and 4.4 GB.
+peak of 4.0 and 4.6 GB.
 
-Measured by ``make synth SYN_UNITS=dhn_slice`` at commit ``8e4e02f`` (slow
-corner, before placement, data pins only).
+Measured by ``make synth-dhn_slice`` at commit ``3853922`` (slow corner,
+before placement, data pins only).
 
 .. list-table::
    :header-rows: 1
@@ -1743,80 +1625,48 @@ corner, before placement, data pins only).
      - Full-map
      - Pointer
    * - Cells
-     - 602,390
-     - 680,470
+     - 637,626
+     - 719,541
    * - Flops
-     - 65,538
-     - 74,982
+     - 70,295
+     - 79,739
    * - Macros
      - 287
      - 287
    * - Area (um2, macros included)
-     - 279,083
-     - 465,229
+     - 284,173
+     - 470,663
    * - Worst slack, ``reg2reg`` (ps)
-     - +82
-     - -149
+     - +253
+     - -95
    * - Worst slack, ``in2reg`` (ps)
-     - +178
-     - +47
+     - +154
+     - +79
    * - Worst slack, ``reg2out`` (ps)
-     - -674
-     - -713
-   * - Worst slack, ``in2out`` (ps)
-     - -622
-     - -596
+     - +88
+     - +88
    * - Worst slack, ``to_mem`` (ps)
-     - +380
-     - +348
+     - +551
+     - +550
    * - Worst slack, ``from_mem`` (ps)
-     - +378
-     - +380
+     - +486
+     - +480
    * - Failing endpoints, all and crossing units
-     - 827 and 0
-     - 1,249 and 422
+     - 0 and 0
+     - 348 and 348
 
-In Full-map every path between two registers or macros meets the clock, and
-every failing endpoint is a port of the slice. The worst ports are the I/O
-ports' AXI responses (``io0_rsp_o`` -674 ps, ``io1_rsp_o`` -561), their
-requests (``io0_req_i`` -542, ``io1_req_i`` -461), ``test_en_i`` (-622)
-and ``mem_req_o`` (-128). The worst path runs from the ALU's write FIFO
-through the data buffer's write grant and the I/O port's W ready out on
-``io0_rsp_o``. ``test_en_i`` reached the same outputs through the I/O port's
-enable. Pointer fails on the same ports by similar amounts, and between
-registers on 422 paths from the pipeline's F5 wide register through the
-region decrement (``dec_valid_o``) into the region filter's counts
-(``count_q``, -149 ps, 41 levels).
+The Full-map slice meets the clock. Its worst path is ``mem_req_o`` from the
+memory master's ``running_q`` (+88 ps, 3 levels), and between registers it
+is the POC's I/O pick into an entry's lookup flag (+253 ps, 33 levels).
 
-Since that commit the ALU, the DAT egress, the I/O ports, the BI tracker,
-the memory master and power and maintenance drive every output from a
-register, the I/O port's readies no longer see the clock enable or the test
-enable, and the region filter registers its choice and increment index.
-``make synth SYN_UNITS=dhn_slice SYN_CFGS=DhnFullCfg`` at commit
-``926288d`` then gave 637,063 cells (69,107 flops, 287 macros, 283,849 um2)
-and no failing endpoint. Its worst slack is +88 ps, on ``mem_req_o`` from
-the memory master's ``running_q`` (3 levels), and between registers +234
-ps, from the pipeline's F5 register into the region filter's counts (29
-levels), with ``in2reg`` +154, ``to_mem`` +544 and ``from_mem`` +488 ps. It
-took 43 minutes with ``NUM_CORES=4`` beside a CI run and two layouts. The
-Pointer run of the same commit missed by -223 ps on 601 paths from the
-pipeline's F5 wide register into the region filter's increment. The
-pipeline then came to send the region commit from F6 registers and the POC
-to register its memory completions, and ``make synth SYN_UNITS=dhn_slice
-SYN_CFGS=DhnPtrCfg`` at commit ``2113622``, whose RTL is that of main, gave
-719,770 cells (79,636 flops, 470,645 um2) and no failing endpoint. Its worst
-slack is +43 ps, between registers in the POC (its DAT pick into the CompAck
-table's direct spare, 40 levels), with ``in2reg`` +79, ``reg2out`` +99,
-``to_mem`` +536 and ``from_mem`` +474 ps. The Full-map slice at the same
-commit gave 638,761 cells (70,192 flops, 284,227 um2), no failing endpoint
-and +88 ps on ``mem_req_o``, with +209 ps between registers (the POC's DAT
-pick into the CompAck spares, 35 levels).
-
-The earlier runs, before the direct read at F5 and the registered region
-lookup, missed between registers: Full-map by -1,090, -891 and -313 ps and
-Pointer by -285 ps, on paths from the POC's I/O pick into the CompAck slots
-and the data buffer's counts, and from the F5 result register through the
-POC's result handling into the memory master.
+The Pointer slice misses by 95 ps. All 348 failing endpoints are the BI
+tracker's ``bi_line_o`` register, on paths that start at the pipeline's F5
+wide register and pass 26 cells of its resolve stage and 16 of the tracker
+(42 levels). The Pointer slice at commit ``2113622`` met the clock (+43 ps).
+In their own runs the pipeline misses on ``vsel_entries_o``
+(-85 ps) and the tracker meets every port, and the bound of the two runs
+does not explain the miss, so its cause has not been found. The miss is
+listed in the README (Known issues).
 
 Layout
 ======
@@ -1947,17 +1797,17 @@ configuration. The filter pipeline has 512 sets in ``DhnFullPnrCfg``, and
 power and maintenance sizes its walk counters from them. The POC and the
 region filter do not shrink with the sets, so they are laid out in
 ``DhnFullPnrReducedCfg`` (16 POC entries and 16 region registers), and their
-full configurations have the synthesis slacks of Results (POC +62 ps in
-Full-map and -3 ps in Pointer, region filter +399 ps in both).
+full configurations have the synthesis slacks of Results (POC -279 ps in
+Full-map and -284 ps in Pointer against its budgets, region filter +18 ps in
+both).
 
-The present ``dhn_mem_master`` (41,407 cells at synthesis, twice the size
-of its earlier layout, because the read hand-off added the CompData jobs)
-was laid out twice, and the kernel stopped both runs in detailed routing for
+``dhn_mem_master`` after the read hand-off, which added the CompData jobs
+(41,407 cells at synthesis then, 56,281 now), was laid out twice, and the kernel stopped both runs in detailed routing for
 want of memory, at 13.4 GB and at 10.4 GB, while other layouts and builds ran
 beside it on the machine's 24 GB. The row above is therefore its earlier
 layout.
 
-``dhn_sf_pipe`` has 77,740 cells at 512 sets, 136 of them
+``dhn_sf_pipe`` had 77,740 cells at 512 sets in its last layout, 136 of them
 fakeram7_128x64 macros. Its first layout did not finish, and the second was
 stopped in global routing after about 1 hour 45 minutes, so that the other
 layouts could keep their memory. At 60,000 cells the flow takes about 18 GB,
@@ -1965,7 +1815,7 @@ so its detailed routing needs the machine to itself. Splitting it along its
 module boundaries (lookup, resolve, banks) with port budgets from the
 whole-slice run has not been done.
 
-``dhn_poc`` still has 74,091 cells in ``DhnFullPnrReducedCfg``, because the
+``dhn_poc`` had 74,091 cells in ``DhnFullPnrReducedCfg`` in its last layout, because the
 64-slot CompAck table, the request buffers and the atomic operand store do
 not shrink with the entries. Its detailed routing reached 20% of the first
 iteration in about 50 minutes at 15.9 GB, and was stopped for the same
@@ -2051,10 +1901,9 @@ then writes each module's flops that share a clock and reset as one
 Results
 -------
 
-The table gives the results of ``make gate`` at commit ``b37592f``, whose
-RTL is that of main, with ``GATE_SEEDS`` at its default of 1 to 4. Times are
-wall-clock on a machine shared with a whole-slice synthesis, two layouts and
-a CI run.
+The table gives the results of ``make gate`` at commit ``3853922``, which
+holds the present RTL, with ``GATE_SEEDS`` at its default of 1 to 4. Times
+are wall-clock on a machine shared with a whole-slice synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -2075,27 +1924,27 @@ a CI run.
    * - ``gate_full_flows_read``
      - 3
      - 258 passed, 0 failed
-     - 4 s
+     - 2 s
    * - ``gate_full_flows_read``
      - 4
      - 263 passed, 0 failed
-     - 4 s
+     - 2 s
    * - ``gate_full_mix``
      - 1
-     - 101790 passed, 0 failed
-     - 15 s
+     - 103157 passed, 0 failed
+     - 10 s
    * - ``gate_full_mix``
      - 2
-     - 103765 passed, 0 failed
-     - 15 s
+     - 101940 passed, 0 failed
+     - 10 s
    * - ``gate_full_mix``
      - 3
-     - 102783 passed, 0 failed
-     - 13 s
+     - 102601 passed, 0 failed
+     - 10 s
    * - ``gate_full_mix``
      - 4
-     - 102885 passed, 0 failed
-     - 14 s
+     - 102598 passed, 0 failed
+     - 11 s
    * - ``gate_reset`` (Icarus, from X)
      - none
      - 201 passed, 0 failed
@@ -2134,14 +1983,12 @@ with the RTL.
 What has been run and what has not
 ==================================
 
-Every row of the two unit tables comes from ``make synth`` on the present
-RTL. The whole slice has
-been synthesized in both builds on the RTL with the ``direct_read`` flag,
-and not again after the victim count of automatic way control moved onto
-registered inputs. ``make pnr`` has been run to the end on the units of the
-layout table whose run is marked as the present RTL. The rows marked as an
-earlier run have not been repeated since the change named there, and the
-units without a routed result are described under Layout. ``make gate``
-has been run on seeds 1 to 4 on the present RTL, and both top-level tests
-and the Icarus reset check pass (Gate-level runs). No layout has been checked with KLayout DRC or LVS,
+Every row of the two unit tables and both whole-slice runs come from
+``make synth`` at commit ``3853922``, which holds the present RTL.
+``make pnr`` has been run to the end on the units of the layout table whose
+run names the hold budgets, and the other rows have not been repeated since
+the change named there. The units without a routed result are described
+under Layout. ``make gate`` has been run on seeds 1 to 4 at commit
+``3853922``, and both top-level tests and the Icarus reset check pass
+(Gate-level runs). No layout has been checked with KLayout DRC or LVS,
 and no gate-level run has used the ASAP7 netlist or any timing.

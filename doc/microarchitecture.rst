@@ -549,24 +549,24 @@ at random. The Pointer runs stream with agents 0, 4, 8 and so on up to 60.
    * - Full-map
      - Private streaming, 4 KiB pages
      - 64
-     - 51.3%
+     - 51.4%
      - 0.0%
-     - 84.3%
-     - 0.06%
+     - 84.2%
+     - 0.05%
    * - Full-map
      - Producer-consumer
      - 64
      - 6.2%
      - 0.0%
      - 82.0%
-     - 5.86%
+     - 5.37%
    * - Full-map
      - Read-mostly table
      - 64
-     - 4.8%
+     - 5.0%
      - 0.0%
      - 82.0%
-     - 0.82%
+     - 1.19%
    * - Full-map
      - Private streaming, contiguous
      - 32
@@ -586,22 +586,22 @@ at random. The Pointer runs stream with agents 0, 4, 8 and so on up to 60.
      - 32
      - 51.2%
      - 0.0%
-     - 84.4%
-     - 0.05%
+     - 84.3%
+     - 0.04%
    * - Full-map
      - Producer-consumer
      - 32
      - 6.2%
      - 0.0%
      - 82.0%
-     - 3.96%
+     - 5.08%
    * - Full-map
      - Read-mostly table
      - 32
      - 4.9%
      - 0.0%
      - 82.0%
-     - 0.48%
+     - 0.63%
    * - Full-map
      - Private streaming, contiguous
      - 16
@@ -615,46 +615,46 @@ at random. The Pointer runs stream with agents 0, 4, 8 and so on up to 60.
      - 57.1%
      - 0.0%
      - 85.2%
-     - 0.03%
+     - 0.04%
    * - Full-map
      - Private streaming, 4 KiB pages
      - 16
-     - 51.2%
+     - 51.0%
      - 0.0%
-     - 84.3%
-     - 0.03%
+     - 84.2%
+     - 0.04%
    * - Full-map
      - Producer-consumer
      - 16
      - 6.2%
      - 0.0%
      - 82.0%
-     - 2.29%
+     - 2.64%
    * - Full-map
      - Read-mostly table
      - 16
-     - 4.9%
+     - 4.8%
      - 0.0%
      - 82.0%
-     - 0.36%
+     - 0.48%
    * - Pointer
      - Private streaming, contiguous
      - 64
      - 57.1%
      - 0.0%
      - 87.6%
-     - 0.10%
+     - 0.08%
    * - Pointer
      - Private streaming, 512 MiB apart
      - 64
      - 57.1%
      - 0.0%
      - 87.6%
-     - 0.07%
+     - 0.09%
    * - Pointer
      - Private streaming, 4 KiB pages
      - 64
-     - 51.1%
+     - 51.2%
      - 0.0%
      - 86.6%
      - 0.06%
@@ -662,9 +662,8 @@ at random. The Pointer runs stream with agents 0, 4, 8 and so on up to 60.
 The Full-map rows come from ``make measure``, tests ``measure_filter_r64``,
 ``_r32`` and ``_r16``, and the Pointer rows from
 ``measure_filter_ptr_contiguous``, ``_apart`` and ``_pages``, all at commit
-152dc17, which has the RTL of the present tree. Every 64-register run misses
-the 70% target on private streaming and fails, and the 32 and 16 register
-runs, which carry no target, pass.
+3853922. Every 64-register run misses the 70% target on private streaming
+and fails, and the 32 and 16 register runs, which carry no target, pass.
 
 No request of any run read neither array. The region registers miss on at
 most 6% of the requests here, and a read that misses still reads the narrow
@@ -675,10 +674,10 @@ tag and read no wide way, and every Evict read the one wide way of its
 line. An agent's 2,048-line cache is full after its first 2,048 reads, and
 from then on every read brings an Evict, so a buffer of 8,192 lines makes
 8,192 reads and 6,144 Evicts and 57.1% is the most these runs can reach. As
-4 KiB pages about 10.5% of the reads also read a wide way, through a
-partial-tag match or the victim of a fuller set. On producer-consumer and
-the read-mostly table most requests find their line held and read its wide
-way.
+4 KiB pages with 64 registers, 10.4% of the reads also read a wide way,
+through a partial-tag match or the victim of a fuller set. On
+producer-consumer and the read-mostly table most requests find their line
+held and read its wide way.
 
 The narrow word is read for every request and costs 120 of the 992 baseline
 bits in Full-map and of the 1,232 in Pointer, so the bit figure cannot pass
@@ -811,10 +810,11 @@ cycle.
 ``buffer_data`` checks every offer and take, takes in consecutive cycles, the
 picked line and the floor against a model of the reservations, and
 ``make formal-buffer`` proves the free list with the settling lines at four
-lines. With the takes registered, ``measure_latency_full`` still gives 5
-cycles from accept to ARVALID for a region miss and 9 for a lookup with no
-snoop at the shipped Full-map size, ``top_full_bandwidth_short`` gives 0.451
-lines a cycle, and ``measure_io_rate`` gives the port rates below unchanged.
+lines. With the takes registered, ``measure_latency_full`` of ``make
+measure`` at commit 3853922 gives 5 cycles from accept to ARVALID for a
+region miss and 9 for a lookup with no snoop at the shipped Full-map size,
+and ``top_full_bandwidth_short`` of ``make test`` on the same commit gives
+0.451 lines a cycle.
 
 The rule that only awake entries hold lines matters. If sleeping entries
 reserved at allocation, a burst of same-line requests could hold every agent
@@ -948,16 +948,17 @@ and the DAT egress takes that job beside the POC's, round-robin. The pick
 must be fair. The buffer hands out its lowest free line first, so the low
 IDs come back ready again and again while DAT-out is busy, and a
 lowest-first pick left a read on a high ID waiting for as long as the stream
-lasted (over 100,000 cycles in ``top_full_tags_apart`` of ``make test``).
-With the round-robin pick a ready read waits for at most one load of every
-other ID and the one job already in the register. With it, the three
-``top_full_tags_*`` runs of ``make test`` finish every read, and the longest
-request was open 588 cycles with contiguous buffers and with buffers apart,
-and 654 cycles as pages, against the testbench bound of 100,000. The read's
-worst response goes in ``err``, and an error is also sent to the
-memory-error log with the line. R never waits for DAT-out, because the ready
-bits hold every finished read, and the line was reserved before the read
-left. The egress frees the line after the second flit.
+lasted (over 100,000 cycles in ``top_full_tags_apart`` of ``make test`` on
+an earlier tree). With the round-robin pick a ready read waits for at most
+one load of every other ID and the one job already in the register. With
+it, the three ``top_full_tags_*`` runs of ``make test`` at commit 3853922
+finish every read, and the longest request was open 680 cycles with
+contiguous buffers, 658 with buffers apart and 640 as pages, against the
+testbench bound of 100,000. The read's worst response goes in ``err``, and
+an error is also sent to the memory-error log with the line. R never waits
+for DAT-out, because the ready bits hold every finished read, and the line
+was reserved before the read left. The egress frees the line after the
+second flit.
 
 The CompAck frees the slot and wakes the next entry of the chain, which then
 looks the region registers up again as any woken entry does. A freed slot
@@ -1107,9 +1108,9 @@ later, and the ALU still takes one job a cycle.
 
 We sized the compute stage for one 64-bit add, which fills a stage at the
 slow corner. Synthesis of the ALU alone (``make synth-dhn_atomic_alu``, slow
-corner, before placement) leaves about 1,000 ps of slack on the path from
-the operands to the sum, and the worst port path has +118 ps (Synthesis and
-layout, Results).
+corner, before placement, commit ``3853922``) leaves +1,015 ps on the path
+from the operands to the sum, and the worst port path has +50 ps (Synthesis
+and layout, Results).
 
 The buffer write repeats the new value across the flit and enables only the
 operand's 4 or 8 bytes, so nothing shifts the data. Read data comes back from
@@ -1225,14 +1226,10 @@ burst, so a port moves at most half a line a cycle.
 The real limit is the eight bursts a port may hold. A read is held from its
 AR handshake to its last R beat and a write from its AW handshake to its B,
 and each burst needs one memory round trip, which averages about 104 cycles
-with the 100-cycle memory. With about 14 cycles in the slice around it, eight
-bursts in flight allow at most about 0.07 lines a cycle. Test
-``measure_io_rate`` of ``make measure`` measured 0.068 lines a cycle for
-back-to-back full-line reads (about 118 cycles held each) and 0.063 for
-writes (about 127 cycles, because the W beats come before the line request
-and the release before the B). Both figures are from the tree before the
-port's ready paths were registered, which adds a cycle to each R beat and to
-the first burst after an idle spell, and has not been measured since.
+with the 100-cycle memory. Test ``measure_io_rate`` of ``make measure`` at
+commit 3853922 gives 0.061 lines a cycle for back-to-back full-line reads
+(about 130 cycles held each) and 0.060 for writes (about 133 cycles, because
+the W beats come before the line request and the release before the B).
 
 The port reports work (a valid on AW, W or AR, or anything in flight) from a
 register, ``work_o``, and ``dhn_pm`` registers that into the gate enable. The
@@ -1594,8 +1591,9 @@ of cycles (``_credit_stall``) and the fill phase alone (``_fill``). The
 Pointer build runs the target at 2 and 4 requests per agent, aligned
 (``measure_bandwidth_ptr_2`` and ``_ptr_4``), and reports 8 per agent
 (``_ptr``). Each run also gives its own fill phase, before the first Evict.
-The reference model checks every flit of these runs, and none of them
-reported an error.
+The Full-map figures below are from ``make measure`` at commit 3853922, and
+the short forms from ``make test`` on the same commit. The reference model
+checks every flit of these runs, and none of them reported an error.
 
 The occupancy figures come from the ports. The testbench follows each read
 from its REQ flit to the AR of its line, from there to the last R beat on
@@ -1618,110 +1616,110 @@ slice's ports, so the mesh and the agents add to them.
      - Staggered, 4
      - Credits withheld
    * - Lines a cycle (target 0.45 at 8 and 16)
-     - 0.452
+     - 0.451
      - 0.452
      - 0.451
-     - 0.396
-     - 0.397
-     - 0.451
+     - 0.392
+     - 0.392
+     - 0.450
    * - Lines a cycle in the fill phase, no Evicts
      - 0.451
      - 0.451
-     - 0.452
      - 0.451
      - 0.451
-     - 0.448
+     - 0.451
+     - 0.449
    * - Reads accepted with no AR yet
-     - 57.7
-     - 57.8
-     - 119.1
-     - 4.0
-     - 3.9
-     - 54.6
+     - 57.0
+     - 57.0
+     - 118.5
+     - 4.5
+     - 4.4
+     - 53.0
    * - Reads at memory, AR to last R (at most 48)
      - 46.6
      - 46.6
      - 46.6
-     - 41.0
-     - 41.1
+     - 40.4
+     - 40.4
      - 46.4
    * - Reads with data in and CompData not yet sent
-     - 3.9
-     - 3.9
-     - 4.0
-     - 3.4
-     - 3.4
-     - 7.5
+     - 4.1
+     - 4.1
+     - 4.1
+     - 3.3
+     - 3.3
+     - 8.8
    * - Reads granted with CompAck owed
-     - 6.3
-     - 6.3
      - 6.2
+     - 6.2
+     - 6.3
      - 5.4
-     - 5.5
+     - 5.4
      - 6.2
    * - CompAck slots in use, ``compack_used`` (of 64)
-     - 60.2
-     - 60.2
-     - 60.2
-     - 50.7
-     - 50.8
-     - 61.5
+     - 60.0
+     - 60.1
+     - 60.1
+     - 49.7
+     - 49.7
+     - 62.0
    * - Grants naming a POC entry in the window
-     - 3
-     - 2
-     - 2
+     - 24
+     - 21
+     - 20
      - 0
      - 0
-     - 8
+     - 10
    * - Evicts accepted with Comp not yet sent
-     - 6.6
-     - 6.6
-     - 67.8
-     - 4.7
-     - 4.6
-     - 6.3
+     - 7.2
+     - 7.1
+     - 68.0
+     - 5.0
+     - 5.0
+     - 6.7
    * - Request queue slots in use, ``queue_used`` (of 128)
-     - 2.3
+     - 2.5
      - 2.4
-     - 122.3
+     - 122.2
      - 0.8
      - 0.8
-     - 1.8
+     - 1.6
    * - Read round trip at the ports (cycles)
-     - 239.3
-     - 239.9
-     - 375.2
-     - 122.1
-     - 121.9
-     - 241.0
+     - 238.7
+     - 238.4
+     - 373.7
+     - 122.8
+     - 122.8
+     - 240.5
    * - Evict round trip at the ports (cycles)
-     - 14.6
-     - 14.5
-     - 149.3
-     - 11.8
-     - 11.6
-     - 14.1
+     - 15.9
+     - 15.8
+     - 149.8
+     - 12.7
+     - 12.7
+     - 14.9
    * - REQ-in flits a cycle
-     - 0.904
+     - 0.903
      - 0.903
      - 0.974
-     - 0.792
-     - 0.794
-     - 0.901
+     - 0.784
+     - 0.784
+     - 0.900
    * - RSP-out flits a cycle
      - 0.451
      - 0.452
      - 0.595
-     - 0.396
-     - 0.397
-     - 0.451
+     - 0.392
+     - 0.392
+     - 0.450
    * - DAT-out flits a cycle (counter)
      - 0.902
      - 0.903
-     - 0.902
-     - 0.792
-     - 0.794
-     - 0.901
+     - 0.903
+     - 0.784
+     - 0.784
+     - 0.900
    * - Retried share of agent REQ flits (counter)
      - 0
      - 0
@@ -1744,59 +1742,54 @@ slice's ports, so the mesh and the agents add to them.
      - 10
      - 9
 
-At 8 requests per agent the slice carries 0.452 lines a cycle with aligned
-buffers and with staggered ones, and 0.451 at 16, which meets the target in
-all three runs. These three columns come from the present tree. The runs at
-4 per agent and with credits withheld, and the flit rates below REQ-in, were
-taken before F5 started its memory job from ``direct_read`` and have not
-been repeated. Memory is now the bound, as planned. It holds 46.6
-of its 48 reads on average, and about 55 more reads wait in their entries
-for a memory read slot (57.8 accepted without an AR, 2.4 of them still in
+At 8 requests per agent the slice carries 0.451 lines a cycle with aligned
+buffers and 0.452 with staggered ones, and 0.451 at 16, which meets the
+target in all three runs. Memory is the bound, as planned. It holds 46.6
+of its 48 reads on average, and about 54 more reads wait in their entries
+for a memory read slot (57.0 accepted without an AR, 2.5 of them still in
 the request queue). DAT-out is busy on 90% of cycles. Nothing is retried at
 8 per agent, and no allocation took a victim.
 
 The CompAck slots can be split by what the ports show. A handed-off read
 takes its slot when its memory job leaves the POC, shortly before its AR
 handshake, and keeps it until its CompAck. At 8 per agent the reads at
-memory (46.6), the reads whose data is in (3.9) and the CompAcks owed (6.2)
-add up to 56.7 of the 60.2 slots in use. The other 3.5 belong to memory
-jobs that wait for ARREADY or for the AR queue. The table is close to full
-at the target, and 2 of about 9,000 grants in the window found no slot and
-named their entry, which then waited for its own CompAck.
+memory (46.6), the reads whose data is in (4.1) and the CompAcks owed to a
+slot (6.2) add up to 56.9 of the 60.0 slots in use. The other 3.1 belong to
+memory jobs that wait for ARREADY or for the AR queue. The table is close to
+full at the target, and 24 of about 9,000 grants in the window found no slot
+and named their entry, which then waited for its own CompAck.
 
 The data buffer's lines are seen at the ports by their AXI IDs. A read holds
 its line from before its AR to its second CompData flit, so at 8 per agent
-46.6 lines are held by reads at memory and 3.9 through the DAT egress, and
-no write is outstanding. The other 13.5 lines are free, picked ahead or
+46.6 lines are held by reads at memory and 4.1 through the DAT egress, and
+no write is outstanding. The other 13.3 lines are free, picked ahead or
 reserved by reads that have not yet issued their AR, and the ports cannot
 tell these apart.
 
-At 4 requests per agent the agents are the limit, at 0.396 lines a cycle.
-The request queue is nearly empty and fewer than 4 reads wait for an AR.
+At 4 requests per agent the agents are the limit, at 0.392 lines a cycle.
+The request queue is nearly empty and fewer than 5 reads wait for an AR.
 Each line takes one of an agent's four places for its read and one for its
-Evict. The slice's share of the two round trips is about 122 and 12 cycles,
-and the 64 places give 64 / 0.396 = 162 cycles of agent time per line, so
-the mesh and the agents account for the other 28.
+Evict. The slice's share of the two round trips is 122.8 and 12.7 cycles,
+and the 64 places give 64 / 0.392 = 163 cycles of agent time per line, so
+about 28 cycles belong to the mesh and the agents.
 
 With 16 per agent the request queue is full (122 of 128 slots), 7.4% of REQ
 flits are retried, and the extra requests only wait longer (a read's round
-trip rises to 375 cycles) while the figure stays at 0.451. Withholding the
-slice's own credit returns on 10% of cycles gives 0.451 against a ceiling of
-0.45 for that variant. The ceiling is an average, because the withheld
-cycles are drawn at random and the link's credits at the start of the
-window are already banked, so the run touches it rather than passing it.
+trip rises to 374 cycles) while the figure stays at 0.451. Withholding the
+slice's own credit returns on 10% of cycles gives 0.450 lines a cycle, which
+is the ceiling of that variant as the testbench computes it.
 
 The fill phase alone (``measure_bandwidth_fill``) gives 0.451 lines a
 cycle, and the short form in ``make test`` (``top_full_bandwidth_short``,
-256-line caches and a 5,000-cycle window) gives 0.452 on the present tree.
+256-line caches and a 5,000-cycle window) gives 0.451.
 
 Pointer's 64 agents are single cores, each with a 512-line cache, so they
 hold the same 32,768 lines as the 16 Full-map agents. At 2 requests per
 agent they keep 128 requests in flight, like Full-map at 8, and at 4 they
 keep 256, like Full-map at 16. The table below comes from
-``measure_bandwidth_ptr_2``, ``_ptr_4`` and ``_ptr`` at commit 10d1b48,
-whose RTL is that of the present tree. All three runs passed and the
-reference model reported no error (336,365, 540,503 and 528,818 checks).
+``measure_bandwidth_ptr_2``, ``_ptr_4`` and ``_ptr`` at commit 3853922.
+All three runs passed and the reference model reported no error (336,814,
+541,482 and 529,083 checks).
 
 .. list-table:: Steady streaming over 20,000 cycles, Pointer, 64 agents
    :header-rows: 1
@@ -1808,72 +1801,72 @@ reference model reported no error (336,365, 540,503 and 528,818 checks).
      - Aligned, 8
    * - Lines a cycle (target 0.45 at 2 and 4)
      - 0.451
-     - 0.452
+     - 0.451
      - 0.200
    * - Lines a cycle in the fill phase, no Evicts
      - 0.451
      - 0.451
-     - 0.450
+     - 0.451
    * - Reads accepted with no AR yet
-     - 57.7
-     - 118.7
-     - 5.1
+     - 57.1
+     - 118.3
+     - 5.2
    * - Reads at memory, AR to last R (at most 48)
      - 46.6
      - 46.6
-     - 24.6
+     - 23.4
    * - Reads with data in and CompData not yet sent
-     - 3.9
-     - 3.9
-     - 2.2
+     - 4.1
+     - 4.1
+     - 2.0
    * - Reads granted with CompAck owed
      - 6.2
      - 6.2
      - 2.7
    * - CompAck slots in use, ``compack_used`` (of 64)
-     - 60.3
-     - 60.2
-     - 30.2
+     - 60.1
+     - 60.1
+     - 28.8
    * - Grants naming a POC entry in the window
-     - 6
-     - 3
+     - 18
+     - 24
      - 0
    * - Evicts accepted with Comp not yet sent
-     - 6.8
-     - 67.5
-     - 5.6
+     - 7.3
+     - 68.1
+     - 6.3
    * - Request queue slots in use, ``queue_used`` (of 128)
-     - 2.4
-     - 121.7
+     - 2.5
+     - 122.1
      - 0.4
    * - Read round trip at the ports (cycles)
-     - 239.8
-     - 373.8
-     - 145.5
+     - 238.7
+     - 373.5
+     - 141.3
    * - Evict round trip at the ports (cycles)
-     - 15.0
-     - 148.5
-     - 16.4
+     - 16.1
+     - 150.0
+     - 17.6
    * - REQ-in flits a cycle
      - 0.903
      - 0.973
      - 0.800
    * - RSP-out flits a cycle
-     - 0.452
+     - 0.451
      - 0.592
      - 1.000
    * - RetryAck and PCrdGrant flits a cycle (counters)
      - 0 and 0
-     - 0.070 and 0.070
-     - 0.400 and 0.401
+     - 0.071 and 0.071
+     - 0.400 and 0.400
    * - DAT-out flits a cycle (counter)
      - 0.903
-     - 0.903
+     - 0.902
      - 0.400
    * - Retried share of agent REQ flits (counter)
      - 0
-     - 7.2%
-     - 49.9%
+     - 7.3%
+     - 50.0%
    * - BI entries (counter)
      - 0
      - 0
@@ -1883,18 +1876,18 @@ reference model reported no error (336,365, 540,503 and 528,818 checks).
      - 12
      - 12
 
-At 2 and 4 per agent Pointer meets the target with 0.451 and 0.452 lines a
-cycle, and its occupancy is within a few tenths of Full-map at 8 and 16.
+At 2 and 4 per agent Pointer meets the target with 0.451 lines a cycle in
+both runs, and its occupancy is within a few tenths of Full-map at 8 and 16.
 Memory is the bound in both runs. It holds 46.6 of its 48 reads,
 the CompAck table 60 of its 64 slots, and DAT-out is busy on 90% of cycles.
 At 2 per agent nothing is retried and about 55 reads wait in their POC
-entries for a memory read slot (57.7 accepted without an AR, 2.4 of them in
+entries for a memory read slot (57.1 accepted without an AR, 2.5 of them in
 the request queue). At 4 per agent the 256 requests exceed the 254 places
 of the slice (62 agent entries, 128 queue slots and 64 CompAck slots), so
-the queue stays nearly full, 7.2% of REQ flits are retried and the extra
+the queue stays nearly full, 7.3% of REQ flits are retried and the extra
 requests only wait longer, as in Full-map at 16. The short form in ``make
 test`` (``top_ptr_bandwidth_short``, 2 per agent with 64-line caches and a
-5,000-cycle window, on the same build) gives 0.452.
+5,000-cycle window, on the same build) gives 0.451.
 
 At 8 per agent the 64 agents can keep 512 requests outstanding, about twice
 the 254 places. Once the caches are full and the Evicts join the stream,
@@ -1904,21 +1897,22 @@ average. Each line then costs five RSP-out flits: a RetryAck and a
 PCrdGrant for the read, the same for its Evict, and the Evict's Comp (the
 read's CompData goes on DAT-out). RSP-out carries one flit a cycle, so the
 run cannot pass 0.2 lines a cycle, and it measures 0.200 with RSP-out busy
-on every cycle (RetryAck 0.400, PCrdGrant 0.401 and Comp 0.200 a cycle).
+on every cycle (RetryAck 0.400, PCrdGrant 0.400 and Comp 0.200 a cycle).
 That ceiling belongs to the retry rule of the interface specification
 (Retry and credit grants) under this load, not to a fault, because the
-reference model found none and the longest request took 670 cycles. The
+reference model found none and the longest request took 705 cycles. The
 run is reported beside the targets.
 
 With 64 aligned streams the agents hold 7.97 lines a set, but the set hash
-spreads them less evenly than 16 streams. In the run at 2 per agent 1,537
-sets hold 12 lines and 1,566 hold 4, and no set holds more than 12, so no
+spreads them less evenly than 16 streams. In the run at 2 per agent 1,530
+sets hold 12 lines and 1,550 hold 4, and no set holds more than 12, so no
 allocation took a victim with all 16 ways on.
 
-The Full-map agents of the aligned run at 8 hold 32,642 lines at the end of the
+The Full-map agents of the aligned run at 8 hold 32,645 lines at the end of the
 window, 7.97 a set. By the specification's set hash, which the test computes
 itself, no set holds more than 9 of them, and 10 in the staggered run.
 
-Before the read hand-off, the same runs gave 0.444 lines a cycle at 8 per
-agent. The 62 agent entries were then full, each held about 138 cycles a
-line, because a read kept its entry through its memory read.
+Before the read hand-off, on an earlier tree, the same runs gave 0.444
+lines a cycle at 8 per agent. The 62 agent entries were then full, each held
+about 138 cycles a line, because a read kept its entry through its memory
+read.

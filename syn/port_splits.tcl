@@ -11,9 +11,9 @@
 # Each sender share is the unit's own arrival at synthesis rounded up, with
 # a few per cent to spare, and the receiver gets the rest. Where an output
 # also depends on an input in the same cycle, the share covers that path.
-# The POC and the pipeline have no synthesis of the present RTL, so where
-# one of them sends, its share is its earlier row, an earlier figure or what
-# the receiver's own run leaves it. The top level's arbiters and DAT-in router
+# Where the POC or the pipeline sends, its share is its earlier row, an
+# earlier figure or what the receiver's own run leaves it, and both still
+# miss some of their rows (implementation document, Results). The top level's arbiters and DAT-in router
 # have no run of their own, and their shares are estimates. The whole-slice
 # figure of each row is in the implementation document (Constraints).
 #

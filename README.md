@@ -38,7 +38,7 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 In the runs that measure them at the shipped sizes, the tree meets the latency, read bandwidth (in both builds) and snoop accuracy targets of the requirements, and it misses the tag-read target (Measured results and Known issues). These release conditions of the requirements are not met yet, and each is in Known issues:
 
-- The whole slice meets the 575 MHz clock at synthesis in both builds on the present RTL (Full-map +88 ps, Pointer +43 ps, commit 2113622, no failing endpoint), but not every unit meets its own composed port budgets, and the slice is not laid out.
+- At synthesis at commit 3853922, which holds the present RTL, the whole Full-map slice meets the 575 MHz clock (+88 ps, no failing endpoint), and the Pointer slice misses it by 95 ps on 348 paths from the filter pipeline into the BI tracker. Not every unit meets its own composed port budgets, and the slice is not laid out.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
 
 The later work of the requirements is not part of release 1.0:
@@ -160,39 +160,37 @@ The runs below were made on clean clones of main on an 8-core Linux virtual mach
 
 ## Measured results
 
-Figures marked as from an earlier tree were measured before a later RTL change named beside them and have not been repeated on the present tree.
+The `make measure` runs and the short forms of `make test` below were run at commit 3853922, which holds the present RTL. A figure from an earlier tree names its commit and the RTL changes that came after it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds at commit b37592f (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
-| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds at commit b37592f (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these, every atomic on I and a CleanUnique served as ReadUnique on I | as above |
-| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.451 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned, at commit b37592f | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
-| Read bandwidth, other Full-map runs | reported | 0.451 in the fill phases of the three runs above at commit b37592f, and 0.451 in the short form. 0.396 at 4 per agent aligned, 0.397 staggered and 0.451 with the slice's own credit returns withheld (ceiling 0.45), on an earlier tree | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
-| Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.452 at 2 per agent, aligned, at commit b37592f, and 0.452 at 4 per agent at commit 10d1b48, which has not been repeated since. 0.452 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
-| Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.450 in its fill phase, at commit 10d1b48 | `make measure`, test `measure_bandwidth_ptr` |
+| Accept to ARVALID, region miss | at most 6 cycles | 5 cycles at the shipped sizes of both builds (ReadShared, ReadUnique), and 5 in both small builds for these, every atomic and a CleanUnique served as ReadUnique | `make measure`, tests `measure_latency_full`, `measure_latency_ptr`, and `make test`, tests `top_full_latency`, `top_ptr_latency`, `top_full_latency_atomic`, `top_ptr_latency_atomic`, `top_full_latency_clean_unique`, `top_ptr_latency_clean_unique` |
+| Accept to ARVALID, lookup with no snoop | at most 9 cycles | 9 cycles at the shipped sizes of both builds (ReadShared on S and on I, ReadUnique on I), and 9 in both small builds for these, every atomic on I and a CleanUnique served as ReadUnique on I | as above |
+| Read bandwidth, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle | 0.451 at 8 requests per agent with aligned buffers, 0.452 staggered, 0.451 at 16 aligned | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `_aligned_16` |
+| Read bandwidth, other Full-map runs | reported | 0.451 in the fill phases of the three runs above and in the fill run, and 0.451 in the short form. 0.392 at 4 per agent, aligned and staggered, and 0.450 with the slice's own credit returns withheld on 10% of cycles, which is its ceiling | `make measure`, tests `measure_bandwidth_aligned_4`, `_staggered_4`, `_fill`, `_credit_stall`, and `make test`, test `top_full_bandwidth_short` |
+| Read bandwidth, Pointer, 64 agents, 100-cycle memory, 10% backpressure | at least 0.45 lines a cycle at 2 and 4 requests per agent | 0.451 at 2 per agent and 0.451 at 4 per agent, aligned, and 0.451 in the short form at 2 per agent | `make measure`, tests `measure_bandwidth_ptr_2`, `_ptr_4`, and `make test`, test `top_ptr_bandwidth_short` |
+| Read bandwidth, Pointer, 64 agents at 8 | reported | 0.200, bound by retries on RSP-out (Known issues), and 0.451 in its fill phase | `make measure`, test `measure_bandwidth_ptr` |
 | Most filter ways used in any set, streaming | reported | 9 of 16 (mean 7.97) with aligned buffers, 10 staggered, and 12 (mean 7.97) in Pointer with 64 aligned streams (Known issues) | `make measure`, tests `measure_bandwidth_aligned_8`, `_staggered_8`, `measure_bandwidth_ptr_2` |
-| Tag reads avoided, private streaming, 64 registers (requests whose first lookup read no wide way) | at least 70% | 57.1% with contiguous buffers, 57.1% with buffers 512 MiB apart and 51.3% as 4 KiB pages in Full-map, and 57.1%, 57.1% and 51.1% in Pointer, at commit 152dc17. The target is missed (Known issues) | `make measure`, tests `measure_filter_r64`, `measure_filter_ptr_contiguous`, `_apart`, `_pages` |
+| Tag reads avoided, private streaming, 64 registers (requests whose first lookup read no wide way) | at least 70% | 57.1% with contiguous buffers, 57.1% with buffers 512 MiB apart and 51.4% as 4 KiB pages in Full-map, and 57.1%, 57.1% and 51.2% in Pointer. The target is missed (Known issues) | `make measure`, tests `measure_filter_r64`, `measure_filter_ptr_contiguous`, `_apart`, `_pages` |
 | Requests that read neither array, private streaming, 64 registers | reported | 0.0% in every placement of both builds, from the same runs | as above |
-| Tag-array bits avoided, private streaming, 64 registers | reported beside the target, not the target | 85.2%, 85.2% and 84.3% in Full-map, and 87.6%, 87.6% and 86.6% in Pointer, from the same runs | as above |
-| Tag reads avoided, short forms | at least 70% | 75.0% contiguous and 75.0% apart, which pass, and 69.4% as pages, which fails (Known issues), at commit 152dc17. Each agent streams only 3,072 lines, so a quarter of the requests are Evicts against 43% over a whole buffer, and a pass here does not mean that the target is met | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
-| Tag reads avoided, all workloads | reported at 16, 32 and 64 registers | With 64 registers 6.2% of requests read no wide way on producer-consumer and 4.8% on the read-mostly table (bits avoided 82.0% on both). The figures at 16 and 32 registers, the bit figures and the region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
-| Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,955 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
-| Snoops to non-holders, Pointer | reported | 19,699 of 140,183 snoops (14.1%) | `make measure`, test `measure_accuracy_ptr` |
-| Line rate of one I/O port, 100-cycle memory | reported | 0.068 lines a cycle for reads and 0.063 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
+| Tag-array bits avoided, private streaming, 64 registers | reported beside the target, not the target | 85.2%, 85.2% and 84.2% in Full-map, and 87.6%, 87.6% and 86.6% in Pointer, from the same runs | as above |
+| Tag reads avoided, short forms | at least 70% | 75.0% contiguous and 75.0% apart, which pass, and 69.3% as pages, which fails (Known issues). Each agent streams only 3,072 lines, so a quarter of the requests are Evicts against 43% over a whole buffer, and a pass here does not mean that the target is met | `make test`, tests `top_full_tags_contiguous`, `_apart`, `_pages` |
+| Tag reads avoided, all workloads | reported at 16, 32 and 64 registers | With 64 registers 6.2% of requests read no wide way on producer-consumer and 5.0% on the read-mostly table (bits avoided 82.0% on both). The figures at 16 and 32 registers, the bit figures and the region misses are in the microarchitecture document (Filtering as measured) | `make measure`, tests `measure_filter_r16`, `_r32`, `_r64` |
+| Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,805 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
+| Snoops to non-holders, Pointer | reported | 20,174 of 140,923 snoops (14.3%) | `make measure`, test `measure_accuracy_ptr` |
+| Line rate of one I/O port, 100-cycle memory | reported | 0.061 lines a cycle for reads and 0.060 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
 | Line and branch coverage | at least 90% each, every cover point and bin | 97.2% of line points and 99.2% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of the present tree |
 | Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of the present tree |
 | Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 11, 10 and 16 | `make formal` in the CI run of the present tree |
 | Lint, test and elab time | about 10 minutes | 1,064 s on 8 cores shared with two layouts, and 1,123 s on an idle machine on an earlier tree (Known issues) | `.ci/run` |
 | CI time, all six steps | half an hour | 1,648 s on 8 cores shared with two layouts, and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
-| Seed sweep | every run passes | 379 of 380 runs passed, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18` | `make regress` |
+| Seed sweep | every run passes | 379 of 380 runs passed on earlier trees, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18`. The verification document (Seed sweep) names the commits | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
-| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass, at commit b37592f | `make gate` |
-
-The verification document (Seed sweep) says which commit each part of the sweep ran on, and the protocol models document (Runs) which runs predate the model's last two edits.
+| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass at commit b37592f, an earlier tree, before the way power handshake, the test-mode reset bypass, the first-pass flag of the event counters, the memory response of a failed BI writeback and the one-hot victim pick | `make gate` |
 
 ## Synthesis and layout
 
-`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds, which meets the clock in both at commit 2113622 (+88 ps Full-map, +43 ps Pointer, implementation document, Whole slice). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the present layout figures, and Synthesis and layout (Layout) gives the details.
+`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds. At commit 3853922 the Full-map slice meets the clock (+88 ps) and the Pointer slice misses it by 95 ps (implementation document, Whole slice). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the layout figures, each with the commit it ran on, and Synthesis and layout (Layout) gives the details.
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
@@ -217,12 +215,13 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 
 | Issue | Failing tests | Reason |
 |---|---|---|
-| The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.3% (Full-map) and 51.1% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 129 to 219 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.5% (Full-map) and 10.7% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
+| The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.4% (Full-map) and 51.2% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 122 to 212 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.4% (Full-map) and 10.5% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
+| The Pointer slice misses the clock at synthesis | none | `make synth-dhn_slice` at commit 3853922 gives the Pointer slice -95 ps on 348 endpoints, all the BI tracker's `bi_line_o` register, on paths from the pipeline's F5 wide register through its resolve stage (42 levels). The Full-map slice meets the clock (+88 ps), and the Pointer slice at commit 2113622 met it (+43 ps). The two units' own runs do not explain the miss, and its cause has not been found (implementation document, Whole slice). |
 | Layout is not complete | none | With the present hold budgets the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, and the DAT egress and the data buffer meet hold but miss setup by 30 ps and 590 ps at the slow corner, each on an input from the POC. The POC, the filter pipeline, the region filter, the snoop engine and the memory master have no layout of their present RTL or with the hold budgets. Each was stopped at least twice before in global or detailed routing, for memory or for time, and none was run again. Since their last runs the POC and the pipeline carry the first-pass flag of the event counters and the pipeline takes the one-hot victim pick, and the two have not been split along their module boundaries (Synthesis and layout, Layout). |
-| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split, from the unit runs (implementation document, Constraints). At commit 926288d against the present table, `make synth-<unit>` gives the ingress +118 and +111 ps (Full-map, Pointer), the region filter +18, the BI tracker +36 and +31, the memory master +6, power and maintenance +60, the ALU +50, the DAT egress +14 and the I/O port +14 and the snoop engine +68 in both builds (the snoop engine at commit 3888384, after its stale rows were dropped). The data buffer misses by -625 ps, from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers, although the same path meets the clock in the whole Full-map slice. The POC (-997 and -1,042 ps, memory completion to `mem_job_o`) and the pipeline (-393 and -414 ps, `bi_valid_i` to `direct_valid_o`) were last synthesized at 8e4e02f, before the POC registered its memory completions, These outputs still depend on an input of the same cycle, so a path through them crosses two unit boundaries: the data buffer's write and read grants and BI grant, the snoop engine's two job readies (one pick for both sources), the POC's `late_handoff_valid_o`, `mem_done_line_o`, `keep_mask_o` and `wb_query_buf_o`, and the pipeline's `op_ready_o` and `walk_ready_o` (from the walk request), outputs from `bi_valid_i` and `vsel_way_onehot_i`, and `bi_wake_o` (implementation document, Paths through two boundaries). |
+| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split (implementation document, Constraints). At commit 3853922 `make synth-<unit>` meets it in nine units in both builds, and three miss. The data buffer misses by 625 ps from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers. The POC misses by 279 and 284 ps (Full-map, Pointer) from its memory job queue to `mem_job_o` and from `alu_done_valid_i`, whose row still gives the ALU 80% although the ALU now registers that output. The pipeline misses by 795 and 778 ps on `op_ready_o` and `walk_ready_o`, which depend on the walk request of the same cycle and have no row, and by up to 231 ps on `lock_set_o`, `vsel_entries_o` and, in Pointer, `result_o`. Outputs that still depend on an input of the same cycle, so that a path through them crosses two unit boundaries, are listed in the implementation document (Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
-| The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs at commit b37592f still meet the target (Measured results). |
+| The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs meet the target (Measured results). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
