@@ -1824,7 +1824,7 @@ Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
 measure`` uses.
 
-The coverage step of the CI run of the present tree (commit ec2d8a9) passed
+The coverage step of the CI run of commit a7db365 passed
 with the figures below.
 
 .. list-table::
@@ -1839,7 +1839,7 @@ with the figures below.
      - 97.2%, with 18 points excluded
    * - Branch points
      - 90%
-     - 98.9%, with 4 points excluded
+     - 99.2%, with 4 points excluded
    * - Cover points of the test plan
      - every one
      - all five hit
