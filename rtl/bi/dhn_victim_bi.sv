@@ -218,7 +218,15 @@ module dhn_victim_bi #(
   end
 
   // Allocation into the lowest idle entry
+  //
+  // The allocation comes late in the cycle from the pipeline's decision, so
+  // it drives only the state, the valid flags and the free flag. The fields
+  // of the lowest idle entry load the pipeline's offer in every cycle,
+  // whether or not it allocates; an idle entry's fields are read by no one,
+  // because every reader masks them with bi_valid_o, and an entry's fields
+  // are never loaded once it has left BiIdle.
   logic [Entries-1:0] idle_below;
+  logic [Entries-1:0] load_slot;
   logic [Entries-1:0] alloc_slot;
 
   always_comb begin
@@ -226,7 +234,8 @@ module dhn_victim_bi #(
     for (int unsigned i = 1; i < Entries; i++) idle_below[i] = idle_below[i-1] || idle[i-1];
   end
 
-  assign alloc_slot = bi_alloc_valid_i ? (idle & ~idle_below) : '0;
+  assign load_slot  = idle & ~idle_below;
+  assign alloc_slot = bi_alloc_valid_i ? load_slot : '0;
 
   // Buffer line, snoop job, memory job and completion each serve one entry a cycle
   logic [Entries-1:0] buffer_pick;
@@ -304,15 +313,18 @@ module dhn_victim_bi #(
   assign done_pick = done_pick_q;
   assign done_any  = done_any_q;
 
-  // The reservation request is registered from the next state
+  // The reservation request is registered from the next state. An
+  // allocation always takes an idle entry into BiBuffer, so it enters as one
+  // term rather than through the entries.
   logic [Entries-1:0] buffer_next;
+  logic [Entries-1:0] buffer_stay;
   logic buf_rsv_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_rsv_req_q <= 1'b0;
     end else begin
-      buf_rsv_req_q <= buffer_next != '0;
+      buf_rsv_req_q <= bi_alloc_valid_i || (buffer_stay != '0);
     end
   end
 
@@ -435,8 +447,8 @@ module dhn_victim_bi #(
     // job handshakes arrive late and never lead into these states
     assign finished_next[i] = (state_q[i] == BiSnoopWait && snoop_back && !snoop_dirty)
         || (state_q[i] == BiWriteWait && write_back[i]) || (finished[i] && !done_pick[i]);
-    assign buffer_next[i] = (idle[i] && alloc_slot[i])
-        || (wants_buffer[i] && !(buffer_pick[i] && buf_rsv_gnt_i));
+    assign buffer_stay[i] = wants_buffer[i] && !(buffer_pick[i] && buf_rsv_gnt_i);
+    assign buffer_next[i] = (idle[i] && alloc_slot[i]) || buffer_stay[i];
     assign idle_unless_alloc[i] = (state_q[i] == BiIdle) || (state_q[i] == BiDone && done_pick[i]);
 
     always_comb begin
@@ -465,7 +477,7 @@ module dhn_victim_bi #(
         line_q[i] <= '0;
         holders_q[i] <= '0;
         region_q[i] <= '0;
-      end else if (alloc_slot[i]) begin
+      end else if (load_slot[i]) begin
         line_q[i] <= bi_alloc_i.entry.line;
         holders_q[i] <= bi_alloc_i.entry.holders;
         region_q[i] <= bi_alloc_i.entry.region;
@@ -551,11 +563,11 @@ module dhn_victim_bi #(
       wb_err_line_o  <= '0;
       wb_err_resp_o  <= dhn_pkg::RespOkay;
     end else begin
+      // The index and line load in every cycle and are read only beside
+      // bi_new_valid_o
       bi_new_valid_o <= bi_alloc_valid_i;
-      if (bi_alloc_valid_i) begin
-        bi_new_idx_o  <= BiW'(encode(alloc_slot));
-        bi_new_line_o <= bi_alloc_i.entry.line;
-      end
+      bi_new_idx_o   <= BiW'(encode(load_slot));
+      bi_new_line_o  <= bi_alloc_i.entry.line;
       wb_err_valid_o <= mem_done_valid_i && mem_failed;
       if (mem_done_valid_i && mem_failed) begin
         wb_err_line_o <= failed_line;
@@ -584,6 +596,21 @@ module dhn_victim_bi #(
   // Allocation
   a_alloc_has_room: assert property (bi_alloc_valid_i |-> idle != '0);
   a_alloc_onehot: assert property ($onehot0(alloc_slot));
+  a_buffer_request_next: assert property ((buffer_next != '0) == (bi_alloc_valid_i || buffer_stay != '0));
+  // An entry's fields are those offered in its allocation cycle and hold
+  // until it is idle again
+  for (genvar i = 0; i < Entries; i++) begin : g_field_checks
+    logic [LineW+dhn_pkg::MaxAgents+RegionW-1:0] fields_q;
+    logic busy_q;
+    always_ff @(posedge clk_i) begin
+      busy_q <= !idle[i] || alloc_slot[i];
+      fields_q <= alloc_slot[i]
+          ? {bi_alloc_i.entry.line, bi_alloc_i.entry.holders, bi_alloc_i.entry.region}
+          : {line_q[i], holders_q[i], region_q[i]};
+    end
+    a_fields_held: assert property (busy_q && !idle[i] |->
+        {line_q[i], holders_q[i], region_q[i]} == fields_q);
+  end
   a_free_means_room: assert property (bi_free_o |=> idle != '0);
   a_free_counts_room: assert property (bi_free_o |-> idle != '0 || done_pick_q != '0);
 
