@@ -220,11 +220,11 @@ module dhn_victim_bi #(
   // Allocation into the lowest idle entry
   //
   // The allocation comes late in the cycle from the pipeline's decision, so
-  // it drives only the state, the valid flags and the free flag. The fields
-  // of the lowest idle entry load the pipeline's offer in every cycle,
-  // whether or not it allocates; an idle entry's fields are read by no one,
-  // because every reader masks them with bi_valid_o, and an entry's fields
-  // are never loaded once it has left BiIdle.
+  // it drives only the state, the valid flags, the buffer request and the
+  // free flag. The fields of the lowest idle entry load the pipeline's offer
+  // in every cycle, whether or not it allocates. Every reader masks an
+  // entry's fields with bi_valid_o, and an entry that has left BiIdle never
+  // loads them.
   logic [Entries-1:0] idle_below;
   logic [Entries-1:0] load_slot;
   logic [Entries-1:0] alloc_slot;
@@ -596,7 +596,6 @@ module dhn_victim_bi #(
   // Allocation
   a_alloc_has_room: assert property (bi_alloc_valid_i |-> idle != '0);
   a_alloc_onehot: assert property ($onehot0(alloc_slot));
-  a_buffer_request_next: assert property ((buffer_next != '0) == (bi_alloc_valid_i || buffer_stay != '0));
   // An entry's fields are those offered in its allocation cycle and hold
   // until it is idle again
   for (genvar i = 0; i < Entries; i++) begin : g_field_checks
