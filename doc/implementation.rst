@@ -1225,7 +1225,7 @@ matched.
 
 The last two columns come from commit ``8e4e02f``, when the whole slice
 still missed the clock on the I/O ports' responses and, in Pointer, on the
-region decrement. Whole slice gives the present figures.
+region decrement. Whole slice gives the figures of commit ``3853922``.
 
 Paths through two boundaries
 ----------------------------
@@ -1328,9 +1328,9 @@ Results
 =======
 
 Measured by ``make synth`` at commit ``3853922``, which holds the present
-RTL, at the slow corner before placement and against the port budgets of
-Constraints. Slacks are in picoseconds and area is in square micrometres,
-macros included. Full-map:
+RTL of every unit but ``dhn_victim_bi``, at the slow corner before placement
+and against the port budgets of Constraints. Slacks are in picoseconds and
+area is in square micrometres, macros included. Full-map:
 
 .. list-table::
    :header-rows: 1
@@ -1733,7 +1733,7 @@ the hold budgets predates them.
      - every net, no violation
      - +37, +159
      - +40, +17
-     - present RTL and hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero
+     - hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 74,091 at synthesis
@@ -1901,9 +1901,9 @@ then writes each module's flops that share a clock and reset as one
 Results
 -------
 
-The table gives the results of ``make gate`` at commit ``3853922``, which
-holds the present RTL, with ``GATE_SEEDS`` at its default of 1 to 4. Times
-are wall-clock on a machine shared with a whole-slice synthesis.
+The table gives the results of ``make gate`` at commit ``3853922``, with
+``GATE_SEEDS`` at its default of 1 to 4. Times are wall-clock on a machine
+shared with a whole-slice synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1984,7 +1984,8 @@ What has been run and what has not
 ==================================
 
 Every row of the two unit tables and both whole-slice runs come from
-``make synth`` at commit ``3853922``, which holds the present RTL.
+``make synth`` at commit ``3853922``, which holds the present RTL of every
+unit but ``dhn_victim_bi``.
 ``make pnr`` has been run to the end on the units of the layout table whose
 run names the hold budgets, and the other rows have not been repeated since
 the change named there. The units without a routed result are described

@@ -899,7 +899,7 @@ rows alone. The results are below.
      - Test
      - Result
    * - m37
-     - ``dhn_io_data.sv:244``
+     - ``dhn_io_data.sv:337``
      - ``ne_to_eq``
      - ``top_full_clock_gates_units``
      - killed by a failed check
@@ -909,107 +909,107 @@ rows alone. The results are below.
      - ``top_full_io_bursts``
      - killed by a failed check
    * - m39
-     - ``dhn_io_queue.sv:353``
+     - ``dhn_io_queue.sv:396``
      - ``and_to_or``
      - ``top_full_io_bursts``
      - killed by assertion ``a_written_write``
    * - m40
-     - ``dhn_io_queue.sv:379``
+     - ``dhn_io_queue.sv:422``
      - ``or_to_and``
      - ``top_full_io_bursts``
      - killed by the watchdog
    * - m41
-     - ``dhn_mem_master.sv:134``
+     - ``dhn_mem_master.sv:156``
      - ``one_to_zero``
      - ``mem_master``
      - killed by a failed check
    * - m42
-     - ``dhn_mem_master.sv:149``
+     - ``dhn_mem_master.sv:178``
      - ``and_to_or``
      - ``mem_master``
      - killed by assertion ``a_no_lost_job``
    * - m43
-     - ``dhn_mem_master.sv:180``
+     - ``dhn_mem_master.sv:246``
      - ``and_to_or``
      - ``mem_master``
      - killed by a failed check
    * - m44
-     - ``dhn_mem_master.sv:429``
+     - ``dhn_mem_master.sv:644``
      - ``fill_zero_to_ones``
      - ``eqy``
      - equivalent (eqy)
    * - m45
-     - ``dhn_dat_in.sv:58``
+     - ``dhn_dat_in.sv:64``
      - ``plus_to_minus``
      - ``eqy``
      - equivalent (eqy)
    * - m46
-     - ``dhn_snoop.sv:166``
+     - ``dhn_snoop.sv:167``
      - ``and_to_or``
      - ``snoop_engine``
      - killed by assertion ``a_no_overflow``
    * - m47
-     - ``dhn_snoop.sv:336``
+     - ``dhn_snoop.sv:359``
      - ``zero_to_one``
      - ``snoop_engine``
      - killed by a failed check
    * - m48
-     - ``dhn_snoop.sv:362``
+     - ``dhn_snoop.sv:383``
      - ``or_to_and``
      - ``snoop_engine``
      - killed by a failed check
    * - m49
-     - ``dhn_snoop.sv:438``
+     - ``dhn_snoop.sv:459``
      - ``bitand_to_bitor``
      - ``snoop_engine``
      - killed by a failed check
    * - m50
-     - ``dhn_pm_regs.sv:345``
+     - ``dhn_pm_regs.sv:358``
      - ``fill_zero_to_ones``
      - ``eqy``
      - equivalent (eqy)
    * - m51
-     - ``dhn_pm_walk.sv:85``
+     - ``dhn_pm_walk.sv:92``
      - ``eq_to_ne``
      - ``pm_full``
      - killed by a failed check
    * - m52
-     - ``dhn_pm_walk.sv:206``
+     - ``dhn_pm_walk.sv:209``
      - ``eq_to_ne``
      - ``pm_full``
      - killed by a failed check
    * - m53
-     - ``dhn_pm_walk.sv:210``
+     - ``dhn_pm_walk.sv:213``
      - ``one_to_zero``
      - ``pm_full``
      - killed by a failed check
    * - m54
-     - ``dhn_pm_walk.sv:382``
+     - ``dhn_pm_walk.sv:375``
      - ``bitor_to_bitand``
      - ``pm_full``
      - killed by a failed check
    * - m55
-     - ``dhn_sf_banks.sv:212``
+     - ``dhn_sf_banks.sv:229``
      - ``ne_to_eq``
      - ``sf_pipe_full``
      - killed by a failed check
    * - m56
-     - ``dhn_sf_banks.sv:220``
+     - ``dhn_sf_banks.sv:237``
      - ``one_to_zero``
      - ``sf_pipe_full``
      - killed by a failed check
    * - m57
-     - ``dhn_sf_banks.sv:224``
+     - ``dhn_sf_banks.sv:241``
      - ``zero_to_one``
      - ``sf_pipe_full``
      - killed by a failed check
    * - m58
-     - ``dhn_sf_lookup.sv:119``
+     - ``dhn_sf_lookup.sv:116``
      - ``fill_zero_to_ones``
      - ``sf_pipe_full``
      - survived, waived
    * - m59
-     - ``dhn_sf_lookup.sv:212``
+     - ``dhn_sf_lookup.sv:209``
      - ``fill_zero_to_ones``
      - ``sf_pipe_full``
      - killed by a failed check
@@ -1039,42 +1039,42 @@ rows alone. The results are below.
      - ``poc_small``
      - killed by assertion ``a_onehot_matches``
    * - m65
-     - ``dhn_data_buffer.sv:163``
+     - ``dhn_data_buffer.sv:224``
      - ``and_to_or``
      - ``buffer_data``
      - killed by assertion ``a_taken_count``
    * - m66
-     - ``dhn_data_buffer.sv:190``
+     - ``dhn_data_buffer.sv:250``
      - ``plus_to_minus``
      - ``buffer_data``
      - killed by a failed check
    * - m67
-     - ``dhn_data_buffer.sv:192``
+     - ``dhn_data_buffer.sv:252``
      - ``drop_invert``
      - ``buffer_data``
      - killed by assertion ``a_one_place``
    * - m68
-     - ``dhn_data_buffer.sv:295``
+     - ``dhn_data_buffer.sv:450``
      - ``eq_to_ne``
      - ``buffer_data``
      - killed by a failed check
    * - m69
-     - ``dhn_victim_bi.sv:135``
+     - ``dhn_victim_bi.sv:137``
      - ``swap_arms``
      - ``victim_bi``
      - killed by assertion ``a_cost_exact``
    * - m70
-     - ``dhn_victim_bi.sv:353``
+     - ``dhn_victim_bi.sv:400``
      - ``one_to_zero``
      - ``victim_bi``
      - killed by a failed check
    * - m71
-     - ``dhn_victim_bi.sv:378``
+     - ``dhn_victim_bi.sv:425``
      - ``ne_to_eq``
      - ``victim_bi``
      - killed by a failed check
    * - m72
-     - ``dhn_victim_bi.sv:384``
+     - ``dhn_victim_bi.sv:431``
      - ``and_to_or``
      - ``victim_bi``
      - killed by a failed check
@@ -1089,26 +1089,22 @@ rows alone. The results are below.
      - ``atomic_alu``
      - killed by assertion ``a_write_held``
    * - m75
-     - ``dhn_atomic_alu.sv:105``
+     - ``dhn_atomic_alu.sv:149``
      - ``and_to_or``
      - ``atomic_alu``
      - killed by assertion ``a_read_returns``
    * - m76
-     - ``dhn_atomic_alu.sv:184``
+     - ``dhn_atomic_alu.sv:231``
      - ``swap_arms``
      - ``atomic_alu``
      - killed by a failed check
 
 
-m09 is a row of the first draw, on the BI tracker's full write strobe
-(``strb: '1`` turned into ``'0`` in ``dhn_victim_bi.sv``). The hand-off
-added a field after it, so the line gained a comma, but it is still there on
-line 356. m65 and m66 were drawn on the buffer's low-end stage refill
-and its count of granted lines, and the hand-off put the agent's grant and
-the line picked ahead together as ``agent_low`` on both lines, so each line
-has a direct successor. We put the three rows back on those lines with
-their old operators and their old tests. Each ran alone, with its
-baseline from ``make test`` (seed 1), and each was killed.
+m09 is the BI tracker's full write strobe (``strb: '1`` turned into ``'0``
+in ``dhn_victim_bi.sv``). m65 and m66 are the buffer's low-end stage refill
+and its count of granted lines, on the lines that join the agent's grant and
+the line picked ahead as ``agent_low``. Each of the three also ran alone,
+with its baseline from ``make test`` (seed 1), and each was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1120,17 +1116,17 @@ baseline from ``make test`` (seed 1), and each was killed.
      - Test
      - Result
    * - m09
-     - ``dhn_victim_bi.sv:356``
+     - ``dhn_victim_bi.sv:403``
      - ``make mutant-m09``
      - ``victim_bi``
      - killed by its check of the memory job's fields
    * - m65
-     - ``dhn_data_buffer.sv:163``
+     - ``dhn_data_buffer.sv:224``
      - ``make mutant-m65``
      - ``buffer_data``
      - killed by assertion ``a_taken_count``
    * - m66
-     - ``dhn_data_buffer.sv:190``
+     - ``dhn_data_buffer.sv:250``
      - ``make mutant-m66``
      - ``buffer_data``
      - killed by its check of ``unreserved_o``
@@ -1199,8 +1195,8 @@ between half a minute and 2 minutes. The 21 simulated rows took 6,140 s of
 build and run time in all, and each eqy proof about 2 minutes. For
 comparison, ``make mutants`` had taken 328 s for the first 32 rows on an
 idle 8-core machine, on an earlier tree. The four top-level rows are most of
-the new cost. The whole table took 280 s in the idle 8-core CI run of the
-present tree (Build time).
+the new cost. The whole table took 443 s in the idle 8-core CI run of
+commit a7db365.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
 source comes from ``dv/mutants/seed``, so a draw can be repeated. A line is
@@ -1483,8 +1479,8 @@ The process times below are those that SymbiYosys reported in a
 ``make -j3 formal`` run on a machine shared with other builds, on an earlier
 tree. That run passed its 14 tasks in 125 CPU seconds, the longest being
 ``region`` at 63. ``link_popped`` was added later, and its time comes from a
-run of its own. In the idle 8-core CI run of the present tree, ``make
-formal`` passed all 15 tasks in 35 s (102 CPU seconds).
+run of its own. In the idle 8-core CI run of commit a7db365, ``make
+formal`` passed all 15 tasks in 157 s (315 CPU seconds).
 
 .. list-table::
    :header-rows: 1
@@ -1856,7 +1852,7 @@ Closure
 A release needs every feature and no known data corruption or hang. The
 table gives each item that was open at the last coverage run or that the
 documents called done, the test or proof that shows it, and what we saw
-when we ran it on the present tree. Every top-level test here but the
+when we ran it on an earlier tree. Every top-level test here but the
 measurement ran in the coverage builds of ``top_full_small`` and ``top_ptr_small`` (``make test-<name>
 COVERAGE=1``), whose C++ was compiled at ``-O0`` (the generated makefile's
 ``OPT_FAST`` and ``OPT_SLOW``) to fit the build into a loaded machine, and
@@ -1964,7 +1960,7 @@ COVERAGE=1 COVERAGE_TESTS="..."``. They hit 432 of the 550 reachable bins,
 with 93.8% of line points and 97.4% of branch points, and none of the bins
 named above was missed. The target fails on such a subset, as expected. The
 whole coverage run of the suite was made afterwards in the idle 8-core CI
-run of the present tree, and passed (Coverage).
+run of commit a7db365, and passed (Coverage).
 
 Build time
 ==========
@@ -2051,9 +2047,9 @@ The test bodies run slower at ``-O0``. Run side by side on the same machine,
 side by side at ``-O0``. Later, alone on the coverage build at a load
 average of 20 to 24, it took 398 CPU seconds and passed, so this longest run
 of the suite is probably about half as slow again, which lengthens the chain
-of the test step (see below). In the idle 8-core run it took 355 CPU
-seconds, and the Pointer one 401. The setting therefore gains little on 8
-cores, where the longer chain takes back most of what it saves, and more on
+of the test step (see below). In the idle 8-core run of commit 1655dc7 it
+took 355 CPU seconds, and the Pointer one 401. The setting therefore gains
+little on 8 cores, where the longer chain takes back most of what it saves, and more on
 2 cores, where the work counts most. The
 unit test ``region_filter`` has two such files, and it took 42.6 CPU seconds
 against 42.9. The gate setting costs no run time that we could see, because
@@ -2194,7 +2190,7 @@ assertion ``a_cost_exact``, the others by failed checks) in 63 CPU seconds
 and 109 s, with never more than two compilers or simulations running at
 once.
 
-Where the time goes was measured on the present tree on the shared 8-core
+Where the time goes was measured on an earlier tree on the shared 8-core
 machine at a load average of 20 to 24, with about a fifth of its time stolen
 by the host. The figures are therefore inflated by the load as described
 above, the wall times most. The cache started empty, and the three front
@@ -2259,8 +2255,9 @@ an I/O row or an eqy proof, and the I/O rows run first. The other steps are
 short.
 
 Both runs of ``.ci/run`` on clean clones gave the figures below. The 8-core
-run had the machine to itself, and the 2-core run was pinned to two cores
-while other work ran on the other six.
+run, of commit 1655dc7, had the machine to itself, and the 2-core run, of
+commit ca4505a, was pinned to two cores while other work ran on the other
+six.
 
 .. list-table::
    :header-rows: 1

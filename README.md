@@ -38,7 +38,7 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 In the runs that measure them at the shipped sizes, the tree meets the latency, read bandwidth (in both builds) and snoop accuracy targets of the requirements, and it misses the tag-read target (Measured results and Known issues). These release conditions of the requirements are not met yet, and each is in Known issues:
 
-- At synthesis at commit 3853922, which holds the present RTL, the whole Full-map slice meets the 575 MHz clock (+88 ps, no failing endpoint), and the Pointer slice misses it by 95 ps on 348 paths from the filter pipeline into the BI tracker. Not every unit meets its own composed port budgets, and the slice is not laid out.
+- At synthesis at commit 3853922 the whole Full-map slice meets the 575 MHz clock (+88 ps, no failing endpoint), and the Pointer slice misses it by 95 ps on 348 paths from the filter pipeline into the BI tracker. Not every unit meets its own composed port budgets, and the slice is not laid out.
 - `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
 
 The later work of the requirements is not part of release 1.0:
@@ -146,7 +146,7 @@ make coverage COVERAGE=1
 
 `make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), a single mutant row as `make mutant-<row>` (`make mutant-m09`), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
 
-The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB, with an empty HOME. The first column is commit a7db365, whose RTL and tests are those of main, on a machine that ran nothing else, and every step passed. The other two are earlier trees, before the direct read at F5, the composed port budgets and the registered unit outputs. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
+The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB, with an empty HOME. The first column is commit a7db365, on a machine that ran nothing else, and every step passed. The other two are earlier trees, before the direct read at F5, the composed port budgets and the registered unit outputs. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
 
 | Step | Commit a7db365, 8 cores, idle | Earlier tree, 8 cores, idle | Earlier tree, 2 cores |
 |---|---|---|---|
@@ -160,7 +160,7 @@ The runs below were made on clean clones of main on an 8-core Linux virtual mach
 
 ## Measured results
 
-The `make measure` runs and the short forms of `make test` below were run at commit 3853922, which holds the present RTL. A figure from an earlier tree names its commit and the RTL changes that came after it.
+The `make measure` runs and the short forms of `make test` below were run at commit 3853922. A figure from another tree names its commit.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -183,10 +183,10 @@ The `make measure` runs and the short forms of `make test` below were run at com
 | Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of commit a7db365 |
 | Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 11, 10 and 16 | `make formal` in the CI run of commit a7db365 |
 | Lint, test and elab time | about 10 minutes | 1,323 s on 8 idle cores at commit a7db365 (Known issues) | `.ci/run` |
-| CI time, all six steps | half an hour | 1,945 s on 8 idle cores at commit a7db365, which misses (Known issues), and on an earlier tree 1,453 s on 8 idle cores and 4,114 s on 2 | `.ci/run` |
+| CI time, all six steps | half an hour | 1,945 s on 8 idle cores at commit a7db365, which misses (Known issues), and 1,453 s on 8 idle cores at commit 1655dc7 and 4,114 s on 2 at commit ca4505a | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed on earlier trees, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18`. The verification document (Seed sweep) names the commits | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
-| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass at commit b37592f, an earlier tree, before the way power handshake, the test-mode reset bypass, the first-pass flag of the event counters, the memory response of a failed BI writeback and the one-hot victim pick | `make gate` |
+| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass at commit 3853922 | `make gate` |
 
 ## Synthesis and layout
 
@@ -197,7 +197,7 @@ The `make measure` runs and the short forms of `make test` below were run at com
 | `dhn_ingress` | `DhnFullPnrCfg` | 4,349 and 4 macros | every net, no violation | +19, +145 | +38, +18 | present RTL and hold budgets, commit 72257d2, 5.4 GB peak |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
 | `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
-| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,725 | every net, no violation | +37, +159 | +40, +17 | present RTL and hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,725 | every net, no violation | +37, +159 | +40, +17 | hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero |
 | `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
@@ -207,7 +207,7 @@ The `make measure` runs and the short forms of `make test` below were run at com
 | `dhn_dat_egress` | `DhnFullPnrCfg` | 6,338 | every net, no violation | -30, +81 | +54, +18 | present RTL and hold budgets, commit 73e9020, 3.4 GB peak. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC, as with the earlier budgets |
 | `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | present RTL and hold budgets, commit 73e9020, 10.5 GB peak |
 
-The rows with commits 72257d2, 73e9020 and 0d32c5e hold the present RTL of their unit and were laid out one at a time, or two side by side, with the present constraints: inputs counted from 20 ps and outputs held for 40 ps after the unit's reference pin (`syn/constraint.sdc`), and the composed port splits (`syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 30 ps at the slow corner on an input from the POC, and the data buffer by 590 ps on the POC's reservation request, the same path that misses in its synthesis, and both meet hold. Every other row predates the hold budgets and its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
+The rows with commits 72257d2, 73e9020 and 0d32c5e hold the present RTL of their unit, except the BI tracker's, and were laid out one at a time, or two side by side, with the present constraints: inputs counted from 20 ps and outputs held for 40 ps after the unit's reference pin (`syn/constraint.sdc`), and the composed port splits (`syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 30 ps at the slow corner on an input from the POC, and the data buffer by 590 ps on the POC's reservation request, the same path that misses in its synthesis, and both meet hold. Every other row predates the hold budgets and its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
 
 ## Known issues
 
