@@ -133,7 +133,7 @@ module victim_bi_checker #(
   int vsel_expected = -1;
   bit free_seen = 1'b0;
   bit alloc_pending = 1'b0;
-  logic [LineW-1:0] alloc_line;
+  dir_info_t alloc_entry;
   bit error_pending = 1'b0;
   int released = -1;
   logic [LineW-1:0] error_line;
@@ -258,15 +258,19 @@ module victim_bi_checker #(
     // New entry notice from the last allocation
     if (alloc_pending) begin
       check(bi_new_valid, "no new-entry notice after an allocation");
+      if (bi_new_valid) begin
+        check(int'(bi_new_idx) < Entries, $sformatf("new entry %0d out of range", bi_new_idx));
+        check(bi_new_line == alloc_entry.line, $sformatf(
+              "new-entry line %h want %h", bi_new_line, alloc_entry.line));
+      end
       if (bi_new_valid && int'(bi_new_idx) < Entries) begin
         int unsigned n;
         n = int'(bi_new_idx);
         check(entries[n].phase == PhaseIdle, $sformatf("entry %0d reused while busy", bi_new_idx));
-        check(bi_new_line == alloc_line, "new-entry line");
         entries[n].phase = PhaseSnoop;
-        entries[n].line = alloc_line;
-        entries[n].holders = bi_alloc.entry.holders;
-        entries[n].region = bi_alloc.entry.region;
+        entries[n].line = alloc_entry.line;
+        entries[n].holders = alloc_entry.holders;
+        entries[n].region = alloc_entry.region;
         entries[n].buffer = -1;
         entries[n].age = 0;
       end
@@ -288,8 +292,12 @@ module victim_bi_checker #(
       check(bi_valid[i] == (entries[i].phase != PhaseIdle), $sformatf(
             "entry %0d valid %b", i, bi_valid[i]));
       if (entries[i].phase != PhaseIdle) begin
-        check(bi_line[i] == entries[i].line && bi_region[i] == entries[i].region, $sformatf(
-              "entry %0d line or region", i));
+        if (bi_valid[i]) begin
+          check(bi_line[i] == entries[i].line, $sformatf(
+                "entry %0d line %h want %h", i, bi_line[i], entries[i].line));
+          check(bi_region[i] == entries[i].region, $sformatf(
+                "entry %0d region %0d want %0d", i, bi_region[i], entries[i].region));
+        end
         entries[i].age++;
         check(entries[i].age < MaxAge, $sformatf(
               "entry %0d stuck in phase %s", i, entries[i].phase.name()));
@@ -414,14 +422,17 @@ module victim_bi_checker #(
       end
     end
 
-    // Allocation, allowed by the free flag of the previous cycle as the pipeline registers it
+    // Allocation, allowed by the free flag of the previous cycle as the pipeline registers it.
+    // We drive a new offer in every cycle, because without a valid it is whatever F5 holds.
     bi_alloc_valid = traffic && free_seen && $urandom_range(2) == 0;
     alloc_pending  = bi_alloc_valid;
+    bi_alloc.entry = random_entry();
+    if ($urandom_range(19) == 0) bi_alloc.entry.holders = '0;
+    bi_alloc.entry.owner_valid = $urandom_range(1) == 1;
+    bi_alloc.entry.owner = AgentIdW'($urandom_range(CFG.NumAgents - 1));
+    bi_alloc.way = WayIdxW'($urandom_range(NumWays - 1));
     if (bi_alloc_valid) begin
-      bi_alloc.entry = random_entry();
-      if ($urandom_range(19) == 0) bi_alloc.entry.holders = '0;
-      bi_alloc.way = WayIdxW'($urandom_range(NumWays - 1));
-      alloc_line   = bi_alloc.entry.line;
+      alloc_entry = bi_alloc.entry;
       ev_alloc++;
     end
 
@@ -468,7 +479,7 @@ module victim_bi_checker #(
     for (int unsigned c = 0; c < Cycles; c++) begin
       // Reset in mid-traffic
       if (c == Cycles / 2) begin
-        @(negedge clk);
+        cycle(1'b0);
         rst_n = 1'b0;
         bi_alloc_valid = 1'b0;
         vsel_valid = 1'b0;
