@@ -477,10 +477,9 @@ read.
        share add up to at most a clock, with registered outputs by default
        and explicit splits for connections that are combinational on both
        sides (``syn/constraint.sdc``, ``syn/port_splits.tcl``).
-     - ``make synth SYN_UNITS=dhn_slice`` at commit ``3853922``: the
-       whole Full-map slice meets the clock with no failing endpoint
-       (+88 ps), and the Pointer slice misses by 95 ps on 348 paths from the
-       pipeline into the BI tracker (README, Known issues). Every
+     - ``make synth SYN_UNITS=dhn_slice`` at commit ``40e7dac``: the
+       whole slice meets the clock with no failing endpoint in both builds
+       (Full-map +88 ps, Pointer +79 ps). Every
        combinational connection has a split, and ``make synth-<unit>``
        meets it in every unit run except the data buffer (-625 ps), the POC
        (-279 and -284 ps) and the pipeline (-795 and -778 ps).

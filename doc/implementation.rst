@@ -1225,7 +1225,7 @@ matched.
 
 The last two columns come from commit ``8e4e02f``, when the whole slice
 still missed the clock on the I/O ports' responses and, in Pointer, on the
-region decrement. Whole slice gives the figures of commit ``3853922``.
+region decrement. Whole slice gives the figures of commit ``40e7dac``.
 
 Paths through two boundaries
 ----------------------------
@@ -1327,9 +1327,9 @@ path has at least 38 + 293 + 174 = +505 ps before wires.
 Results
 =======
 
-Measured by ``make synth`` at commit ``3853922``, which holds the present
-RTL of every unit but ``dhn_victim_bi``, at the slow corner before placement
-and against the port budgets of Constraints. Slacks are in picoseconds and
+Measured by ``make synth`` at commit ``3853922``, and for ``dhn_victim_bi``
+at commit ``40e7dac``, each of which holds the unit's present RTL, at the
+slow corner before placement and against the port budgets of Constraints. Slacks are in picoseconds and
 area is in square micrometres, macros included. Full-map:
 
 .. list-table::
@@ -1377,13 +1377,13 @@ area is in square micrometres, macros included. Full-map:
      - +490
      - ``choice_o`` register to its port (4)
    * - ``dhn_victim_bi``
-     - 9,437
+     - 9,477
      - 1,281
      - 0
-     - 1,298
-     - +75
-     - +867
-     - ``bi_alloc_valid_i`` to the ``bi_line_o`` register (13)
+     - 1,307
+     - +83
+     - +831
+     - ``mem_job_o`` register to its port (3)
    * - ``dhn_snoop``
      - 20,855
      - 3,428
@@ -1488,13 +1488,13 @@ Pointer:
      - +490
      - ``choice_o`` register to its port (4)
    * - ``dhn_victim_bi``
-     - 14,796
+     - 14,872
      - 1,281
      - 0
-     - 1,969
-     - +42
-     - +828
-     - ``vsel_entries_i`` to the ``vsel_way_onehot_o`` register (23)
+     - 1,973
+     - +31
+     - +727
+     - ``vsel_entries_i`` to the ``vsel_way_onehot_o`` register (24)
    * - ``dhn_snoop``
      - 44,887
      - 7,532
@@ -1610,11 +1610,11 @@ and ends in another.
 The flow's abc mapping of the flattened slice had not finished after 105
 minutes, so the slice keeps its hierarchy (``SYNTH_HIERARCHICAL`` with a keep
 size of 2,000 NAND2 equivalents in ``syn/config.mk``) and abc maps one module
-at a time. The runs below took 54 minutes (Full-map) and 60 minutes
-(Pointer) with ``NUM_CORES=6`` on a machine that other builds shared, with a
-peak of 4.0 and 4.6 GB.
+at a time. The runs below took 31 minutes in each build with
+``NUM_CORES=6``, beside smaller builds, with a peak of 4.0 GB (Full-map)
+and 4.6 GB (Pointer).
 
-Measured by ``make synth-dhn_slice`` at commit ``3853922`` (slow corner,
+Measured by ``make synth-dhn_slice`` at commit ``40e7dac`` (slow corner,
 before placement, data pins only).
 
 .. list-table::
@@ -1625,8 +1625,8 @@ before placement, data pins only).
      - Full-map
      - Pointer
    * - Cells
-     - 637,626
-     - 719,541
+     - 638,568
+     - 719,039
    * - Flops
      - 70,295
      - 79,739
@@ -1634,11 +1634,11 @@ before placement, data pins only).
      - 287
      - 287
    * - Area (um2, macros included)
-     - 284,173
-     - 470,663
+     - 284,326
+     - 470,489
    * - Worst slack, ``reg2reg`` (ps)
-     - +253
-     - -95
+     - +242
+     - +177
    * - Worst slack, ``in2reg`` (ps)
      - +154
      - +79
@@ -1647,26 +1647,28 @@ before placement, data pins only).
      - +88
    * - Worst slack, ``to_mem`` (ps)
      - +551
-     - +550
+     - +626
    * - Worst slack, ``from_mem`` (ps)
      - +486
      - +480
    * - Failing endpoints, all and crossing units
      - 0 and 0
-     - 348 and 348
+     - 0 and 0
 
-The Full-map slice meets the clock. Its worst path is ``mem_req_o`` from the
-memory master's ``running_q`` (+88 ps, 3 levels), and between registers it
-is the POC's I/O pick into an entry's lookup flag (+253 ps, 33 levels).
+Both builds meet the clock. The worst path of the Full-map slice is
+``mem_req_o`` from the memory master's ``running_q`` (+88 ps, 3 levels), and
+between registers it is the POC's I/O pick into an entry's lookup flag
+(+242 ps, 32 levels). The worst path of the Pointer slice is the APB request
+into the event counters (+79 ps, 18 levels), and between registers it is
+the pipeline's F5 wide register into the BI tracker's victim pick (+177 ps,
+33 levels).
 
-The Pointer slice misses by 95 ps. All 348 failing endpoints are the BI
-tracker's ``bi_line_o`` register, on paths that start at the pipeline's F5
-wide register and pass 26 cells of its resolve stage and 16 of the tracker
-(42 levels). The Pointer slice at commit ``2113622`` met the clock (+43 ps).
-In their own runs the pipeline misses on ``vsel_entries_o``
-(-85 ps) and the tracker meets every port, and the bound of the two runs
-does not explain the miss, so its cause has not been found. The miss is
-listed in the README (Known issues).
+The allocation of a BI entry comes out of F5's decision late in the cycle,
+so the tracker lets it reach only the entries' state and valid flops, the
+buffer request and the free flag (Victims and back-invalidation in the
+microarchitecture document). The worst 50 endpoints between units in the
+Pointer slice's ``cross_unit_paths.rpt`` reach down to +350 ps, and none of
+them is in the tracker's entries.
 
 Layout
 ======
@@ -1901,7 +1903,7 @@ then writes each module's flops that share a clock and reset as one
 Results
 -------
 
-The table gives the results of ``make gate`` at commit ``3853922``, with
+The table gives the results of ``make gate`` at commit ``8a39700``, with
 ``GATE_SEEDS`` at its default of 1 to 4. Times are wall-clock on a machine
 shared with a whole-slice synthesis.
 
@@ -1924,26 +1926,26 @@ shared with a whole-slice synthesis.
    * - ``gate_full_flows_read``
      - 3
      - 258 passed, 0 failed
-     - 2 s
+     - 3 s
    * - ``gate_full_flows_read``
      - 4
      - 263 passed, 0 failed
-     - 2 s
+     - 3 s
    * - ``gate_full_mix``
      - 1
-     - 103157 passed, 0 failed
-     - 10 s
+     - 101790 passed, 0 failed
+     - 12 s
    * - ``gate_full_mix``
      - 2
-     - 101940 passed, 0 failed
-     - 10 s
+     - 103765 passed, 0 failed
+     - 12 s
    * - ``gate_full_mix``
      - 3
-     - 102601 passed, 0 failed
-     - 10 s
+     - 102783 passed, 0 failed
+     - 11 s
    * - ``gate_full_mix``
      - 4
-     - 102598 passed, 0 failed
+     - 102885 passed, 0 failed
      - 11 s
    * - ``gate_reset`` (Icarus, from X)
      - none
@@ -1983,13 +1985,13 @@ with the RTL.
 What has been run and what has not
 ==================================
 
-Every row of the two unit tables and both whole-slice runs come from
-``make synth`` at commit ``3853922``, which holds the present RTL of every
-unit but ``dhn_victim_bi``.
+Every row of the two unit tables comes from ``make synth`` at commit
+``3853922``, and the rows of ``dhn_victim_bi`` and both whole-slice runs
+from commit ``40e7dac``. Each holds the present RTL of what it times.
 ``make pnr`` has been run to the end on the units of the layout table whose
 run names the hold budgets, and the other rows have not been repeated since
 the change named there. The units without a routed result are described
 under Layout. ``make gate`` has been run on seeds 1 to 4 at commit
-``3853922``, and both top-level tests and the Icarus reset check pass
+``8a39700``, and both top-level tests and the Icarus reset check pass
 (Gate-level runs). No layout has been checked with KLayout DRC or LVS,
 and no gate-level run has used the ASAP7 netlist or any timing.

@@ -704,6 +704,16 @@ the write has its B response or at once when there was no dirty data. Then
 it decrements the region count, frees its buffer line and wakes the next
 entry of its line chain, at whose head it was placed when it was created.
 
+The tracker takes a new entry into its lowest idle slot. The allocation
+comes late in F5, out of the decision, so it sets only the slot's state and
+valid bit, the buffer request and the free flag. The slot's line, holders
+and region load the entry that F5 offers in every cycle, allocation or not,
+which keeps the decision off the load enables of the field flops. An
+entry's line and region are therefore defined only while its valid bit is
+set, and every reader (the F4 compare and the POC's CAM) masks them with it.
+The new-entry notice to the POC is read only with its valid bit, for the same
+reason.
+
 An entry accepted before the victim was chosen may still meet it later,
 because POC entries learn their set and way only from their own lookup. Every
 operation therefore checks the BI addresses, and F5 sends one that matches
