@@ -1731,11 +1731,11 @@ the hold budgets predates them.
      - stopped in global routing for memory
    * - ``dhn_victim_bi``
      - ``DhnFullPnrCfg``
-     - 11,725
+     - 11,625
      - every net, no violation
-     - +37, +159
-     - +40, +17
-     - hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero
+     - +37, +163
+     - +33, +15
+     - present RTL and hold budgets, commit 5ac2a04, 5.2 GB peak, 18 minutes, with setup repaired 20 ps past zero
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 74,091 at synthesis
@@ -1833,13 +1833,15 @@ synthesis) was stopped twice in detailed routing: once at half of the first
 iteration, to free memory, and once in the second iteration with 5,347
 violations left, when the time for this layout ran out.
 
-The first two ``dhn_victim_bi`` layouts with the hold budgets missed setup
-at the slow corner on ``vsel_way_o`` by under 1 ps and by 4 ps, the second
-with setup repaired 20 ps past zero. The victim pick was registered one-hot
-and encoded to a way number behind the register, and the pipeline decoded
-the number back to one-hot. The tracker now sends the registered one-hot pick
-(``vsel_way_onehot_o``), so the output leaves straight from its flops, and
-its worst setup path is the BI allocation into the new-entry registers.
+The BI tracker repairs setup 20 ps past zero
+(``PNR_SETUP_MARGIN_dhn_victim_bi``), because the hold buffers on its
+outputs are added after the setup repair and two earlier layouts ended a
+few ps short on an output. It sends the victim pick one-hot from its
+register (``vsel_way_onehot_o``), and the allocation from the pipeline
+reaches only the entries' state and valid flops. Its worst setup path at
+the slow corner is a ``bi_line_o`` register to its port (+37 ps), and its
+worst hold path at the slow corner is ``bi_alloc_i`` into the new-entry line
+register (+33 ps).
 
 The whole slice is synthesized and timed but not laid out (Whole slice).
 

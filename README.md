@@ -197,7 +197,7 @@ The `make measure` runs and the short forms of `make test` below were run at com
 | `dhn_ingress` | `DhnFullPnrCfg` | 4,349 and 4 macros | every net, no violation | +19, +145 | +38, +18 | present RTL and hold budgets, commit 72257d2, 5.4 GB peak |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
 | `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
-| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,725 | every net, no violation | +37, +159 | +40, +17 | hold budgets, commit 0d32c5e, 4.4 GB peak, with setup repaired 20 ps past zero |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,625 | every net, no violation | +37, +163 | +33, +15 | present RTL and hold budgets, commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero |
 | `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
 | `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
 | `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
@@ -207,7 +207,7 @@ The `make measure` runs and the short forms of `make test` below were run at com
 | `dhn_dat_egress` | `DhnFullPnrCfg` | 6,338 | every net, no violation | -30, +81 | +54, +18 | present RTL and hold budgets, commit 73e9020, 3.4 GB peak. Setup misses at the slow corner on `job_i` into the job queue's head, an input from the POC, as with the earlier budgets |
 | `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | present RTL and hold budgets, commit 73e9020, 10.5 GB peak |
 
-The rows with commits 72257d2, 73e9020 and 0d32c5e hold the present RTL of their unit, except the BI tracker's, and were laid out one at a time, or two side by side, with the present constraints: inputs counted from 20 ps and outputs held for 40 ps after the unit's reference pin (`syn/constraint.sdc`), and the composed port splits (`syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 30 ps at the slow corner on an input from the POC, and the data buffer by 590 ps on the POC's reservation request, the same path that misses in its synthesis, and both meet hold. Every other row predates the hold budgets and its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
+The rows with commits 72257d2, 73e9020, 0d32c5e and 5ac2a04 hold the present RTL of their unit and were laid out one at a time, or two side by side, with the present constraints: inputs counted from 20 ps and outputs held for 40 ps after the unit's reference pin (`syn/constraint.sdc`), and the composed port splits (`syn/port_splits.tcl`). The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The DAT egress misses setup by 30 ps at the slow corner on an input from the POC, and the data buffer by 590 ps on the POC's reservation request, the same path that misses in its synthesis, and both meet hold. Every other row predates the hold budgets and its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
 
 ## Known issues
 
