@@ -479,9 +479,9 @@ read.
        sides (``syn/constraint.sdc``, ``syn/port_splits.tcl``).
      - ``make synth SYN_UNITS=dhn_slice`` at commit ``40e7dac``: the
        whole slice meets the clock with no failing endpoint in both builds
-       (Full-map +88 ps, Pointer +79 ps). Every
-       combinational connection has a split, and ``make synth-<unit>``
-       meets it in every unit run except the data buffer (-625 ps), the POC
+       (Full-map +88 ps, Pointer +79 ps). Every combinational connection
+       has a split, and ``make synth-<unit>`` at commit ``3853922`` (the BI
+       tracker at ``40e7dac``) meets it in every unit run except the data buffer (-625 ps), the POC
        (-279 and -284 ps) and the pipeline (-795 and -778 ps).
    * - DR-23
      - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4

@@ -1327,9 +1327,10 @@ path has at least 38 + 293 + 174 = +505 ps before wires.
 Results
 =======
 
-Measured by ``make synth`` at commit ``3853922``, and for ``dhn_victim_bi``
-at commit ``40e7dac``, each of which holds the unit's present RTL, at the
-slow corner before placement and against the port budgets of Constraints. Slacks are in picoseconds and
+Measured by ``make synth`` at commit ``3853922`` (``dhn_victim_bi`` at
+commit ``40e7dac``) at the slow corner before placement and against the
+port budgets of Constraints. Both commits hold the present RTL of the units
+they time. Slacks are in picoseconds and
 area is in square micrometres, macros included. Full-map:
 
 .. list-table::
@@ -1555,8 +1556,9 @@ Pointer:
 Nine units meet their budgets in both builds. ``dhn_region_filter``,
 ``dhn_mem_master``, ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``
 and ``dhn_data_buffer`` do not depend on the directory format and give the
-same netlist in both builds. Three units miss, and the whole Full-map slice,
-which times the same paths without budgets, meets the clock (Whole slice).
+same netlist in both builds. Three units miss, and the whole slice, which
+times the same paths without budgets, meets the clock in both builds (Whole
+slice).
 
 - The data buffer misses by 625 ps on 222 endpoints, from the POC's
   reservation request (``agent_rsv_req_i``) into its registered offers. The
@@ -1663,13 +1665,6 @@ into the event counters (+79 ps, 18 levels), and between registers it is
 the pipeline's F5 wide register into the BI tracker's victim pick (+177 ps,
 33 levels).
 
-The allocation of a BI entry comes out of F5's decision late in the cycle,
-so the tracker lets it reach only the entries' state and valid flops, the
-buffer request and the free flag (Victims and back-invalidation in the
-microarchitecture document). The worst 50 endpoints between units in the
-Pointer slice's ``cross_unit_paths.rpt`` reach down to +350 ps, and none of
-them is in the tracker's entries.
-
 Layout
 ======
 
@@ -1682,7 +1677,7 @@ address pin once routed. The data buffer repairs to zero instead
 clock tree synthesis when the repair reached its buffer limit after 1,187
 hold buffers on the write data and mask pins of its eight macros. Pins are
 placed one track apart, because a unit has thousands of ports on a small die
-(2,878 on ``dhn_victim_bi``, whose die is 59 um square). The detailed router
+(2,914 on ``dhn_victim_bi``, whose die is 59 um square). The detailed router
 then needs extra iterations to clear the spacing between neighbouring pins at
 the die edge.
 
@@ -1735,7 +1730,7 @@ the hold budgets predates them.
      - every net, no violation
      - +37, +163
      - +33, +15
-     - present RTL and hold budgets, commit 5ac2a04, 5.2 GB peak, 18 minutes, with setup repaired 20 ps past zero
+     - present RTL and hold budgets, commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 74,091 at synthesis
@@ -1835,13 +1830,10 @@ violations left, when the time for this layout ran out.
 
 The BI tracker repairs setup 20 ps past zero
 (``PNR_SETUP_MARGIN_dhn_victim_bi``), because the hold buffers on its
-outputs are added after the setup repair and two earlier layouts ended a
-few ps short on an output. It sends the victim pick one-hot from its
-register (``vsel_way_onehot_o``), and the allocation from the pipeline
-reaches only the entries' state and valid flops. Its worst setup path at
-the slow corner is a ``bi_line_o`` register to its port (+37 ps), and its
-worst hold path at the slow corner is ``bi_alloc_i`` into the new-entry line
-register (+33 ps).
+outputs are added after the setup repair of clock tree synthesis. Its worst
+setup path at the slow corner is a ``bi_line_o`` register to its port
+(+37 ps), and its worst hold path at the slow corner is ``bi_alloc_i`` into
+the new-entry line register (+33 ps).
 
 The whole slice is synthesized and timed but not laid out (Whole slice).
 
@@ -1883,14 +1875,14 @@ largest is a data-buffer bank of 16 lines of 256 bits).
      - Used by
    * - Flat
      - ``synth -flatten``
-     - 162,036
-     - 40,795
+     - 187,057
+     - 46,076
      - 5
      - Verilator runs
    * - Hierarchical
      - ``synth``, 174 modules
-     - 174,339
-     - 42,828
+     - 202,169
+     - 49,007
      - 5
      - ``gate_reset``
 
@@ -1987,9 +1979,9 @@ with the RTL.
 What has been run and what has not
 ==================================
 
-Every row of the two unit tables comes from ``make synth`` at commit
-``3853922``, and the rows of ``dhn_victim_bi`` and both whole-slice runs
-from commit ``40e7dac``. Each holds the present RTL of what it times.
+The rows of the two unit tables come from ``make synth`` at commit
+``3853922``, except those of ``dhn_victim_bi``, which come from commit
+``40e7dac`` like both whole-slice runs. Each holds the present RTL of what it times.
 ``make pnr`` has been run to the end on the units of the layout table whose
 run names the hold budgets, and the other rows have not been repeated since
 the change named there. The units without a routed result are described

@@ -704,15 +704,16 @@ the write has its B response or at once when there was no dirty data. Then
 it decrements the region count, frees its buffer line and wakes the next
 entry of its line chain, at whose head it was placed when it was created.
 
-The tracker takes a new entry into its lowest idle slot. The allocation
-comes late in F5, out of the decision, so it sets only the slot's state and
-valid bit, the buffer request and the free flag. The slot's line, holders
-and region load the entry that F5 offers in every cycle, allocation or not,
-which keeps the decision off the load enables of the field flops. An
-entry's line and region are therefore defined only while its valid bit is
-set, and every reader (the F4 compare and the POC's CAM) masks them with it.
-The new-entry notice to the POC is read only with its valid bit, for the same
-reason.
+A new BI entry goes into the lowest idle slot of the tracker. The allocation
+comes late in F5, out of the decision, so it drives only a few control
+flops: the slot's state and valid bit, the buffer request, the free flag
+and the valid bit of the new-entry notice to the POC. The line, holders and
+region of the lowest idle slot load the directory entry that F5 offers in
+every cycle, allocation or not, which keeps the decision off the load
+enables of the field flops. A BI entry's line is therefore defined only
+while its valid bit is set, and every reader (the F4 compare and the POC's
+CAM) masks it with that bit. The notice's index and line are read only with
+its valid bit, for the same reason.
 
 An entry accepted before the victim was chosen may still meet it later,
 because POC entries learn their set and way only from their own lookup. Every
