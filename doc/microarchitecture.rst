@@ -999,7 +999,7 @@ reordering AXI slave and checks that a ready CompData is overtaken at most
 once for each buffer line. At the top level the ``handoff_*`` tests build
 the design review's DR-18 to DR-20 cases on the small Full-map build, and
 each ``top_full_tags_*`` run streams 49,152 reads served from memory through
-the shipped Full-map size. Every check of these passes at commit a7db365,
+the shipped Full-map size. Every check of these passes at commit 2a73e2d,
 except the tag-read target in ``top_full_tags_pages``, which is a known
 issue.
 

@@ -1195,8 +1195,8 @@ between half a minute and 2 minutes. The 21 simulated rows took 6,140 s of
 build and run time in all, and each eqy proof about 2 minutes. For
 comparison, ``make mutants`` had taken 328 s for the first 32 rows on an
 idle 8-core machine, on an earlier tree. The four top-level rows are most of
-the new cost. The whole table took 443 s in the idle 8-core CI run of
-commit a7db365.
+the new cost. The whole table took 265 s in the idle 8-core CI run of
+commit 2a73e2d.
 
 ``dv/mutants/draw.py <unit> <count>`` draws lines with ``shuf``, whose random
 source comes from ``dv/mutants/seed``, so a draw can be repeated. A line is
@@ -1479,8 +1479,8 @@ The process times below are those that SymbiYosys reported in a
 ``make -j3 formal`` run on a machine shared with other builds, on an earlier
 tree. That run passed its 14 tasks in 125 CPU seconds, the longest being
 ``region`` at 63. ``link_popped`` was added later, and its time comes from a
-run of its own. In the idle 8-core CI run of commit a7db365, ``make
-formal`` passed all 15 tasks in 157 s (315 CPU seconds).
+run of its own. In the idle 8-core CI run of commit 2a73e2d, ``make
+formal`` passed all 15 tasks in 81 s (183 CPU seconds).
 
 .. list-table::
    :header-rows: 1
@@ -1820,7 +1820,7 @@ Coverage does not include toggle, expression or state coverage, the
 testbench, the ASAP7 wrappers, or the shipped-size builds that ``make
 measure`` uses.
 
-The coverage step of the CI run of commit a7db365 passed
+The coverage step of the CI run of commit 2a73e2d passed
 with the figures below.
 
 .. list-table::
@@ -1960,7 +1960,7 @@ COVERAGE=1 COVERAGE_TESTS="..."``. They hit 432 of the 550 reachable bins,
 with 93.8% of line points and 97.4% of branch points, and none of the bins
 named above was missed. The target fails on such a subset, as expected. The
 whole coverage run of the suite was made afterwards in the idle 8-core CI
-run of commit a7db365, and passed (Coverage).
+run of commit 2a73e2d, and passed (Coverage).
 
 Build time
 ==========

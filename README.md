@@ -146,17 +146,17 @@ make coverage COVERAGE=1
 
 `make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), a single mutant row as `make mutant-<row>` (`make mutant-m09`), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
 
-The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB, with an empty HOME. The first column is commit a7db365, on a machine that ran nothing else, and every step passed. The other two are earlier trees, before the direct read at F5, the composed port budgets and the registered unit outputs. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
+The runs below were made on clean clones of main on an 8-core Linux virtual machine with 24 GB, with an empty HOME. The first column is commit 2a73e2d, on a machine that ran nothing else, and every step passed. The other two are earlier trees, before the direct read at F5, the composed port budgets and the registered unit outputs. The idle 8-core run had the machine to itself, on commit 1655dc7, and every step passed. The 2-core run was pinned to cores 0 and 1 while other work ran on the other six, on commit ca4505a. Every test, mutant row and proof passed there, and its coverage step failed on one bin (AtomicAdd on a coarse Pointer entry) that `top_ptr_coarse_ops` has reached since.
 
-| Step | Commit a7db365, 8 cores, idle | Earlier tree, 8 cores, idle | Earlier tree, 2 cores |
+| Step | Commit 2a73e2d, 8 cores, idle | Earlier tree, 8 cores, idle | Earlier tree, 2 cores |
 |---|---|---|---|
-| lint | 34 s (71 CPU s) | 22 s (49 CPU s) | 33 s (66 CPU s) |
-| test | 1,234 s (9,146 CPU s) | 1,054 s (5,952 CPU s) | 3,203 s (6,344 CPU s) |
-| elab | 55 s (128 CPU s) | 47 s (108 CPU s) | 51 s (96 CPU s) |
-| mutants | 443 s (3,131 CPU s) | 280 s (2,170 CPU s) | 773 s (1,536 CPU s) |
-| formal | 157 s (315 CPU s) | 35 s (102 CPU s) | 40 s (78 CPU s) |
-| coverage | 15 s | 10 s | 7 s |
-| total | 1,945 s | 1,453 s | 4,114 s |
+| lint | 19 s (38 CPU s) | 22 s (49 CPU s) | 33 s (66 CPU s) |
+| test | 840 s (4,790 CPU s) | 1,054 s (5,952 CPU s) | 3,203 s (6,344 CPU s) |
+| elab | 33 s (71 CPU s) | 47 s (108 CPU s) | 51 s (96 CPU s) |
+| mutants | 265 s (1,645 CPU s) | 280 s (2,170 CPU s) | 773 s (1,536 CPU s) |
+| formal | 81 s (183 CPU s) | 35 s (102 CPU s) | 40 s (78 CPU s) |
+| coverage | 8 s | 10 s | 7 s |
+| total | 1,251 s | 1,453 s | 4,114 s |
 
 ## Measured results
 
@@ -179,11 +179,11 @@ The `make measure` runs and the short forms of `make test` below were run at com
 | Snoops to non-holders, Full-map | 0 outside error broadcasts | 0 of 18,805 snoops. Every passing Full-map top-level test checks the same | `make measure`, test `measure_accuracy_full`, and `make test`, test `top_full_accuracy` |
 | Snoops to non-holders, Pointer | reported | 20,174 of 140,923 snoops (14.3%) | `make measure`, test `measure_accuracy_ptr` |
 | Line rate of one I/O port, 100-cycle memory | reported | 0.061 lines a cycle for reads and 0.060 for writes, bounded by the eight bursts a port may hold | `make measure`, test `measure_io_rate` |
-| Line and branch coverage | at least 90% each, every cover point and bin | 97.2% of line points and 99.2% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of commit a7db365 |
-| Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of commit a7db365 |
-| Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 11, 10 and 16 | `make formal` in the CI run of commit a7db365 |
-| Lint, test and elab time | about 10 minutes | 1,323 s on 8 idle cores at commit a7db365 (Known issues) | `.ci/run` |
-| CI time, all six steps | half an hour | 1,945 s on 8 idle cores at commit a7db365, which misses (Known issues), and 1,453 s on 8 idle cores at commit 1655dc7 and 4,114 s on 2 at commit ca4505a | `.ci/run` |
+| Line and branch coverage | at least 90% each, every cover point and bin | 97.2% of line points and 99.2% of branch points, all five cover points and all 553 reachable covergroup bins | `make coverage` in the CI run of commit 2a73e2d |
+| Mutants | 30 one-line faults, at most two waived | 73 rows: 66 killed, 6 proved equivalent and m58 waived | `make mutants` in the CI run of commit 2a73e2d |
+| Formal proofs | every proof passes | all 15 tasks of `dv/formal/proofs.sby` pass, the `atomic`, `poc` and `ingress` proofs bounded at depths 11, 10 and 16 | `make formal` in the CI run of commit 2a73e2d |
+| Lint, test and elab time | about 10 minutes | 892 s on 8 idle cores at commit 2a73e2d, which misses (Known issues) | `.ci/run` |
+| CI time, all six steps | half an hour | 1,251 s on 8 idle cores at commit 2a73e2d, and 1,453 s on 8 idle cores at commit 1655dc7 and 4,114 s on 2 at commit ca4505a | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed on earlier trees, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18`. The verification document (Seed sweep) names the commits | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
 | Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass at commit 8a39700 | `make gate` |
@@ -224,7 +224,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
 | 64 aligned streams fill the Pointer sets unevenly | none | In the Pointer bandwidth runs the agents hold 7.97 lines a set, but 1,537 sets hold 12 and 1,566 hold 4, against at most 9 or 10 with 16 Full-map streams. No set passes 12 of the 16 ways, so no allocation takes a victim with every way on, but with four or more ways drained the fullest sets would take victims at that occupancy. No test measures it. |
 | A way that victims brought back stays on while occupancy holds | none | Once automatic mode has enabled a way for victims, its floor holds until OCCUPANCY falls NumSets entries below its value at that enable (interface specification, Way power). A load whose set conflicts ease while its occupancy stays the same keeps the extra way powered. That costs power and nothing else, and clearing and setting CTRL.AUTO_WAYS drops the floor. No test measures how long such a way stays on. |
-| Lint, test and elab take about 22 minutes, and CI about 32, on 8 cores | none | The three steps took 1,323 s and the whole CI 1,945 s at commit a7db365 on an idle 8-core machine, against aims of about ten minutes and half an hour. The test step used 9,146 CPU seconds there, against 5,952 on an earlier tree, and where that growth comes from has not been measured. Most of the test step is the compile of the five top-level builds (the two small ones, the 64-agent Pointer one and the two shipped ones for the short bandwidth runs) and the two `io_write_bi` runs that follow their builds (verification document, Build time). Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
+| Lint, test and elab take about 15 minutes on 8 cores | none | The three steps took 892 s at commit 2a73e2d on an idle 8-core machine, against an aim of about ten minutes. The whole CI took 1,251 s there and meets its half hour. Most of the test step is the compile of the five top-level builds (the two small ones, the 64-agent Pointer one and the two shipped ones for the short bandwidth runs) and the two `io_write_bi` runs that follow their builds (verification document, Build time). Cutting further needs fewer or cheaper top-level builds, or a shorter `io_write_bi`. |
 | The completion bound is checked against the longest answers seen so far | none | The testbench checks every request against the specification's completion bound with Lm, Ls and Lc taken as the longest times seen up to that request's completion, while the specification takes them over the whole run. A request that completes just after a long hold of CompAcks or WbData ends can therefore be reported before the held answers are counted. That is a false failure and never a missed one. `top_full_reset_queue` showed it once, before its queue fills started from empty caches. |
 | The reference model lets Evicts and WriteBackFulls change their place in the line order | none | The model checks that agent requests of one line are served in the order of their REQ flits, except Evicts and WriteBackFulls, whose Comp I it cannot place exactly. A slice that served a later request ahead of an accepted Evict or WriteBackFull would pass the random tests. `leaving_first` checks that order at the ports for the cases it builds, and passes on both small builds. |
 | The reference model accepts a broadcast for any request once a wide double-bit error has been injected | none | After an uncorrectable wide injection the model accepts either the normal flow or the damaged-entry broadcast for every later request until the next reset, because it does not track which lines share a partial tag with the damaged way. A broadcast of a line that does not share one would pass the ECC tests. |
