@@ -147,8 +147,9 @@ package dhn_pkg;
       WriteQueueDepth: 4
   };
 
-  // Layout size for the POC and the region filter, which stay past 40,000
-  // cells at 512 sets: a quarter of the entries and region registers
+  // Layout size for the POC, the region filter and the memory master, which
+  // stay past 40,000 cells at 512 sets: fewer entries, region registers,
+  // CompAck slots and buffer lines
   localparam dhn_cfg_t DhnFullPnrReducedCfg = '{
       NumAgents: 16,
       PointerDir: 1'b0,
@@ -156,9 +157,38 @@ package dhn_pkg;
       NumWays: 16,
       NumBanks: 4,
       NumRegions: 16,
-      PocEntries: 16,
+      PocEntries: 8,
       ReqQueueDepth: 128,
-      CompAckSlots: 32,
+      CompAckSlots: 8,
+      IoReservedEntries: 2,
+      BiEntries: 8,
+      BufLines: 32,
+      AgentBufFloor: 4,
+      IoBufMax: 8,
+      MaxReads: 24,
+      MaxWrites: 8,
+      ReqLinkDepth: 4,
+      RspLinkDepth: 8,
+      DatLinkDepth: 8,
+      SnpCredits: 16,
+      RspCredits: 16,
+      DatCredits: 16,
+      SnpQueueDepth: 8,
+      WriteQueueDepth: 4
+  };
+
+  // Layout size for the filter pipeline, which stays past 40,000 cells at
+  // 512 sets: half the ways
+  localparam dhn_cfg_t DhnFullPnrEightWayCfg = '{
+      NumAgents: 16,
+      PointerDir: 1'b0,
+      NumSets: 512,
+      NumWays: 8,
+      NumBanks: 4,
+      NumRegions: 64,
+      PocEntries: 64,
+      ReqQueueDepth: 128,
+      CompAckSlots: 64,
       IoReservedEntries: 2,
       BiEntries: 8,
       BufLines: 64,

@@ -12,10 +12,13 @@ UNITS := dhn_region_filter dhn_victim_bi dhn_pm dhn_data_buffer dhn_dat_egress \
 SYN_UNITS ?= $(UNITS) dhn_slice
 PNR_UNITS ?= $(UNITS)
 
-# The POC and the region filter stay past 40,000 cells at 512 sets, so they
-# are laid out with fewer entries and region registers
+# Four units stay past 40,000 cells at 512 sets, so they are laid out at
+# reduced sizes: the POC, the region filter and the memory master with fewer
+# entries, region registers and buffer lines, and the pipeline with 8 ways
 PNR_CFG_dhn_poc ?= DhnFullPnrReducedCfg
 PNR_CFG_dhn_region_filter ?= DhnFullPnrReducedCfg
+PNR_CFG_dhn_mem_master ?= DhnFullPnrReducedCfg
+PNR_CFG_dhn_sf_pipe ?= DhnFullPnrEightWayCfg
 pnr_cfg = $(or $(PNR_CFG_$(1)),$(PNR_CFG))
 
 # The write data and mask pins of the data buffer's eight macros need more hold
@@ -178,11 +181,13 @@ synth-summary:
 	cat $(SYN_DIR)/summary.txt; \
 	exit $$failed
 
-# Every unit runs even when an earlier one fails
+# Every unit runs even when an earlier one fails, and the gate-level runs of
+# the synthesized slice follow, since a release needs both
 pnr: check-flow
 	@failed=0; \
 	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || failed=1; done; \
 	$(MAKE) --no-print-directory pnr-summary || failed=1; \
+	$(MAKE) --no-print-directory gate || failed=1; \
 	exit $$failed
 
 # One line per laid-out unit from its check summary. A unit without a summary,
