@@ -32,6 +32,14 @@ pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)
 PNR_SETUP_MARGIN_dhn_victim_bi ?= 20
 pnr_setup = $(if $(PNR_SETUP_MARGIN_$(1)),SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN_$(1)))
 
+# The region filter's compare network left thousands of metal-2 spacing
+# violations in detailed routing at 40% utilization, so it gets a larger die
+# and a lower placement density
+PNR_UTIL_dhn_region_filter ?= 30
+PNR_DENSITY_dhn_region_filter ?= 0.45
+pnr_floorplan = $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
+  $(if $(PNR_DENSITY_$(1)),PLACE_DENSITY=$(PNR_DENSITY_$(1)))
+
 # Detailed routing holds a worker per thread, so the two units past 60,000
 # cells route with two threads to stay inside the machine's memory
 PNR_CORES_dhn_sf_pipe ?= 2
@@ -79,7 +87,8 @@ endef
 define pnr_unit
   ( work=$(abspath $(PNR_DIR))/$(1); report=$$work/$(call pnr_cfg,$(1)); \
     flow_args="WORK_HOME=$$work DESIGN_NAME=$(1) DHN_CFG=$(call pnr_cfg,$(1)) \
-      FLOW_VARIANT=$(call pnr_cfg,$(1)) NUM_CORES=$(call pnr_cores,$(1)) $(call pnr_hold,$(1)) $(call pnr_setup,$(1))"; \
+      FLOW_VARIANT=$(call pnr_cfg,$(1)) NUM_CORES=$(call pnr_cores,$(1)) $(call pnr_hold,$(1)) $(call pnr_setup,$(1)) \
+      $(call pnr_floorplan,$(1))"; \
     mkdir -p $$report; rm -f $$report/summary.txt $$report/peak.txt; \
     echo "pnr $(1) $(call pnr_cfg,$(1))"; \
     if ! /usr/bin/time -f "peak_rss_kb %M" -o $$report/peak.txt \
