@@ -4,10 +4,9 @@
 // round-robin, and a port that loses holds its request. Lines are offered
 // from flops of a free vector: the agent port gets the lowest free line, the
 // line picked ahead for F5 the second lowest, the back-invalidation tracker
-// the highest, and each I/O port keeps one line staged for itself. A take is
-// only registered in its cycle and leaves the free vector at the next edge.
-// The offers of a cycle are found at the edge before it, from the next free
-// vector, so every offer leaves from a flop.
+// the highest, and each I/O port keeps one line staged for itself. Takes and
+// releases only reach flops in their cycle, and the offers are searched from
+// those flops in the next, so no request from another unit waits on a search.
 module dhn_data_buffer #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter int unsigned NumWritePorts = 2,
@@ -67,6 +66,7 @@ module dhn_data_buffer #(
   // unreserved count four, and the offers look two lines past them.
   localparam int unsigned FreeFlags = 5;
   localparam int unsigned RoomFlags = 6;
+  localparam int unsigned ReleaseW = $clog2(NumFreePorts + 1);
 
   // Bit i is the OR of the bits below i
   function automatic logic [Lines-1:0] prefix_below(logic [Lines-1:0] bits);
@@ -125,8 +125,14 @@ module dhn_data_buffer #(
   logic [CountW-1:0] vector_count_d;
   logic [CountW-1:0] unreserved_q;
   logic [CountW-1:0] unreserved_d;
-  logic [FreeFlags-1:0] free_at_least_q;
-  logic [RoomFlags-1:0] agent_room_q;
+  logic agent_request_q;
+  logic agent_no_request_q;
+  logic [2:0] free_at_least_kept_q;
+  logic [2:0] free_at_least_asked_q;
+  logic [1:0] room_kept_q;
+  logic [1:0] room_asked_q;
+  logic [CountW-1:0] unreserved_kept_q;
+  logic [CountW-1:0] unreserved_asked_q;
   logic [NumIo-1:0] stage_valid_q;
   logic [NumIo-1:0][IdxW-1:0] stage_idx_q;
   logic refill_turn_q;
@@ -136,8 +142,8 @@ module dhn_data_buffer #(
   // Takes of the last cycle. A requester's take only reaches these flops, and
   // its line leaves the free vector and the counts at the next edge, so no
   // count or flag waits on a request from another unit. Until then the line
-  // is masked out of the free vector and the flags are read shifted by the
-  // number of lines still settling.
+  // is masked out of the free vector, and the flags and the unreserved count
+  // of the cycle leave it out.
   logic agent_settle_q;
   logic [Lines-1:0] agent_settle_line_q;
   logic ahead_settle_q;
@@ -156,26 +162,14 @@ module dhn_data_buffer #(
 
   assign settling = (agent_settle_q ? agent_settle_line_q : '0)
       | (ahead_settle_q ? ahead_settle_line_q : '0);
+  assign free_now = free_q & ~settling;
   assign stage_now = stage_valid_q & ~io_settle_q;
   assign vector_settle = 2'(agent_settle_q) + 2'(ahead_settle_q);
   assign unreserved_settle = 3'(vector_settle) + 3'(io_settle_q[0]) + 3'(io_settle_q[1]);
+  assign free_at_least = agent_settle_q ? free_at_least_asked_q : free_at_least_kept_q;
+  assign room = agent_settle_q ? room_asked_q : room_kept_q;
 
-  // Offer flops, loaded at the edge from the next state below
-  logic [Lines-1:0] free_now_q;
-  logic [2:0] free_at_least_now_q;
-  logic [1:0] room_now_q;
-  logic [CountW-1:0] unreserved_now_q;
-  logic [Lines-1:0] lowest_onehot_q;
-  logic [Lines-1:0] second_onehot_q;
-  logic [Lines-1:0] highest_onehot_q;
-  logic [IdxW-1:0] lowest_idx_q;
-  logic [IdxW-1:0] second_idx_q;
-  logic [IdxW-1:0] highest_idx_q;
-
-  assign free_now = free_now_q;
-  assign free_at_least = free_at_least_now_q;
-  assign room = room_now_q;
-
+  // Lines on offer
   logic [Lines-1:0] lowest_onehot;
   logic [Lines-1:0] second_onehot;
   logic [Lines-1:0] highest_onehot;
@@ -183,12 +177,12 @@ module dhn_data_buffer #(
   logic [ IdxW-1:0] second_idx;
   logic [ IdxW-1:0] highest_idx;
 
-  assign lowest_onehot = lowest_onehot_q;
-  assign second_onehot = second_onehot_q;
-  assign highest_onehot = highest_onehot_q;
-  assign lowest_idx = lowest_idx_q;
-  assign second_idx = second_idx_q;
-  assign highest_idx = highest_idx_q;
+  assign lowest_onehot = free_now & ~prefix_below(free_now);
+  assign second_onehot = free_now & prefix_below(free_now) & ~two_below(free_now);
+  assign highest_onehot = free_now & ~prefix_above(free_now);
+  assign lowest_idx = encode(lowest_onehot);
+  assign second_idx = encode(second_onehot);
+  assign highest_idx = encode(highest_onehot);
 
   // Offers. The agent port is offered the lowest free line whether or not it
   // asks, and one line is always left beside it for the BI tracker, which
@@ -225,12 +219,18 @@ module dhn_data_buffer #(
   assign refill = refill_want && (refill_from_high || refill_from_low);
   assign refill_idx = refill_from_high ? highest_idx : lowest_idx;
 
-  // Next free vector and counts
-  logic [ Lines-1:0] taken;
-  logic [ Lines-1:0] released;
+  // Next free vector and counts. Releases come late from the POC and the I/O
+  // ports, so the counts and flags are found for every number of releases
+  // from the takes of the cycle, and the number released only picks one.
+  logic [Lines-1:0] taken;
+  logic [Lines-1:0] released;
   logic [CountW-1:0] taken_count;
   logic [CountW-1:0] granted_count;
-  logic [CountW-1:0] released_count;
+  logic [ReleaseW-1:0] released_count;
+  logic [NumFreePorts:0][CountW-1:0] vector_counts;
+  logic [NumFreePorts:0][CountW-1:0] unreserved_counts;
+  logic [NumFreePorts:0][FreeFlags-1:0] free_flags;
+  logic [NumFreePorts:0][RoomFlags-1:0] room_flags;
 
   always_comb begin
     taken = settling;
@@ -250,8 +250,19 @@ module dhn_data_buffer #(
     granted_count = CountW'(unreserved_settle) + CountW'(bi_gnt);
 
     free_d = (free_q & ~taken) | released;
-    vector_count_d = vector_count_q + released_count - taken_count;
-    unreserved_d = unreserved_q + released_count - granted_count;
+
+    for (int unsigned count = 0; count <= NumFreePorts; count++) begin
+      vector_counts[count] = vector_count_q - taken_count + CountW'(count);
+      unreserved_counts[count] = unreserved_q - granted_count + CountW'(count);
+      for (int unsigned flag = 0; flag < FreeFlags; flag++) begin
+        free_flags[count][flag] = 32'(vector_counts[count]) > flag;
+      end
+      for (int unsigned flag = 0; flag < RoomFlags; flag++) begin
+        room_flags[count][flag] = 32'(unreserved_counts[count]) > CFG.AgentBufFloor + flag;
+      end
+    end
+    vector_count_d = vector_counts[released_count];
+    unreserved_d   = unreserved_counts[released_count];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,22 +270,10 @@ module dhn_data_buffer #(
       free_q <= '1;
       vector_count_q <= CountW'(Lines);
       unreserved_q <= CountW'(Lines);
-      for (int unsigned flag = 0; flag < FreeFlags; flag++) begin
-        free_at_least_q[flag] <= Lines > flag;
-      end
-      for (int unsigned flag = 0; flag < RoomFlags; flag++) begin
-        agent_room_q[flag] <= Lines > CFG.AgentBufFloor + flag;
-      end
     end else begin
       free_q <= free_d;
       vector_count_q <= vector_count_d;
       unreserved_q <= unreserved_d;
-      for (int unsigned flag = 0; flag < FreeFlags; flag++) begin
-        free_at_least_q[flag] <= 32'(vector_count_d) > flag;
-      end
-      for (int unsigned flag = 0; flag < RoomFlags; flag++) begin
-        agent_room_q[flag] <= 32'(unreserved_d) > CFG.AgentBufFloor + flag;
-      end
     end
   end
 
@@ -347,62 +346,54 @@ module dhn_data_buffer #(
     end
   end
 
-  // Offers of the next cycle. The lines that the agent port and the line
-  // picked ahead take now settle in the next cycle, and the I/O stages that
-  // are taken now are out of the offers until they are refilled.
-  logic [Lines-1:0] settling_d;
-  logic [Lines-1:0] free_now_d;
-  logic [1:0] vector_settle_d;
-  logic [2:0] unreserved_settle_d;
-  logic [CountW-1:0] free_count_now_d;
-  logic [CountW-1:0] unreserved_now_d;
-  logic [Lines-1:0] lowest_onehot_d;
-  logic [Lines-1:0] second_onehot_d;
-  logic [Lines-1:0] highest_onehot_d;
-
-  assign agent_take = agent_rsv_req_i && agent_offer;
-  assign settling_d = (agent_take ? lowest_onehot : '0) | (ahead_load ? second_onehot : '0);
-  assign free_now_d = free_d & ~settling_d;
+  // Takes of the cycle
+  assign agent_take  = agent_rsv_req_i && agent_offer;
   assign io_settle_d = io_rsv_req_i & stage_now;
-  assign vector_settle_d = 2'(agent_take) + 2'(ahead_load);
-  assign unreserved_settle_d = 3'(vector_settle_d) + 3'(io_settle_d[0]) + 3'(io_settle_d[1]);
-  assign free_count_now_d = vector_count_d - CountW'(vector_settle_d);
-  assign unreserved_now_d = unreserved_d - CountW'(unreserved_settle_d);
-  assign lowest_onehot_d = free_now_d & ~prefix_below(free_now_d);
-  assign second_onehot_d = free_now_d & prefix_below(free_now_d) & ~two_below(free_now_d);
-  assign highest_onehot_d = free_now_d & ~prefix_above(free_now_d);
+
+  // Flags and unreserved count of the next cycle, with the lines that settle
+  // then left out, found both without and with the agent's request. The
+  // request comes late from the POC, so it only reaches flops of its own and
+  // picks between the two in the next cycle. The take's flop picks the flags.
+  // The count is picked by a one-hot pair of request flops that carry no
+  // other load, so that it leaves early.
+  logic [2:0] unreserved_settle_d;
+  logic [FreeFlags-1:0] free_flags_d;
+  logic [RoomFlags-1:0] room_flags_d;
+  logic [NumFreePorts:0][CountW-1:0] kept_counts;
+  logic [NumFreePorts:0][CountW-1:0] asked_counts;
+
+  assign unreserved_settle_d = 3'(ahead_load) + 3'(io_settle_d[0]) + 3'(io_settle_d[1]);
+  assign free_flags_d = free_flags[released_count];
+  assign room_flags_d = room_flags[released_count];
+
+  for (genvar count = 0; count <= NumFreePorts; count++) begin : g_next_counts
+    assign kept_counts[count]  = unreserved_counts[count] - CountW'(unreserved_settle_d);
+    assign asked_counts[count] = kept_counts[count] - CountW'(agent_offer);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_now_q <= '1;
-      unreserved_now_q <= CountW'(Lines);
+      agent_request_q <= 1'b0;
+      agent_no_request_q <= 1'b1;
       for (int unsigned flag = 0; flag < 3; flag++) begin
-        free_at_least_now_q[flag] <= Lines > flag;
+        free_at_least_kept_q[flag]  <= Lines > flag;
+        free_at_least_asked_q[flag] <= Lines > flag;
       end
       for (int unsigned flag = 0; flag < 2; flag++) begin
-        room_now_q[flag] <= Lines > CFG.AgentBufFloor + flag;
+        room_kept_q[flag]  <= Lines > CFG.AgentBufFloor + flag;
+        room_asked_q[flag] <= Lines > CFG.AgentBufFloor + flag;
       end
-      lowest_onehot_q <= Lines'(1);
-      second_onehot_q <= (Lines > 1) ? Lines'(2) : '0;
-      highest_onehot_q <= Lines'(1) << (Lines - 1);
-      lowest_idx_q <= '0;
-      second_idx_q <= (Lines > 1) ? IdxW'(1) : '0;
-      highest_idx_q <= IdxW'(Lines - 1);
+      unreserved_kept_q  <= CountW'(Lines);
+      unreserved_asked_q <= CountW'(Lines);
     end else begin
-      free_now_q <= free_now_d;
-      unreserved_now_q <= unreserved_now_d;
-      for (int unsigned flag = 0; flag < 3; flag++) begin
-        free_at_least_now_q[flag] <= 32'(free_count_now_d) > flag;
-      end
-      for (int unsigned flag = 0; flag < 2; flag++) begin
-        room_now_q[flag] <= 32'(unreserved_now_d) > CFG.AgentBufFloor + flag;
-      end
-      lowest_onehot_q <= lowest_onehot_d;
-      second_onehot_q <= second_onehot_d;
-      highest_onehot_q <= highest_onehot_d;
-      lowest_idx_q <= encode(lowest_onehot_d);
-      second_idx_q <= encode(second_onehot_d);
-      highest_idx_q <= encode(highest_onehot_d);
+      agent_request_q <= agent_rsv_req_i;
+      agent_no_request_q <= !agent_rsv_req_i;
+      free_at_least_kept_q <= 3'(free_flags_d >> ahead_load);
+      free_at_least_asked_q <= 3'(free_flags_d >> (2'(ahead_load) + 2'(agent_offer)));
+      room_kept_q <= 2'(room_flags_d >> unreserved_settle_d);
+      room_asked_q <= 2'(room_flags_d >> (unreserved_settle_d + 3'(agent_offer)));
+      unreserved_kept_q <= kept_counts[released_count];
+      unreserved_asked_q <= asked_counts[released_count];
     end
   end
 
@@ -412,7 +403,8 @@ module dhn_data_buffer #(
   assign bi_rsv_idx_o = highest_idx;
   assign io_rsv_gnt_o = stage_now;
   assign io_rsv_idx_o = stage_idx_q;
-  assign unreserved_o = unreserved_now_q;
+  assign unreserved_o = (agent_request_q ? unreserved_asked_q : '0)
+      | (agent_no_request_q ? unreserved_kept_q : '0);
 
   // Flit banks
 
@@ -521,25 +513,15 @@ module dhn_data_buffer #(
   a_vector_count: assert property (32'(vector_count_q) == $countones(free_q));
   a_unreserved_count: assert property (
     32'(unreserved_q) == $countones(free_q) + $countones(stage_valid_q));
-  for (genvar flag = 0; flag < FreeFlags; flag++) begin : g_free_flags
-    a_free_flag: assert property (free_at_least_q[flag] == (32'(vector_count_q) > flag));
+  for (genvar flag = 0; flag < 3; flag++) begin : g_free_flags
+    a_free_flag: assert property (free_at_least[flag] == ($countones(free_now) > flag));
   end
-  for (genvar flag = 0; flag < RoomFlags; flag++) begin : g_room_flags
-    a_room_flag: assert property (
-      agent_room_q[flag] == (32'(unreserved_q) > CFG.AgentBufFloor + flag));
+  for (genvar flag = 0; flag < 2; flag++) begin : g_room_flags
+    a_room_flag: assert property (room[flag] == (32'(unreserved_o) > CFG.AgentBufFloor + flag));
   end
   a_settling_free: assert property ((settling & ~free_q) == '0);
-  a_free_now: assert property (free_now == (free_q & ~settling));
-  a_free_at_least_now: assert property (free_at_least == 3'(free_at_least_q >> vector_settle));
-  a_room_now: assert property (room == 2'(agent_room_q >> unreserved_settle));
+  a_request_pair: assert property (agent_request_q != agent_no_request_q);
   a_unreserved_now: assert property (unreserved_o == unreserved_q - CountW'(unreserved_settle));
-  a_lowest_now: assert property (lowest_onehot == (free_now & ~prefix_below(free_now))
-    && lowest_idx == encode(lowest_onehot));
-  a_second_now: assert property (
-    second_onehot == (free_now & prefix_below(free_now) & ~two_below(free_now))
-    && second_idx == encode(second_onehot));
-  a_highest_now: assert property (highest_onehot == (free_now & ~prefix_above(free_now))
-    && highest_idx == encode(highest_onehot));
   a_settling_distinct: assert property (
     agent_settle_q && ahead_settle_q |-> (agent_settle_line_q & ahead_settle_line_q) == '0);
   a_agent_settle_onehot: assert property (agent_settle_q |-> $onehot(agent_settle_line_q));
