@@ -1301,9 +1301,8 @@ count.
 Units against the table
 -----------------------
 
-Every unit run of Results is timed against this table. Nine units meet it
-in both builds, and the data buffer, the POC and the pipeline miss it
-(Results).
+Every unit run of Results is timed against this table. Ten units meet it
+in both builds, and the POC and the pipeline miss it (Results).
 
 Reading the synthesis timing
 ============================
@@ -1328,9 +1327,10 @@ Results
 =======
 
 Measured by ``make synth`` at commit ``3853922`` (``dhn_victim_bi`` at
-commit ``40e7dac``) at the slow corner before placement and against the
-port budgets of Constraints. Both commits hold the present RTL of the units
-they time. Slacks are in picoseconds and
+commit ``40e7dac``, and ``dhn_data_buffer`` by
+``make synth-dhn_data_buffer`` at commit ``a7bbeef``) at the slow corner
+before placement and against the port budgets of Constraints. These commits
+hold the present RTL of the units they time. Slacks are in picoseconds and
 area is in square micrometres, macros included. Full-map:
 
 .. list-table::
@@ -1402,13 +1402,13 @@ area is in square micrometres, macros included. Full-map:
      - +805
      - ``late_i`` to the ``poc_done_o`` register (16)
    * - ``dhn_data_buffer``
-     - 5,635
-     - 464
+     - 5,578
+     - 269
      - 8
-     - 2,489
-     - -625
-     - +727
-     - ``agent_rsv_req_i`` into the registered offers (16)
+     - 2,432
+     - +57
+     - +858
+     - ``wr_beat_i`` to ``wr_ready_o`` (7)
    * - ``dhn_dat_egress``
      - 6,201
      - 1,313
@@ -1513,13 +1513,13 @@ Pointer:
      - +805
      - ``late_i`` to the ``poc_done_o`` register (16)
    * - ``dhn_data_buffer``
-     - 5,635
-     - 464
+     - 5,578
+     - 269
      - 8
-     - 2,489
-     - -625
-     - +727
-     - ``agent_rsv_req_i`` into the registered offers (16)
+     - 2,432
+     - +57
+     - +858
+     - ``wr_beat_i`` to ``wr_ready_o`` (7)
    * - ``dhn_dat_egress``
      - 6,201
      - 1,313
@@ -1553,16 +1553,13 @@ Pointer:
      - +202
      - ``mem_err_line_i`` into the error log (3)
 
-Nine units meet their budgets in both builds. ``dhn_region_filter``,
+Ten units meet their budgets in both builds. ``dhn_region_filter``,
 ``dhn_mem_master``, ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``
 and ``dhn_data_buffer`` do not depend on the directory format and give the
-same netlist in both builds. Three units miss, and the whole slice, which
+same netlist in both builds. Two units miss, and the whole slice, which
 times the same paths without budgets, meets the clock in both builds (Whole
 slice).
 
-- The data buffer misses by 625 ps on 222 endpoints, from the POC's
-  reservation request (``agent_rsv_req_i``) into its registered offers. The
-  POC's row gives the buffer 10% of the clock after that input.
 - The POC misses by 279 ps (Full-map) and 284 ps (Pointer) on 269 and 267
   endpoints. The memory job leaves through the output choice of the memory
   job queue (``mem_done_q`` and ``u_out.u_mem.idx_o`` to ``mem_job_o``, 19
@@ -1595,6 +1592,17 @@ cycle. The region filter registers the line it is given and answers from
 the register (``lookup_line_i`` +120 ps, ``lookup_hit_o`` +154 ps), and the
 POC's ``region_line_o`` and ``region_hit_i`` have +163 and +655 ps in
 Full-map and +165 and +666 ps in Pointer.
+
+The data buffer searches its free vector for the offered lines at the start
+of the cycle, so the POC's reservation request and its releases arrive late
+without meeting a search. The request only reaches the take flop, which
+picks the count flags found for both outcomes, and a pair of request flops,
+which pick the unreserved count (``agent_rsv_req_i`` +106 ps against the
+POC's 10%). A release only reaches the free vector and picks among counts
+found for every number of releases (``free_idx_i`` +81 ps against 20% and
+``free_valid_i`` +119 ps against 40%). The offers leave within their rows
+(``agent_rsv_idx_o`` +80 ps against 50% and ``agent_rsv_gnt_o`` +212 ps
+against 30%).
 
 Whole slice
 ===========
@@ -1772,7 +1780,7 @@ the hold budgets predates them.
      - every net, no violation
      - -590, -187
      - +28, +7
-     - present RTL and hold budgets, commit 73e9020, 4.5 GB peak. Setup misses on ``agent_rsv_req_i`` into the registered offers, the same path as in synthesis
+     - hold budgets, commit 73e9020, 4.5 GB peak, with the offers then found at the edge before their cycle. Setup misses on ``agent_rsv_req_i`` into those offer flops, the same path as in that synthesis. The present RTL has not been laid out
    * - ``dhn_dat_egress``
      - ``DhnFullPnrCfg``
      - 6,338

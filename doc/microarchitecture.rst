@@ -766,18 +766,20 @@ for about 115 cycles from the memory read to the last DAT flit, which leaves
 room for the floor and nothing more, so with memory the bound the buffer
 sits at its floor and some reads wait at F5 for a line.
 
-The buffer offers its lines from flops, and a requester takes an offered line
-by asking for it in the same cycle. The buffer only registers the take, and
-the line leaves the free vector and the counts at the next edge. In the cycle
-between, the line is masked out of the free vector and the count flags are
-read shifted by the number of lines still settling, so the next offer is
-already another line. A request from another unit therefore ends in the
-buffer at a flop, and no offer, count or flag waits on it. This matters most
-for the allocation stage, whose request comes after the POC's I/O pick, CAM
-and region compare. The offers themselves, the free lines with the settling
-ones masked out, the shifted flags and the unreserved count are found at the
-edge before, from the next free vector and the takes of the cycle, and held
-in flops, so every offer and index leaves the buffer from a flop.
+The buffer offers its lines from a free vector held in flops, and a requester
+takes an offered line by asking for it in the same cycle. The buffer only
+registers the take, and the line leaves the free vector and the counts at the
+next edge. In the cycle between, the line is masked out of the free vector and
+left out of the count flags, so the next offer is already another line. A
+request from another unit therefore ends in the buffer at a flop, and no
+offer, count or flag waits on it. This matters most for the allocation stage,
+whose request comes after the POC's I/O pick, CAM and region compare. The
+offered lines are searched from the free vector and the settling lines at the
+start of the cycle. The count flags and the unreserved count are found at the
+edge before, for both outcomes of the agent's request and for every number of
+released lines, and the request and the releases only pick among them. No
+request or release from another unit therefore meets a search of the free
+vector.
 
 .. list-table::
    :header-rows: 1
