@@ -42,43 +42,31 @@ module dhn_dat_egress #(
     input  logic      dat_ready_i
 );
 
-  localparam int unsigned JobDepth = 2;
+  localparam int unsigned JobDepth = 3;
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned FlitDepth = 3;
   localparam int unsigned FlitCountW = $clog2(FlitDepth + 1);
-
-  // Job queue, behind the register of the job being read
-  job_t head;
-  job_t head_q;
-  logic head_valid;
-  logic head_done;
-  logic head_load;
-  logic head_taken;
-  logic job_queued;
-  logic job_push_valid;
-  logic job_pop;
-  job_t job_head;
-  logic [$clog2(JobDepth+1)-1:0] job_fill;
-  logic job_push_ready;
 
   // Job turn. Only the source that holds the turn sees a ready. The turn
   // moves to a source that is left waiting, and to each in turn when both
   // are, so a new job of the other source waits at most one cycle. The two
   // readies are flops of their own, set from the turn and the queue room of
-  // the next cycle, so that neither waits on the fan-out of the job select.
+  // the next cycle.
   logic turn_mem_q;
   logic turn_mem_d;
   logic job_ready_q;
   logic mem_ready_q;
   logic poc_waiting;
   logic mem_waiting;
-  logic job_any;
+  logic job_push;
+  logic head_done;
   logic job_room_d;
-  job_t job;
+  logic [JobCountW-1:0] job_count_q;
+  logic [JobCountW-1:0] job_count_d;
 
   assign job_ready_o = job_ready_q;
   assign mem_job_ready_o = mem_ready_q;
-  assign job_any = (job_valid_i && job_ready_q) || (mem_job_valid_i && mem_ready_q);
-  assign job = turn_mem_q ? mem_job_i : job_i;
+  assign job_push = (job_valid_i && job_ready_q) || (mem_job_valid_i && mem_ready_q);
   assign poc_waiting = job_valid_i && !job_ready_q;
   assign mem_waiting = mem_job_valid_i && !mem_ready_q;
 
@@ -91,7 +79,16 @@ module dhn_dat_egress #(
     end
   end
 
-  assign job_room_d = 32'(job_fill) + 32'(job_push_valid) - 32'(job_pop) < JobDepth;
+  // The pop comes late, from the buffer's read ready, so what depends on it
+  // is worked out without it and the pop is applied last. A pop always
+  // leaves room, because a full queue takes no job.
+  logic [JobCountW-1:0] count_without_pop;
+  logic head_valid_d;
+
+  assign count_without_pop = job_count_q + JobCountW'(job_push);
+  assign job_count_d = head_done ? count_without_pop - 1'b1 : count_without_pop;
+  assign job_room_d = head_done || 32'(count_without_pop) < JobDepth;
+  assign head_valid_d = head_done ? 32'(count_without_pop) > 1 : count_without_pop != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,59 +102,81 @@ module dhn_dat_egress #(
     end
   end
 
-  // A job goes straight to the head register when the queue is empty and the
-  // register is free, so the queue adds no cycle
-  assign head_load = !head_valid || head_done;
-  assign head_taken = head_load && (job_queued || job_any);
-  assign job_push_valid = job_any && (job_queued || !head_load);
-  assign job_pop = head_load && job_queued;
+  // Job queue. The POC's job arrives late in the cycle, so the slot under the
+  // write pointer loads the port of whichever source holds the ready, valid
+  // or not, and nothing else lies between job_i and the flops. That slot is
+  // always free while a ready is up. The head is picked after the flops.
+  job_t job_slot_q[JobDepth];
+  logic [JobDepth-1:0] write_slot_q;
+  logic [JobDepth-1:0] read_slot_q;
+  logic [JobDepth-1:0] next_read_slot;
+  logic head_valid;
+  job_t head;
 
-  dhn_fifo #(
-      .T    (job_t),
-      .Depth(JobDepth)
-  ) u_jobs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .push_valid_i(job_push_valid),
-      .push_ready_o(job_push_ready),
-      .push_data_i (job),
-      .pop_valid_o (job_queued),
-      .pop_ready_i (job_pop),
-      .pop_data_o  (job_head),
-      .count_o     (job_fill)
-  );
+  // The slots load under enables registered beside the readies, so the
+  // ready outputs do not carry the fan-out of the slots
+  logic [JobDepth-1:0] write_slot_d;
+  logic [JobDepth-1:0] load_poc_q;
+  logic [JobDepth-1:0] load_mem_q;
+
+  for (genvar slot = 0; slot < JobDepth; slot++) begin : g_job_slot
+    always_ff @(posedge clk_i) begin
+      if (load_poc_q[slot]) begin
+        job_slot_q[slot] <= job_i;
+      end else if (load_mem_q[slot]) begin
+        job_slot_q[slot] <= mem_job_i;
+      end
+    end
+  end
+
+  assign write_slot_d = job_push ? {write_slot_q[JobDepth-2:0], write_slot_q[JobDepth-1]}
+      : write_slot_q;
+  assign next_read_slot = {read_slot_q[JobDepth-2:0], read_slot_q[JobDepth-1]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid <= 1'b0;
-    end else if (head_load) begin
-      head_valid <= head_taken;
+      write_slot_q <= JobDepth'(1);
+      read_slot_q  <= JobDepth'(1);
+      load_poc_q   <= '0;
+      load_mem_q   <= '0;
+      job_count_q  <= '0;
+      head_valid   <= 1'b0;
+    end else begin
+      write_slot_q <= write_slot_d;
+      load_poc_q   <= (job_room_d && !turn_mem_d) ? write_slot_d : '0;
+      load_mem_q   <= (job_room_d && turn_mem_d) ? write_slot_d : '0;
+      if (head_done) begin
+        read_slot_q <= next_read_slot;
+      end
+      job_count_q <= job_count_d;
+      head_valid  <= head_valid_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (head_taken) begin
-      head_q <= job_queued ? job_head : job;
+  always_comb begin
+    head = '0;
+    for (int unsigned slot = 0; slot < JobDepth; slot++) begin
+      head |= read_slot_q[slot] ? job_slot_q[slot] : '0;
     end
   end
 
-  assign head = head_q;
-
-  // Buffer reads
+  // Buffer reads. The pop is the read ready gated by state that is known
+  // early in the cycle.
   logic beat_q;
-  logic read_fire;
   logic last_read;
+  logic read_armed;
+  logic pop_armed;
+  logic read_fire;
   logic inflight_q;
   logic [FlitCountW-1:0] flit_count;
-  dat_flit_t header_q;
 
-  assign buf_rd_valid_o = head_valid && (32'(flit_count) + 32'(inflight_q) < FlitDepth);
-  assign buf_rd_idx_o = head.buf_line;
-  assign buf_rd_beat_o = beat_q;
-  assign read_fire = buf_rd_valid_o && buf_rd_ready_i;
+  assign read_armed = head_valid && (32'(flit_count) + 32'(inflight_q) < FlitDepth);
   assign last_read = beat_q || head.single_flit;
-  assign head_done = read_fire && last_read;
+  assign pop_armed = read_armed && last_read;
+  assign read_fire = read_armed && buf_rd_ready_i;
+  assign head_done = pop_armed && buf_rd_ready_i;
+  assign buf_rd_valid_o = read_armed;
+  assign buf_rd_beat_o = beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,18 +190,58 @@ module dhn_dat_egress #(
     end
   end
 
-  // Flit header, carried to the cycle the data returns
-  always_ff @(posedge clk_i) begin
-    if (read_fire) begin
-      header_q <= '0;
-      header_q.node <= head.tgt;
-      header_q.op <= head.op;
-      header_q.txn <= head.txn;
-      header_q.home_txn <= head.home_txn;
-      header_q.beat <= beat_q;
-      header_q.state <= head.state;
-      header_q.err <= head.err;
+  // The head's line leaves on buf_rd_idx_o, so it has a register of its own
+  // that follows the head slot and loads from the port whenever the port
+  // writes that slot. Each source of the line has its own select, so job_i
+  // passes one AND-OR on its way in.
+  logic port_ready;
+  logic port_to_head_after_pop;
+  logic port_to_head_without_pop;
+  logic port_to_head;
+  logic take_poc;
+  logic take_mem;
+  logic take_slot;
+  logic keep_line;
+  logic [IdxW-1:0] next_slot_line;
+  logic [IdxW-1:0] head_line_q;
+
+  assign port_ready = job_ready_q || mem_ready_q;
+  assign port_to_head_after_pop = port_ready && next_read_slot == write_slot_q;
+  assign port_to_head_without_pop = port_ready && read_slot_q == write_slot_q;
+  assign port_to_head = head_done ? port_to_head_after_pop : port_to_head_without_pop;
+  assign take_poc = port_to_head && job_ready_q;
+  assign take_mem = port_to_head && mem_ready_q;
+  assign take_slot = head_done && !port_to_head_after_pop;
+  assign keep_line = !head_done && !port_to_head_without_pop;
+
+  always_comb begin
+    next_slot_line = '0;
+    for (int unsigned slot = 0; slot < JobDepth; slot++) begin
+      next_slot_line |= next_read_slot[slot] ? job_slot_q[slot].buf_line : '0;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_line_q <= ({IdxW{take_poc}} & job_i.buf_line) | ({IdxW{take_mem}} & mem_job_i.buf_line)
+        | ({IdxW{take_slot}} & next_slot_line) | ({IdxW{keep_line}} & head_line_q);
+  end
+
+  assign buf_rd_idx_o = head_line_q;
+
+  // Flit header, carried to the cycle the data returns. It loads every cycle,
+  // and only the cycle after a read is used, which keeps the read ready off
+  // its enable.
+  dat_flit_t header_q;
+
+  always_ff @(posedge clk_i) begin
+    header_q <= '0;
+    header_q.node <= head.tgt;
+    header_q.op <= head.op;
+    header_q.txn <= head.txn;
+    header_q.home_txn <= head.home_txn;
+    header_q.beat <= beat_q;
+    header_q.state <= head.state;
+    header_q.err <= head.err;
   end
 
   // Line release once its last flit has been read
@@ -277,7 +336,11 @@ module dhn_dat_egress #(
   a_rd_return: assert property (buf_rd_data_valid_i == inflight_q);
   a_no_overflow: assert property (flit_push_valid |-> flit_push_ready);
   a_one_job_port: assert property (!(job_ready_o && mem_job_ready_o));
-  a_job_room: assert property (job_push_valid |-> job_push_ready);
+  a_job_room: assert property (job_push |-> 32'(job_count_q) < JobDepth);
+  a_slot_pointers: assert property ($onehot(write_slot_q) && $onehot(read_slot_q));
+  a_slot_loads: assert property (load_poc_q == (job_ready_q ? write_slot_q : '0)
+    && load_mem_q == (mem_ready_q ? write_slot_q : '0));
+  a_head_line: assert property (head_valid |-> head_line_q == head.buf_line);
   a_single_beat0: assert property (read_fire && head.single_flit |-> !beat_q);
   a_dat_stable: assert property (dat_valid_o && !dat_ready_i
     |=> dat_valid_o && $stable(dat_flit_o));
