@@ -454,8 +454,10 @@ module dhn_mem_master #(
   // A read already in flight can be handed off later, and then its
   // CompData fields come with the hand-off
   logic [SlotW-1:0] late_slot;
+  logic [Lines-1:0] late_onehot;
 
-  assign late_slot = SlotW'(late_i.buf_line);
+  assign late_slot   = SlotW'(late_i.buf_line);
+  assign late_onehot = late_valid_i ? Lines'(1) << late_slot : '0;
 
   // A read can be handed off while it waits in its queue. Its id then has
   // the hand-off's fields already, and the pick keeps them.
@@ -610,12 +612,21 @@ module dhn_mem_master #(
 
   assign b_slot = SlotW'(b_head.idx);
   assign b_home_txn = write_home_txn_q[b_slot];
-  logic r_handed;
 
+  // A read handed off late is found by comparing late_i's line with the
+  // beat's id rather than by indexing the one-hot id with it, because late_i
+  // arrives late. The tracker's side of a read never depends on the
+  // hand-off, since only POC reads are handed off and the tracker's
+  // home_txn range lies between the POC's and the CompAck slots'.
+  logic [SlotW-1:0] r_head_slot;
+  logic r_handed;
+  logic r_late;
+
+  assign r_head_slot = SlotW'(r_head.idx);
+  assign r_late = late_valid_i && late_slot == r_head_slot;
+  assign r_handed = (handed_q & r_head_onehot_q) != '0 || r_late;
   assign b_to_bi = 32'(b_home_txn) >= BiTxnBase;
-  assign r_handed = (handed_q & r_head_onehot_q) != '0
-      || (late_valid_i && r_head_onehot_q[late_slot]);
-  assign r_to_bi = !r_handed && 32'(r_head.home_txn) >= BiTxnBase;
+  assign r_to_bi = 32'(r_head.home_txn) >= BiTxnBase && 32'(r_head.home_txn) < CompAckTxnBase;
 
   assign buf_wr_valid_o = r_valid_q;
   assign buf_wr_idx_o = r_head.idx;
@@ -657,8 +668,10 @@ module dhn_mem_master #(
     end
   end
 
+  // A handed-off read loads the POC's completion register too, with its
+  // valid held low, so the hand-off stays off the register's enable
   always_ff @(posedge clk_i) begin
-    if (r_done && !r_to_bi && !r_handed) begin
+    if (r_done && !r_to_bi) begin
       poc_done_q <= read_done;
     end else if (b_done && !b_to_bi) begin
       poc_done_q <= write_done;
@@ -714,7 +727,7 @@ module dhn_mem_master #(
       dat_valid_q <= 1'b0;
     end else begin
       for (int unsigned id = 0; id < Lines; id++) begin
-        if (handed_clear && r_head_onehot_q[id]) begin
+        if (r_done && r_head_onehot_q[id] && (handed_q[id] || late_onehot[id])) begin
           handed_q[id] <= 1'b0;
           ready_q[id] <= 1'b1;
           ready_err_q[id] <= r_head.err;
@@ -726,8 +739,10 @@ module dhn_mem_master #(
       if (pipe_new_valid_q && pipe_new_q.handoff) begin
         handed_q[pipe_new_slot_q] <= 1'b1;
       end
-      if (late_valid_i && !(r_done && r_head_onehot_q[late_slot])) begin
-        handed_q[late_slot] <= 1'b1;
+      for (int unsigned id = 0; id < Lines; id++) begin
+        if (late_onehot[id] && !(r_done && r_head_onehot_q[id])) begin
+          handed_q[id] <= 1'b1;
+        end
       end
       if (dat_load) begin
         ready_q[dat_load_slot] <= 1'b0;
@@ -757,7 +772,9 @@ module dhn_mem_master #(
   assign dat_job_o = dat_job_q;
 
   // Memory errors of handed-off reads. They never meet a POC completion,
-  // because a POC write response waits for any POC-side last read beat.
+  // because a POC write response waits for any POC-side last read beat. The
+  // error and the line load at every last beat, and only the valid marks a
+  // hand-off, which keeps late_i off their enable.
   logic handoff_err_valid_q;
   resp_err_e handoff_err_q;
   logic [LineW-1:0] handoff_err_line_q;
@@ -777,7 +794,7 @@ module dhn_mem_master #(
       handoff_err_line_q <= '0;
     end else begin
       handoff_err_valid_q <= handed_clear && r_head.err inside {RespSlvErr, RespDecErr};
-      if (handed_clear) begin
+      if (r_done) begin
         handoff_err_q <= r_head.err;
         handoff_err_line_q <= r_head_line;
       end
@@ -918,8 +935,6 @@ module dhn_mem_master #(
   default clocking @(posedge clk_i); endclocking
   default disable iff (!rst_ni);
 
-  logic [SlotW-1:0] r_head_slot;
-  assign r_head_slot = SlotW'(r_head.idx);
   a_r_onehot: assert property (r_valid_q |-> r_head_onehot_q == Lines'(1) << r_head_slot);
 
   // Transfers that are outstanding, per id, from the cycle their job is taken
@@ -1016,6 +1031,10 @@ module dhn_mem_master #(
 
   // A handed-off read's CompData never holds back R, and each id is sent once
   a_r_ready_handed: assert property (handed_clear |-> !ready_q[r_head_slot]);
+  a_handed_not_bi: assert property (r_done && r_handed |-> 32'(r_head.home_txn) < BiTxnBase
+    || 32'(r_head.home_txn) >= CompAckTxnBase);
+  a_kept_below_slots: assert property (r_done && !r_handed
+    |-> 32'(r_head.home_txn) < CompAckTxnBase);
   a_ready_not_handed: assert property ((ready_q & handed_q) == '0);
   a_ready_id_idle: assert property ((ready_q & read_busy_q) == '0);
   a_dat_job_stable: assert property (dat_job_valid_o && !dat_job_ready_i
