@@ -313,7 +313,8 @@ module dhn_mem_master #(
   assign pipe_sent_line_o = pipe_sent_line_q;
 
   // The tracker takes a sent read a cycle later, which is before its first
-  // beat can return, to keep F5 off the tracker
+  // beat can return, to keep F5 off the tracker. The read's fields load
+  // whenever the pipeline offers one, so the take stays off their enable.
   logic pipe_new_valid_q;
   logic [SlotW-1:0] pipe_new_slot_q;
   job_t pipe_new_q;
@@ -327,7 +328,7 @@ module dhn_mem_master #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (pipe_take) begin
+    if (pipe_job_valid_i) begin
       pipe_new_slot_q <= pipe_slot;
       pipe_new_q <= pipe_job_i;
       pipe_new_q.home_txn <= pipe_home_txn;
