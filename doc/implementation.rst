@@ -1328,7 +1328,8 @@ Results
 =======
 
 Measured by ``make synth`` at commit ``3853922`` (``dhn_victim_bi`` at
-commit ``40e7dac``) at the slow corner before placement and against the
+commit ``40e7dac``, ``dhn_dat_egress`` and ``dhn_mem_master`` at commit
+``3a39870``) at the slow corner before placement and against the
 port budgets of Constraints. Both commits hold the present RTL of the units
 they time. Slacks are in picoseconds and
 area is in square micrometres, macros included. Full-map:
@@ -1394,13 +1395,13 @@ area is in square micrometres, macros included. Full-map:
      - +859
      - ``bi_job_valid_i`` to ``poc_job_ready_o`` (3)
    * - ``dhn_mem_master``
-     - 56,281
+     - 56,078
      - 9,229
      - 0
-     - 7,730
-     - +6
-     - +805
-     - ``late_i`` to the ``poc_done_o`` register (16)
+     - 7,696
+     - +35
+     - +752
+     - ``buf_rd_beat_o`` register to its port (4)
    * - ``dhn_data_buffer``
      - 5,635
      - 464
@@ -1410,13 +1411,13 @@ area is in square micrometres, macros included. Full-map:
      - +727
      - ``agent_rsv_req_i`` into the registered offers (16)
    * - ``dhn_dat_egress``
-     - 6,201
-     - 1,313
+     - 5,930
+     - 1,327
      - 0
-     - 935
-     - +14
-     - +1,307
-     - ``job_i`` into the job queue's head (4)
+     - 909
+     - +76
+     - +1,279
+     - ``job_i`` into the head's line register (2)
    * - ``dhn_atomic_alu``
      - 10,246
      - 2,057
@@ -1505,13 +1506,13 @@ Pointer:
      - +788
      - ``bi_job_valid_i`` to ``poc_job_ready_o`` (3)
    * - ``dhn_mem_master``
-     - 56,281
+     - 56,078
      - 9,229
      - 0
-     - 7,730
-     - +6
-     - +805
-     - ``late_i`` to the ``poc_done_o`` register (16)
+     - 7,696
+     - +35
+     - +752
+     - ``buf_rd_beat_o`` register to its port (4)
    * - ``dhn_data_buffer``
      - 5,635
      - 464
@@ -1521,13 +1522,13 @@ Pointer:
      - +727
      - ``agent_rsv_req_i`` into the registered offers (16)
    * - ``dhn_dat_egress``
-     - 6,201
-     - 1,313
+     - 5,930
+     - 1,327
      - 0
-     - 935
-     - +14
-     - +1,307
-     - ``job_i`` into the job queue's head (4)
+     - 909
+     - +76
+     - +1,279
+     - ``job_i`` into the head's line register (2)
    * - ``dhn_atomic_alu``
      - 10,246
      - 2,057
@@ -1576,6 +1577,26 @@ slice).
   two boundaries), and ``lock_set_o`` (-231 and -213 ps), ``vsel_entries_o``
   (-61 and -85 ps) and, in Pointer, ``result_o`` (-59 ps) leave the lookup
   stage's registers later than their rows allow.
+
+The memory master finds a late hand-off of the read at its buffer write port
+by comparing the buffer line of ``late_i`` with the beat's registered id,
+and it decides whether a read completes to the POC or to the BI tracker from
+the read's ``home_txn`` alone. ``late_i`` therefore reaches only the POC
+completion valid, the hand-off error valid and the per-id ready and hand-off
+bits. It has +217 ps in Full-map and +238 ps in ``DhnFullPnrReducedCfg``,
+the size at which the unit is laid out, against +6 ps and -33 ps through
+16 and 15 levels at commit ``6044a02``. At that size the unit has 37,503
+cells, and its worst path is the ``buf_rd_beat_o`` register to its port
+(+26 ps). The unit's other paths below +60 ps are the ``buf_rd_valid_o``
+output (+43 ps), and in Full-map ``poc_job_i`` into the tracker at the job
+pick (+48 ps) and ``pipe_job_valid_i`` into the read address register
+(+57 ps).
+
+The DAT egress loads a job slot straight from ``job_i`` or ``mem_job_i``
+under enables that are registered beside the readies, and the line of the
+head job has a register of its own for ``buf_rd_idx_o``. ``job_i`` passes
+two gates on its way to a flop, and the buffer's read ready, the next
+latest input, has +84 ps.
 
 Each wide way keeps its own copy of the bank write queue's head codeword,
 so a write data net drives the four macros of one way rather than the 64 of
@@ -1779,7 +1800,7 @@ the hold budgets predates them.
      - every net, no violation
      - -30, +81
      - +54, +18
-     - present RTL and hold budgets, commit 73e9020, 3.4 GB peak. Setup misses at the slow corner on ``job_i`` into the job queue's head, an input from the POC, as with the earlier budgets
+     - earlier RTL with the present hold budgets, commit 73e9020, 3.4 GB peak. Setup missed at the slow corner on ``job_i`` into the job queue's head, an input from the POC, which the job slots now load straight from the port (Results)
    * - ``dhn_pm``
      - ``DhnFullPnrCfg``
      - 32,426
