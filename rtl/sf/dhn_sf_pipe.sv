@@ -244,54 +244,36 @@ module dhn_sf_pipe #(
   //--------------------------------------------------------------------------
   // F0 issue
 
+  // A walk waits in our own register, and whether it issues in the next cycle
+  // is decided a cycle ahead and registered. op_ready_o and walk_ready_o then
+  // come from registers and the victim stall only, because a same-cycle answer
+  // would make a path from dhn_pm through F0 into the POC.
   logic [SetW-1:0] op_set;
+  logic walk_held_q;
+  dhn_pkg::walk_req_t walk_q;
+  logic walk_go_q;
   logic [SetW-1:0] walk_set;
+  logic [BankW-1:0] op_bank;
+  logic [BankW-1:0] walk_bank;
   logic walk_writes_only;
-  logic walk_locked;
-  logic pipe_empty;
-  logic walk_allowed;
   logic walk_take;
+  logic walk_accept;
   logic walk_blocks_op;
   logic op_fire;
   logic walk_fire;
   logic walk_turn_q;
+  logic op_offered_q;
+  logic pipe_empty;
+  stage_t f0_stage;
 
   assign op_set = op_i.set[SetW-1:0];
-  assign walk_set = walk_i.row[SetW-1:0];
-  assign walk_writes_only = walk_i.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit};
-
-  always_comb begin
-    walk_locked = 1'b0;
-    for (int unsigned l = 0; l < NumLocks; l++) begin
-      walk_locked |= lock_valid_o[l] && lock_set_o[l] == walk_set;
-    end
-  end
-
+  assign walk_set = walk_q.row[SetW-1:0];
+  assign op_bank = bank_of(op_set);
+  assign walk_bank = bank_of(walk_set);
+  assign walk_writes_only = walk_q.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit};
   assign pipe_empty = lock_valid_o == '0;
 
-  always_comb begin
-    case (walk_i.kind)
-      dhn_pkg::WalkInit: walk_allowed = pipe_empty;
-      dhn_pkg::WalkWayInit: walk_allowed = 1'b1;
-      default: walk_allowed = !walk_locked && bank_ready_o[bank_of(walk_set)];
-    endcase
-  end
-
-  // Walks and operations take turns when both wait. Whether the POC has an
-  // operation waiting is taken from the previous cycle, so op_ready_o and
-  // walk_ready_o never depend on op_valid_i of their own cycle.
-  logic op_offered_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_offered_q <= 1'b0;
-    end else begin
-      op_offered_q <= op_valid_i && !op_fire;
-    end
-  end
-
-  assign walk_take = walk_valid_i && !stall && walk_allowed && (walk_turn_q || !op_offered_q);
-  assign walk_ready_o = walk_take;
+  assign walk_take = walk_go_q && !stall;
   assign walk_fire = walk_take;
 
   // The POC picks a cycle ahead from the lock list, so it cannot see a walk
@@ -299,16 +281,88 @@ module dhn_sf_pipe #(
   // operation, which keeps op_ready_o independent of op_i.
   assign walk_blocks_op = f1_q.valid && f1_q.walk;
 
-  assign op_ready_o = !stall && !walk_take && !walk_blocks_op;
+  assign op_ready_o = !stall && !walk_go_q && !walk_blocks_op;
   assign op_fire = op_valid_i && op_ready_o;
+
+  assign walk_ready_o = !walk_held_q || walk_take;
+  assign walk_accept = walk_valid_i && walk_ready_o;
+
+  // Walk of the next cycle
+  logic walk_held_d;
+  dhn_pkg::walk_req_t walk_next;
+  logic [SetW-1:0] walk_next_set;
+  logic [BankW-1:0] walk_next_bank;
+
+  assign walk_held_d = walk_accept || (walk_held_q && !walk_take);
+  assign walk_next = walk_accept ? walk_i : walk_q;
+  assign walk_next_set = walk_next.row[SetW-1:0];
+  assign walk_next_bank = bank_of(walk_next_set);
+
+  // Between two cycles the locks and the bank counts grow only by what enters
+  // F1, so we check the next walk against this cycle's list and the entry.
+  logic walk_enters;
+  logic entering_same_set;
+  logic entering_same_bank;
+  logic walk_next_locked;
+  logic walk_next_room;
+  logic walk_next_allowed;
+
+  assign walk_enters = walk_fire && !walk_writes_only;
+  assign entering_same_set = (op_fire && op_set == walk_next_set)
+      || (walk_enters && walk_set == walk_next_set);
+  assign entering_same_bank = (op_fire && op_bank == walk_next_bank)
+      || (walk_enters && walk_bank == walk_next_bank);
+
+  always_comb begin
+    walk_next_locked = entering_same_set;
+    for (int unsigned l = 0; l < NumLocks; l++) begin
+      walk_next_locked |= lock_valid_o[l] && lock_set_o[l] == walk_next_set;
+    end
+  end
+
+  assign walk_next_room = (InflightW + 1)'(inflight[walk_next_bank])
+      + (InflightW + 1)'(entering_same_bank) < (InflightW + 1)'(QueueDepth - 1);
+
+  always_comb begin
+    case (walk_next.kind)
+      dhn_pkg::WalkInit: walk_next_allowed = pipe_empty && !f0_stage.valid;
+      dhn_pkg::WalkWayInit: walk_next_allowed = 1'b1;
+      default: walk_next_allowed = !walk_next_locked && walk_next_room;
+    endcase
+  end
+
+  // Walks and operations take turns when both wait. The POC counts as
+  // waiting when it offered an operation in the previous cycle that was not
+  // taken.
+  logic walk_turn_d;
+  logic op_offered_d;
+  logic walk_go_d;
+
+  always_comb begin
+    walk_turn_d = walk_turn_q;
+    if (walk_fire) begin
+      walk_turn_d = 1'b0;
+    end else if (op_fire) begin
+      walk_turn_d = 1'b1;
+    end
+  end
+
+  assign op_offered_d = op_valid_i && !op_fire;
+  assign walk_go_d = walk_held_d && walk_next_allowed && (walk_turn_d || !op_offered_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      walk_held_q <= 1'b0;
+      walk_q <= '0;
+      walk_go_q <= 1'b0;
       walk_turn_q <= 1'b0;
-    end else if (walk_fire) begin
-      walk_turn_q <= 1'b0;
-    end else if (op_fire) begin
-      walk_turn_q <= 1'b1;
+      op_offered_q <= 1'b0;
+    end else begin
+      walk_held_q <= walk_held_d;
+      walk_q <= walk_next;
+      walk_go_q <= walk_go_d;
+      walk_turn_q <= walk_turn_d;
+      op_offered_q <= op_offered_d;
     end
   end
 
@@ -318,8 +372,6 @@ module dhn_sf_pipe #(
   logic op_region_hit;
 
   assign op_region_hit = op_i.region_hit || (op_i.region_late && region_late_hit_i);
-
-  stage_t f0_stage;
 
   always_comb begin
     f0_stage = '0;
@@ -331,10 +383,10 @@ module dhn_sf_pipe #(
       f0_stage.set = op_set;
       f0_stage.may_allocate = dhn_sf_pkg::may_allocate(op_i.op, op_i.pass);
       f0_stage.narrow_read = op_region_hit || f0_stage.may_allocate;
-    end else if (walk_fire && !walk_writes_only) begin
+    end else if (walk_enters) begin
       f0_stage.valid = 1'b1;
       f0_stage.walk = 1'b1;
-      f0_stage.walk_ways = walk_i.ways[NumWays-1:0];
+      f0_stage.walk_ways = walk_q.ways[NumWays-1:0];
       f0_stage.op.line = LineW'(walk_set);
       f0_stage.set = walk_set;
       f0_stage.narrow_read = 1'b1;
@@ -346,9 +398,9 @@ module dhn_sf_pipe #(
       walk_write_q <= '0;
     end else begin
       walk_write_q.valid <= walk_fire && walk_writes_only;
-      walk_write_q.init  <= walk_i.kind == dhn_pkg::WalkInit;
-      walk_write_q.row   <= walk_i.row[RowW-1:0];
-      walk_write_q.ways  <= (walk_i.kind == dhn_pkg::WalkInit) ? '1 : walk_i.ways[NumWays-1:0];
+      walk_write_q.init  <= walk_q.kind == dhn_pkg::WalkInit;
+      walk_write_q.row   <= walk_q.row[RowW-1:0];
+      walk_write_q.ways  <= (walk_q.kind == dhn_pkg::WalkInit) ? '1 : walk_q.ways[NumWays-1:0];
     end
   end
 
@@ -564,6 +616,39 @@ module dhn_sf_pipe #(
 
   a_way_init_disabled: assert property (walk_write_q.valid && !walk_write_q.init
       |-> (walk_write_q.ways & way_enable_i) == '0);
+
+  // Walk issue against the locks and bank counts of its own cycle
+  logic walk_set_locked;
+  always_comb begin
+    walk_set_locked = 1'b0;
+    for (int unsigned l = 0; l < NumLocks; l++) begin
+      walk_set_locked |= lock_valid_o[l] && lock_set_o[l] == walk_set;
+    end
+  end
+
+  a_walk_go_held: assert property (walk_go_q |-> walk_held_q);
+  a_walk_unlocked: assert property (walk_fire && !walk_writes_only |-> !walk_set_locked);
+  a_walk_bank_room: assert property (walk_fire && !walk_writes_only
+      |-> bank_ready_o[bank_of(walk_set)]);
+  a_walk_init_empty: assert property (walk_fire && walk_q.kind == dhn_pkg::WalkInit |-> pipe_empty);
+  a_walk_turn: assert property (walk_fire |-> walk_turn_q || !op_offered_q);
+  a_walk_held_stable: assert property (walk_held_q && !walk_take |=> walk_held_q
+      && $stable(walk_q));
+
+  // dhn_pm counts its settle cycles from the handshake, so a row that writes
+  // must leave our register within three cycles of it
+  logic [1:0] walk_wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q <= '0;
+    end else if (!walk_held_d || walk_accept) begin
+      walk_wait_q <= '0;
+    end else if (walk_wait_q != 2'd3) begin
+      walk_wait_q <= walk_wait_q + 1'b1;
+    end
+  end
+  a_row_prompt: assert property (walk_held_q && walk_writes_only && walk_wait_q == 2'd3
+      |-> walk_take);
   // verilog_format: on
 `endif
 
