@@ -246,8 +246,8 @@ module dhn_sf_pipe #(
 
   // A walk waits in our own register, and whether it issues in the next cycle
   // is decided a cycle ahead and registered. op_ready_o and walk_ready_o then
-  // come from registers and the victim stall only, because a same-cycle answer
-  // would make a path from dhn_pm through F0 into the POC.
+  // come from registers only, because a same-cycle answer would make a path
+  // from dhn_pm through F0 into the POC.
   logic [SetW-1:0] op_set;
   logic walk_held_q;
   dhn_pkg::walk_req_t walk_q;
@@ -259,6 +259,8 @@ module dhn_sf_pipe #(
   logic walk_take;
   logic walk_accept;
   logic walk_blocks_op;
+  logic op_ready;
+  logic walk_ready;
   logic op_fire;
   logic walk_fire;
   logic walk_turn_q;
@@ -281,11 +283,11 @@ module dhn_sf_pipe #(
   // operation, which keeps op_ready_o independent of op_i.
   assign walk_blocks_op = f1_q.valid && f1_q.walk;
 
-  assign op_ready_o = !stall && !walk_go_q && !walk_blocks_op;
-  assign op_fire = op_valid_i && op_ready_o;
+  assign op_ready = !stall && !walk_go_q && !walk_blocks_op;
+  assign op_fire = op_valid_i && op_ready;
 
-  assign walk_ready_o = !walk_held_q || walk_take;
-  assign walk_accept = walk_valid_i && walk_ready_o;
+  assign walk_ready = !walk_held_q || walk_take;
+  assign walk_accept = walk_valid_i && walk_ready;
 
   // Walk of the next cycle
   logic walk_held_d;
@@ -300,34 +302,46 @@ module dhn_sf_pipe #(
 
   // Between two cycles the locks and the bank counts grow only by what enters
   // F1, so we check the next walk against this cycle's list and the entry.
+  // The operation arrives late in the cycle, so the check is made for both
+  // outcomes of its handshake and chosen last. An operation and a walk never
+  // enter together.
   logic walk_enters;
-  logic entering_same_set;
-  logic entering_same_bank;
   logic walk_next_locked;
-  logic walk_next_room;
-  logic walk_next_allowed;
+  logic [InflightW:0] walk_next_count;
+  logic op_same_set;
+  logic op_same_bank;
+  logic allowed_alone;
+  logic allowed_with_op;
 
   assign walk_enters = walk_fire && !walk_writes_only;
-  assign entering_same_set = (op_fire && op_set == walk_next_set)
-      || (walk_enters && walk_set == walk_next_set);
-  assign entering_same_bank = (op_fire && op_bank == walk_next_bank)
-      || (walk_enters && walk_bank == walk_next_bank);
 
   always_comb begin
-    walk_next_locked = entering_same_set;
+    walk_next_locked = walk_enters && walk_set == walk_next_set;
     for (int unsigned l = 0; l < NumLocks; l++) begin
       walk_next_locked |= lock_valid_o[l] && lock_set_o[l] == walk_next_set;
     end
   end
 
-  assign walk_next_room = (InflightW + 1)'(inflight[walk_next_bank])
-      + (InflightW + 1)'(entering_same_bank) < (InflightW + 1)'(QueueDepth - 1);
+  assign walk_next_count = (InflightW + 1)'(inflight[walk_next_bank])
+      + (InflightW + 1)'(walk_enters && walk_bank == walk_next_bank);
+  assign op_same_set = op_set == walk_next_set;
+  assign op_same_bank = op_bank == walk_next_bank;
 
   always_comb begin
     case (walk_next.kind)
-      dhn_pkg::WalkInit: walk_next_allowed = pipe_empty && !f0_stage.valid;
-      dhn_pkg::WalkWayInit: walk_next_allowed = 1'b1;
-      default: walk_next_allowed = !walk_next_locked && walk_next_room;
+      dhn_pkg::WalkInit: begin
+        allowed_alone   = pipe_empty && !walk_enters;
+        allowed_with_op = 1'b0;
+      end
+      dhn_pkg::WalkWayInit: begin
+        allowed_alone   = 1'b1;
+        allowed_with_op = 1'b1;
+      end
+      default: begin
+        allowed_alone = !walk_next_locked && walk_next_count < (InflightW + 1)'(QueueDepth - 1);
+        allowed_with_op = !walk_next_locked && !op_same_set
+            && walk_next_count + (InflightW + 1)'(op_same_bank) < (InflightW + 1)'(QueueDepth - 1);
+      end
     endcase
   end
 
@@ -348,7 +362,15 @@ module dhn_sf_pipe #(
   end
 
   assign op_offered_d = op_valid_i && !op_fire;
-  assign walk_go_d = walk_held_d && walk_next_allowed && (walk_turn_d || !op_offered_d);
+
+  // A taken operation hands the turn to the walk
+  always_comb begin
+    if (op_fire) begin
+      walk_go_d = walk_held_d && allowed_with_op;
+    end else begin
+      walk_go_d = walk_held_d && allowed_alone && (!op_valid_i || (walk_turn_q && !walk_fire));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,6 +387,30 @@ module dhn_sf_pipe #(
       op_offered_q <= op_offered_d;
     end
   end
+
+  // The stall and the issue decision fan out to every stage register, so the
+  // two readies leave from registers of their own, loaded with the same terms
+  // for the next cycle. A stall lasts one cycle and follows a victim in F4.
+  logic stall_d;
+  logic walk_blocks_op_d;
+  logic op_ready_q;
+  logic walk_ready_q;
+
+  assign stall_d = !stall && f4_victim;
+  assign walk_blocks_op_d = stall ? walk_blocks_op : walk_enters;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_ready_q   <= 1'b1;
+      walk_ready_q <= 1'b1;
+    end else begin
+      op_ready_q   <= !stall_d && !walk_go_d && !walk_blocks_op_d;
+      walk_ready_q <= !walk_held_d || (walk_go_d && !stall_d);
+    end
+  end
+
+  assign op_ready_o   = op_ready_q;
+  assign walk_ready_o = walk_ready_q;
 
   // An operation allocated in the previous cycle carries only its BI compare,
   // and the region filter's registered lookup is read here rather than
@@ -627,6 +673,8 @@ module dhn_sf_pipe #(
   end
 
   a_walk_go_held: assert property (walk_go_q |-> walk_held_q);
+  a_op_ready_copy: assert property (op_ready_o == op_ready);
+  a_walk_ready_copy: assert property (walk_ready_o == walk_ready);
   a_walk_unlocked: assert property (walk_fire && !walk_writes_only |-> !walk_set_locked);
   a_walk_bank_room: assert property (walk_fire && !walk_writes_only
       |-> bank_ready_o[bank_of(walk_set)]);
