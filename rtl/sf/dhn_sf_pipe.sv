@@ -245,17 +245,22 @@ module dhn_sf_pipe #(
   // F0 issue
 
   // A walk waits in our own register, and whether it issues in the next cycle
-  // is decided a cycle ahead and registered. op_ready_o and walk_ready_o then
-  // come from registers only, because a same-cycle answer would make a path
-  // from dhn_pm through F0 into the POC.
+  // is decided a cycle ahead and registered, together with op_ready_o and
+  // walk_ready_o. A same-cycle answer would make a path from dhn_pm through F0
+  // into the POC. The decision leaves out the operation that enters F1 in the
+  // same cycle, because that arrives late, so the walk checks that one entry
+  // again when it issues. If it meets the entry, F0 idles for a cycle and the
+  // walk moves to a spare place if dhn_pm sends the next one.
   logic [SetW-1:0] op_set;
   logic walk_held_q;
   dhn_pkg::walk_req_t walk_q;
+  logic walk_spare_valid_q;
+  dhn_pkg::walk_req_t walk_spare_q;
   logic walk_go_q;
   logic [SetW-1:0] walk_set;
-  logic [BankW-1:0] op_bank;
   logic [BankW-1:0] walk_bank;
   logic walk_writes_only;
+  logic walk_clear;
   logic walk_take;
   logic walk_accept;
   logic walk_blocks_op;
@@ -263,6 +268,7 @@ module dhn_sf_pipe #(
   logic walk_ready;
   logic op_fire;
   logic walk_fire;
+  logic walk_enters;
   logic walk_turn_q;
   logic op_offered_q;
   logic pipe_empty;
@@ -270,13 +276,22 @@ module dhn_sf_pipe #(
 
   assign op_set = op_i.set[SetW-1:0];
   assign walk_set = walk_q.row[SetW-1:0];
-  assign op_bank = bank_of(op_set);
   assign walk_bank = bank_of(walk_set);
   assign walk_writes_only = walk_q.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit};
   assign pipe_empty = lock_valid_o == '0;
 
-  assign walk_take = walk_go_q && !stall;
+  // Check against the entry that joined the locks since the decision
+  always_comb begin
+    case (walk_q.kind)
+      dhn_pkg::WalkInit: walk_clear = pipe_empty;
+      dhn_pkg::WalkWayInit: walk_clear = 1'b1;
+      default: walk_clear = !(f1_q.valid && f1_q.set == walk_set) && bank_ready_o[walk_bank];
+    endcase
+  end
+
+  assign walk_take = walk_go_q && !stall && walk_clear;
   assign walk_fire = walk_take;
+  assign walk_enters = walk_fire && !walk_writes_only;
 
   // The POC picks a cycle ahead from the lock list, so it cannot see a walk
   // that entered F1 in the cycle of its pick. Any walk in F1 holds off every
@@ -286,70 +301,89 @@ module dhn_sf_pipe #(
   assign op_ready = !stall && !walk_go_q && !walk_blocks_op;
   assign op_fire = op_valid_i && op_ready;
 
-  assign walk_ready = !walk_held_q || walk_take;
+  assign walk_ready = !walk_spare_valid_q && (!walk_held_q || (walk_go_q && !stall));
   assign walk_accept = walk_valid_i && walk_ready;
 
-  // Walk of the next cycle
+  // Walk registers
   logic walk_held_d;
-  dhn_pkg::walk_req_t walk_next;
-  logic [SetW-1:0] walk_next_set;
-  logic [BankW-1:0] walk_next_bank;
+  logic walk_spare_valid_d;
 
-  assign walk_held_d = walk_accept || (walk_held_q && !walk_take);
-  assign walk_next = walk_accept ? walk_i : walk_q;
-  assign walk_next_set = walk_next.row[SetW-1:0];
-  assign walk_next_bank = bank_of(walk_next_set);
+  assign walk_held_d = walk_take ? walk_spare_valid_q || walk_accept : walk_held_q || walk_accept;
+  assign walk_spare_valid_d = walk_held_q && !walk_take && (walk_spare_valid_q || walk_accept);
 
-  // Between two cycles the locks and the bank counts grow only by what enters
-  // F1, so we check the next walk against this cycle's list and the entry.
-  // The operation arrives late in the cycle, so the check is made for both
-  // outcomes of its handshake and chosen last. An operation and a walk never
-  // enter together.
-  logic walk_enters;
-  logic walk_next_locked;
-  logic [InflightW:0] walk_next_count;
-  logic op_same_set;
-  logic op_same_bank;
-  logic allowed_alone;
-  logic allowed_with_op;
-
-  assign walk_enters = walk_fire && !walk_writes_only;
-
-  always_comb begin
-    walk_next_locked = walk_enters && walk_set == walk_next_set;
-    for (int unsigned l = 0; l < NumLocks; l++) begin
-      walk_next_locked |= lock_valid_o[l] && lock_set_o[l] == walk_next_set;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_held_q <= 1'b0;
+      walk_q <= '0;
+      walk_spare_valid_q <= 1'b0;
+      walk_spare_q <= '0;
+    end else begin
+      walk_held_q <= walk_held_d;
+      walk_spare_valid_q <= walk_spare_valid_d;
+      if (walk_take) begin
+        walk_q <= walk_spare_valid_q ? walk_spare_q : walk_i;
+      end else if (!walk_held_q) begin
+        walk_q <= walk_i;
+      end
+      if (!walk_spare_valid_q) begin
+        walk_spare_q <= walk_i;
+      end
     end
   end
 
-  assign walk_next_count = (InflightW + 1)'(inflight[walk_next_bank])
-      + (InflightW + 1)'(walk_enters && walk_bank == walk_next_bank);
-  assign op_same_set = op_set == walk_next_set;
-  assign op_same_bank = op_bank == walk_next_bank;
+  // Next walk. It is the held one if that stays, and the one behind it if
+  // that issues. Between two cycles the locks and the bank counts grow only
+  // by what enters F1, and we check each candidate against this cycle's list
+  // and the walk that enters now.
+  localparam int unsigned Stays = 0;
+  localparam int unsigned Issues = 1;
 
-  always_comb begin
-    case (walk_next.kind)
-      dhn_pkg::WalkInit: begin
-        allowed_alone   = pipe_empty && !walk_enters;
-        allowed_with_op = 1'b0;
+  dhn_pkg::walk_req_t candidate[2];
+  logic [1:0] candidate_valid;
+  logic [1:0] candidate_behind;
+  logic [1:0] candidate_allowed;
+
+  assign candidate[Stays] = walk_held_q ? walk_q : walk_i;
+  assign candidate[Issues] = walk_spare_valid_q ? walk_spare_q : walk_i;
+  assign candidate_valid[Stays] = walk_held_q || walk_accept;
+  assign candidate_valid[Issues] = walk_spare_valid_q || walk_accept;
+  assign candidate_behind[Stays] = 1'b0;
+  assign candidate_behind[Issues] = !walk_writes_only;
+
+  for (genvar c = 0; c < 2; c++) begin : g_candidate
+    logic [SetW-1:0] set;
+    logic [BankW-1:0] bank;
+    logic locked;
+    logic [InflightW:0] count;
+
+    assign set  = candidate[c].row[SetW-1:0];
+    assign bank = bank_of(set);
+
+    always_comb begin
+      locked = candidate_behind[c] && walk_set == set;
+      for (int unsigned l = 0; l < NumLocks; l++) begin
+        locked |= lock_valid_o[l] && lock_set_o[l] == set;
       end
-      dhn_pkg::WalkWayInit: begin
-        allowed_alone   = 1'b1;
-        allowed_with_op = 1'b1;
-      end
-      default: begin
-        allowed_alone = !walk_next_locked && walk_next_count < (InflightW + 1)'(QueueDepth - 1);
-        allowed_with_op = !walk_next_locked && !op_same_set
-            && walk_next_count + (InflightW + 1)'(op_same_bank) < (InflightW + 1)'(QueueDepth - 1);
-      end
-    endcase
+    end
+
+    assign count = (InflightW + 1)'(inflight[bank])
+        + (InflightW + 1)'(candidate_behind[c] && walk_bank == bank);
+
+    always_comb begin
+      case (candidate[c].kind)
+        dhn_pkg::WalkInit: candidate_allowed[c] = pipe_empty && !candidate_behind[c];
+        dhn_pkg::WalkWayInit: candidate_allowed[c] = 1'b1;
+        default: candidate_allowed[c] = !locked && count < (InflightW + 1)'(QueueDepth - 1);
+      endcase
+    end
   end
 
   // Walks and operations take turns when both wait. The POC counts as
   // waiting when it offered an operation in the previous cycle that was not
-  // taken.
+  // taken, and a taken operation hands the turn to the walk.
   logic walk_turn_d;
   logic op_offered_d;
+  logic walk_turn_next;
   logic walk_go_d;
 
   always_comb begin
@@ -362,26 +396,17 @@ module dhn_sf_pipe #(
   end
 
   assign op_offered_d = op_valid_i && !op_fire;
+  assign walk_turn_next = !op_valid_i || op_ready || (walk_turn_q && !walk_fire);
 
-  // A taken operation hands the turn to the walk
-  always_comb begin
-    if (op_fire) begin
-      walk_go_d = walk_held_d && allowed_with_op;
-    end else begin
-      walk_go_d = walk_held_d && allowed_alone && (!op_valid_i || (walk_turn_q && !walk_fire));
-    end
-  end
+  assign walk_go_d = walk_turn_next && (walk_take ? candidate_valid[Issues]
+      && candidate_allowed[Issues] : candidate_valid[Stays] && candidate_allowed[Stays]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_held_q <= 1'b0;
-      walk_q <= '0;
       walk_go_q <= 1'b0;
       walk_turn_q <= 1'b0;
       op_offered_q <= 1'b0;
     end else begin
-      walk_held_q <= walk_held_d;
-      walk_q <= walk_next;
       walk_go_q <= walk_go_d;
       walk_turn_q <= walk_turn_d;
       op_offered_q <= op_offered_d;
@@ -405,7 +430,7 @@ module dhn_sf_pipe #(
       walk_ready_q <= 1'b1;
     end else begin
       op_ready_q   <= !stall_d && !walk_go_d && !walk_blocks_op_d;
-      walk_ready_q <= !walk_held_d || (walk_go_d && !stall_d);
+      walk_ready_q <= !walk_spare_valid_d && (!walk_held_d || (walk_go_d && !stall_d));
     end
   end
 
@@ -684,12 +709,12 @@ module dhn_sf_pipe #(
       && $stable(walk_q));
 
   // dhn_pm counts its settle cycles from the handshake, so a row that writes
-  // must leave our register within three cycles of it
+  // must never wait in the spare place and must issue within three cycles
   logic [1:0] walk_wait_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_wait_q <= '0;
-    end else if (!walk_held_d || walk_accept) begin
+    end else if (walk_take || !walk_held_q) begin
       walk_wait_q <= '0;
     end else if (walk_wait_q != 2'd3) begin
       walk_wait_q <= walk_wait_q + 1'b1;
@@ -697,6 +722,9 @@ module dhn_sf_pipe #(
   end
   a_row_prompt: assert property (walk_held_q && walk_writes_only && walk_wait_q == 2'd3
       |-> walk_take);
+  a_spare_behind: assert property (walk_spare_valid_q |-> walk_held_q);
+  a_spare_no_row: assert property (walk_spare_valid_q
+      |-> !(walk_spare_q.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit}));
   // verilog_format: on
 `endif
 
