@@ -1271,11 +1271,6 @@ inputs in the same cycle.
      - ``keep_idx_i``, ``wb_query_idx_i``
      - Round trips of the DAT-in router
    * - ``dhn_sf_pipe``
-     - ``op_ready_o``, ``walk_ready_o``
-     - ``walk_valid_i``, ``walk_i``
-     - Power and maintenance, pipeline and POC, and power and maintenance's
-       own round trip
-   * - ``dhn_sf_pipe``
      - ``result_o``, ``direct_valid_o``, ``bi_alloc_valid_o``,
        ``entry_alloc_o``, ``entry_free_o``, ``pipe_event_o``
      - ``bi_valid_i``
@@ -1295,8 +1290,8 @@ and maintenance, the ALU, the DAT egress and the I/O ports drive every
 output from a register, the region filter registers its choice and
 increment index, the DAT-in router keeps its own table of snoop buffer
 lines, the pipeline sends the region increment and decrement from F6
-registers, and the POC registers memory completions and its I/O accept
-count.
+registers and holds a walk in a register of its own before it issues, and
+the POC registers memory completions and its I/O accept count.
 
 Units against the table
 -----------------------
@@ -1321,17 +1316,17 @@ The port budgets are estimates until the slice is timed as a whole, so
 side's share of the Constraints table, so a path from one unit into another
 has at least the sum of the slacks that ``ports.rpt`` lists for its two
 ends, plus the wire's 174 ps. For example, the F0 pick leaves the POC on
-``op_o`` with +38 ps and meets the pipeline's ``op_i`` with +293 ps, so the
-path has at least 38 + 293 + 174 = +505 ps before wires.
+``op_o`` with +38 ps and meets the pipeline's ``op_i`` with +288 ps, so the
+path has at least 38 + 288 + 174 = +500 ps before wires.
 
 Results
 =======
 
 Measured by ``make synth`` at commit ``3853922`` (``dhn_victim_bi`` at
-commit ``40e7dac``) at the slow corner before placement and against the
-port budgets of Constraints. Both commits hold the present RTL of the units
-they time. Slacks are in picoseconds and
-area is in square micrometres, macros included. Full-map:
+commit ``40e7dac`` and ``dhn_sf_pipe`` at commit ``237c9a0``) at the slow
+corner before placement and against the port budgets of Constraints. Each
+commit holds the present RTL of the units it times. Slacks are in
+picoseconds and area is in square micrometres, macros included. Full-map:
 
 .. list-table::
    :header-rows: 1
@@ -1362,13 +1357,13 @@ area is in square micrometres, macros included. Full-map:
      - +595
      - ``mem_done_q`` register to ``mem_job_o`` (20)
    * - ``dhn_sf_pipe``
-     - 106,738
-     - 10,876
+     - 109,382
+     - 10,940
      - 272
-     - 210,980
-     - -795
-     - +574
-     - ``walk_i`` to ``op_ready_o`` (13)
+     - 211,269
+     - -201
+     - +596
+     - ``u_lookup.f4_o`` register to ``lock_set_o`` (10)
    * - ``dhn_region_filter``
      - 97,275
      - 7,151
@@ -1473,13 +1468,13 @@ Pointer:
      - +566
      - ``u_out.u_mem.idx_o`` register to ``mem_job_o`` (19)
    * - ``dhn_sf_pipe``
-     - 132,505
-     - 12,852
+     - 133,402
+     - 12,916
      - 272
-     - 389,979
-     - -778
-     - +571
-     - ``walk_i`` to ``op_ready_o`` (13)
+     - 390,115
+     - -182
+     - +607
+     - ``u_lookup.f4_o`` register to ``lock_set_o`` (10)
    * - ``dhn_region_filter``
      - 97,275
      - 7,151
@@ -1570,24 +1565,30 @@ slice).
   the entries' memory-write flops with -204 and -170 ps against the 10% that
   the ALU's row leaves. The ALU now sends ``done_valid_o`` from a register,
   so that row no longer needs its 80% sender share.
-- The pipeline misses by 795 ps (Full-map) and 778 ps (Pointer) on 66 and
-  695 endpoints. ``op_ready_o`` and ``walk_ready_o`` still depend on the
-  walk request of the same cycle and take the default budgets (Paths through
-  two boundaries), and ``lock_set_o`` (-231 and -213 ps), ``vsel_entries_o``
-  (-61 and -85 ps) and, in Pointer, ``result_o`` (-59 ps) leave the lookup
-  stage's registers later than their rows allow.
+- The pipeline misses by 201 ps (Full-map) and 182 ps (Pointer) on 57 and
+  694 endpoints, all of them outputs. ``lock_set_o`` (-201 and -182 ps),
+  ``vsel_entries_o`` (-46 and -96 ps), ``excl_set_o`` (-12 and -20 ps) and,
+  in Pointer, ``result_o`` (-81 ps) leave the lookup stage's registers later
+  than their rows allow. ``bi_wake_o`` misses by 91 and 51 ps from the wide
+  read. The walk results ``walk_done_set_o`` and ``walk_done_remaining_o``
+  miss by up to 22 ps (Full-map) and 63 ps (Pointer), and in Pointer
+  ``walk_done_valid_o`` misses by 136 ps from the victim hold
+  (``u_resolve.second_q``), ``ecc_event_o`` by 21 ps and ``inject_done_o``
+  by 3 ps. ``op_ready_o`` and ``walk_ready_o`` leave from registers with
+  +154 ps in both builds, and the late ``op_valid_i`` and ``op_i`` have
+  +135 and +288 ps (Full-map) and +173 and +295 ps (Pointer).
 
 Each wide way keeps its own copy of the bank write queue's head codeword,
 so a write data net drives the four macros of one way rather than the 64 of
-a bank, and the worst path into a macro pin (``to_mem``) has +771 ps in
-Full-map and +597 ps in Pointer. The copies (16 ways of 62 bits in each of
+a bank, and the worst path into a macro pin (``to_mem``) has +839 ps in
+Full-map and +645 ps in Pointer. The copies (16 ways of 62 bits in each of
 four banks, 3,968 flops in Full-map) are over a third of the pipeline's
 flops. At 512 sets each bank has only 16 wide macros, so ``make pnr`` does
 not show the full-size fan-out.
 
 The back-invalidation line compare runs in F4, and F5 only masks the
 registered match with ``bi_valid_i``. In the pipeline's run ``bi_valid_i``
-has +80 ps and ``bi_line_i`` +955 ps, and the tracker's ``bi_valid_o`` has
+has +56 ps and ``bi_line_i`` +841 ps, and the tracker's ``bi_valid_o`` has
 +154 ps.
 
 The region match of the allocation cycle makes no round trip within a

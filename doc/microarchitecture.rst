@@ -223,15 +223,33 @@ F0 takes one operation from the POC or one walk step from ``dhn_pm``. The
 POC picks round-robin among its awake entries whose set was free in the
 previous cycle's lock list and offers the winner with ``op_valid_o``, unless
 its set is the one issued in the previous cycle. The pipeline's
-``op_ready_o`` comes from its own registers and the walk port only, and
-never from ``op_valid_i`` of the same cycle, because that would make a round
-trip from the POC through the pipeline and back within a cycle. When a walk
-and the POC both wait they take turns. The pipeline counts the POC as
-waiting when it offered an operation in the previous cycle that was not
-taken, so a walk step that comes after a cycle with nothing offered goes
-first and the POC's operation follows a cycle later. Under load the POC
-offers on every cycle, so a pending walk alternates with operations. With no
-walk pending the ready is high, so the latency of a lookup does not change.
+``op_ready_o`` and ``walk_ready_o`` leave from registers of their own and
+never follow ``op_valid_i`` or the walk port of the same cycle. A ready that
+followed ``op_valid_i`` would make a round trip from the POC through the
+pipeline and back within a cycle, and one that followed the walk port would
+make a path from ``dhn_pm`` through F0 into the POC. When a walk and the POC
+both wait they take turns. The pipeline counts the POC as waiting when it
+offered an operation in the previous cycle that was not taken, so a walk
+step that comes after a cycle with nothing offered goes first and the POC's
+operation follows a cycle later. Under load the POC offers on every cycle,
+so a pending walk alternates with operations. With no walk pending the ready
+is high, so the latency of a lookup does not change.
+
+A walk step first goes into a register in the pipeline, which takes a new
+step whenever it is empty or its step is due to issue, so steps can still
+come one a cycle. Whether the held step issues in the next cycle is decided
+a cycle ahead and registered, together with both readies. The decision
+checks the step against the present lock list and bank counts and against a
+walk step that enters F1 in the present cycle, because an entry into F1 is
+the only way in which the locks and counts can grow from one cycle to the
+next. An operation that enters F1 in the same cycle is known too late for
+the decision, so the step checks that entry's set and its own bank's ready
+again when it issues. If either check fails, F0 stays idle for that cycle,
+and a step that ``dhn_pm`` sends meanwhile waits in a spare place behind
+the held one. A flush or drain pass needs its set unlocked and room in its
+bank, an init row needs an empty pipeline, and a way init row needs neither,
+so rows never wait in the spare place. A walk step issues no earlier than
+the cycle after its handshake.
 
 The raw tags are compared in F4 while the syndrome is computed. An operation
 whose syndrome is non-zero and correctable makes no decision. Its F6 writes
@@ -1333,11 +1351,15 @@ because only the entries present at the snapshot are waited for.
 Rows and passes leave the engine through an output register with one spare
 place behind it. The engine issues whenever the spare place is free, which
 is known from a register, and ``walk_ready_i`` only moves the two places.
-The pipeline's ready depends on the walk it is offered, so this keeps the
-pipeline's answer out of the engine's own choices in the same cycle. While
-the pipeline takes a walk every cycle the spare stays empty and a row or set
-goes out every cycle, as before. After the last row of an init or way init
-walk, the three settle cycles count only once both places are empty.
+While the pipeline takes a walk every cycle the spare stays empty and a row
+or set goes out every cycle. After the last row of an init or way init walk,
+the three settle cycles count only once both places are empty. The last row
+may then still wait in the pipeline's walk register, for at most three
+cycles, because a victim stall never lasts two cycles in a row and the turn
+comes back to the walk after one operation. Its write therefore lands by the
+first fence cycle, and way control enables a way at least two cycles after
+that. The pipeline asserts both the bound and that a way init row never
+writes an enabled way.
 ``init_done_o`` leaves from a flop of its own, a cycle after the engine's
 flag, because the engine's flag also fans out to way control. STATUS.INIT_DONE
 follows that flop, so it still rises with the first REQ credit.

@@ -17,10 +17,8 @@
 # have no run of their own, and their shares are estimates. The whole-slice
 # figure of each row is in the implementation document (Constraints).
 #
-# Registered outputs have no row. op_ready_o and walk_ready_o of dhn_sf_pipe
-# still depend on the walk request of the same cycle and have no row either,
-# so they take the default (implementation document, Paths through two
-# boundaries).
+# Registered outputs have no row, and op_ready_o and walk_ready_o of
+# dhn_sf_pipe are among them.
 set port_splits {
   {dhn_ingress      req_ready_o           dhn_link_rx       pop_ready_i           0.40 0.50}
 
