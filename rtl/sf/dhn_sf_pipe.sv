@@ -244,73 +244,198 @@ module dhn_sf_pipe #(
   //--------------------------------------------------------------------------
   // F0 issue
 
+  // A walk waits in our own register, and whether it issues in the next cycle
+  // is decided a cycle ahead and registered, together with op_ready_o and
+  // walk_ready_o. A same-cycle answer would make a path from dhn_pm through F0
+  // into the POC. The decision leaves out the operation that enters F1 in the
+  // same cycle, because that arrives late, so the walk checks that one entry
+  // again when it issues. If it meets the entry, F0 idles for a cycle and the
+  // walk moves to a spare place if dhn_pm sends the next one.
   logic [SetW-1:0] op_set;
+  logic walk_held_q;
+  dhn_pkg::walk_req_t walk_q;
+  logic walk_spare_valid_q;
+  dhn_pkg::walk_req_t walk_spare_q;
+  logic walk_go_q;
   logic [SetW-1:0] walk_set;
+  logic [BankW-1:0] walk_bank;
   logic walk_writes_only;
-  logic walk_locked;
-  logic pipe_empty;
-  logic walk_allowed;
+  logic walk_clear;
   logic walk_take;
+  logic walk_accept;
   logic walk_blocks_op;
+  logic op_ready;
+  logic walk_ready;
   logic op_fire;
   logic walk_fire;
+  logic walk_enters;
   logic walk_turn_q;
+  logic op_offered_q;
+  logic pipe_empty;
+  stage_t f0_stage;
 
   assign op_set = op_i.set[SetW-1:0];
-  assign walk_set = walk_i.row[SetW-1:0];
-  assign walk_writes_only = walk_i.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit};
-
-  always_comb begin
-    walk_locked = 1'b0;
-    for (int unsigned l = 0; l < NumLocks; l++) begin
-      walk_locked |= lock_valid_o[l] && lock_set_o[l] == walk_set;
-    end
-  end
-
+  assign walk_set = walk_q.row[SetW-1:0];
+  assign walk_bank = bank_of(walk_set);
+  assign walk_writes_only = walk_q.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit};
   assign pipe_empty = lock_valid_o == '0;
 
+  // Check against the entry that joined the locks since the decision
   always_comb begin
-    case (walk_i.kind)
-      dhn_pkg::WalkInit: walk_allowed = pipe_empty;
-      dhn_pkg::WalkWayInit: walk_allowed = 1'b1;
-      default: walk_allowed = !walk_locked && bank_ready_o[bank_of(walk_set)];
+    case (walk_q.kind)
+      dhn_pkg::WalkInit: walk_clear = pipe_empty;
+      dhn_pkg::WalkWayInit: walk_clear = 1'b1;
+      default: walk_clear = !(f1_q.valid && f1_q.set == walk_set) && bank_ready_o[walk_bank];
     endcase
   end
 
-  // Walks and operations take turns when both wait. Whether the POC has an
-  // operation waiting is taken from the previous cycle, so op_ready_o and
-  // walk_ready_o never depend on op_valid_i of their own cycle.
-  logic op_offered_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      op_offered_q <= 1'b0;
-    end else begin
-      op_offered_q <= op_valid_i && !op_fire;
-    end
-  end
-
-  assign walk_take = walk_valid_i && !stall && walk_allowed && (walk_turn_q || !op_offered_q);
-  assign walk_ready_o = walk_take;
+  assign walk_take = walk_go_q && !stall && walk_clear;
   assign walk_fire = walk_take;
+  assign walk_enters = walk_fire && !walk_writes_only;
 
   // The POC picks a cycle ahead from the lock list, so it cannot see a walk
   // that entered F1 in the cycle of its pick. Any walk in F1 holds off every
   // operation, which keeps op_ready_o independent of op_i.
   assign walk_blocks_op = f1_q.valid && f1_q.walk;
 
-  assign op_ready_o = !stall && !walk_take && !walk_blocks_op;
-  assign op_fire = op_valid_i && op_ready_o;
+  assign op_ready = !stall && !walk_go_q && !walk_blocks_op;
+  assign op_fire = op_valid_i && op_ready;
+
+  assign walk_ready = !walk_spare_valid_q && (!walk_held_q || (walk_go_q && !stall));
+  assign walk_accept = walk_valid_i && walk_ready;
+
+  // Walk registers
+  logic walk_held_d;
+  logic walk_spare_valid_d;
+
+  assign walk_held_d = walk_take ? walk_spare_valid_q || walk_accept : walk_held_q || walk_accept;
+  assign walk_spare_valid_d = walk_held_q && !walk_take && (walk_spare_valid_q || walk_accept);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_turn_q <= 1'b0;
-    end else if (walk_fire) begin
-      walk_turn_q <= 1'b0;
-    end else if (op_fire) begin
-      walk_turn_q <= 1'b1;
+      walk_held_q <= 1'b0;
+      walk_q <= '0;
+      walk_spare_valid_q <= 1'b0;
+      walk_spare_q <= '0;
+    end else begin
+      walk_held_q <= walk_held_d;
+      walk_spare_valid_q <= walk_spare_valid_d;
+      if (walk_take) begin
+        walk_q <= walk_spare_valid_q ? walk_spare_q : walk_i;
+      end else if (!walk_held_q) begin
+        walk_q <= walk_i;
+      end
+      if (!walk_spare_valid_q) begin
+        walk_spare_q <= walk_i;
+      end
     end
   end
+
+  // Next walk. It is the held one if that stays, and the one behind it if
+  // that issues. Between two cycles the locks and the bank counts grow only
+  // by what enters F1, and we check each candidate against this cycle's list
+  // and the walk that enters now.
+  localparam int unsigned Stays = 0;
+  localparam int unsigned Issues = 1;
+
+  dhn_pkg::walk_req_t candidate[2];
+  logic [1:0] candidate_valid;
+  logic [1:0] candidate_behind;
+  logic [1:0] candidate_allowed;
+
+  assign candidate[Stays] = walk_held_q ? walk_q : walk_i;
+  assign candidate[Issues] = walk_spare_valid_q ? walk_spare_q : walk_i;
+  assign candidate_valid[Stays] = walk_held_q || walk_accept;
+  assign candidate_valid[Issues] = walk_spare_valid_q || walk_accept;
+  assign candidate_behind[Stays] = 1'b0;
+  assign candidate_behind[Issues] = !walk_writes_only;
+
+  for (genvar c = 0; c < 2; c++) begin : g_candidate
+    logic [SetW-1:0] set;
+    logic [BankW-1:0] bank;
+    logic locked;
+    logic [InflightW:0] count;
+
+    assign set  = candidate[c].row[SetW-1:0];
+    assign bank = bank_of(set);
+
+    always_comb begin
+      locked = candidate_behind[c] && walk_set == set;
+      for (int unsigned l = 0; l < NumLocks; l++) begin
+        locked |= lock_valid_o[l] && lock_set_o[l] == set;
+      end
+    end
+
+    assign count = (InflightW + 1)'(inflight[bank])
+        + (InflightW + 1)'(candidate_behind[c] && walk_bank == bank);
+
+    always_comb begin
+      case (candidate[c].kind)
+        dhn_pkg::WalkInit: candidate_allowed[c] = pipe_empty && !candidate_behind[c];
+        dhn_pkg::WalkWayInit: candidate_allowed[c] = 1'b1;
+        default: candidate_allowed[c] = !locked && count < (InflightW + 1)'(QueueDepth - 1);
+      endcase
+    end
+  end
+
+  // Walks and operations take turns when both wait. The POC counts as
+  // waiting when it offered an operation in the previous cycle that was not
+  // taken, and a taken operation hands the turn to the walk.
+  logic walk_turn_d;
+  logic op_offered_d;
+  logic walk_turn_next;
+  logic walk_go_d;
+
+  always_comb begin
+    walk_turn_d = walk_turn_q;
+    if (walk_fire) begin
+      walk_turn_d = 1'b0;
+    end else if (op_fire) begin
+      walk_turn_d = 1'b1;
+    end
+  end
+
+  assign op_offered_d = op_valid_i && !op_fire;
+  assign walk_turn_next = !op_valid_i || op_ready || (walk_turn_q && !walk_fire);
+
+  assign walk_go_d = walk_turn_next && (walk_take ? candidate_valid[Issues]
+      && candidate_allowed[Issues] : candidate_valid[Stays] && candidate_allowed[Stays]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_go_q <= 1'b0;
+      walk_turn_q <= 1'b0;
+      op_offered_q <= 1'b0;
+    end else begin
+      walk_go_q <= walk_go_d;
+      walk_turn_q <= walk_turn_d;
+      op_offered_q <= op_offered_d;
+    end
+  end
+
+  // The stall and the issue decision fan out to every stage register, so the
+  // two readies leave from registers of their own, loaded with the same terms
+  // for the next cycle. A stall lasts one cycle and follows a victim in F4.
+  logic stall_d;
+  logic walk_blocks_op_d;
+  logic op_ready_q;
+  logic walk_ready_q;
+
+  assign stall_d = !stall && f4_victim;
+  assign walk_blocks_op_d = stall ? walk_blocks_op : walk_enters;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_ready_q   <= 1'b1;
+      walk_ready_q <= 1'b1;
+    end else begin
+      op_ready_q   <= !stall_d && !walk_go_d && !walk_blocks_op_d;
+      walk_ready_q <= !walk_spare_valid_d && (!walk_held_d || (walk_go_d && !stall_d));
+    end
+  end
+
+  assign op_ready_o   = op_ready_q;
+  assign walk_ready_o = walk_ready_q;
 
   // An operation allocated in the previous cycle carries only its BI compare,
   // and the region filter's registered lookup is read here rather than
@@ -318,8 +443,6 @@ module dhn_sf_pipe #(
   logic op_region_hit;
 
   assign op_region_hit = op_i.region_hit || (op_i.region_late && region_late_hit_i);
-
-  stage_t f0_stage;
 
   always_comb begin
     f0_stage = '0;
@@ -331,10 +454,10 @@ module dhn_sf_pipe #(
       f0_stage.set = op_set;
       f0_stage.may_allocate = dhn_sf_pkg::may_allocate(op_i.op, op_i.pass);
       f0_stage.narrow_read = op_region_hit || f0_stage.may_allocate;
-    end else if (walk_fire && !walk_writes_only) begin
+    end else if (walk_enters) begin
       f0_stage.valid = 1'b1;
       f0_stage.walk = 1'b1;
-      f0_stage.walk_ways = walk_i.ways[NumWays-1:0];
+      f0_stage.walk_ways = walk_q.ways[NumWays-1:0];
       f0_stage.op.line = LineW'(walk_set);
       f0_stage.set = walk_set;
       f0_stage.narrow_read = 1'b1;
@@ -346,9 +469,9 @@ module dhn_sf_pipe #(
       walk_write_q <= '0;
     end else begin
       walk_write_q.valid <= walk_fire && walk_writes_only;
-      walk_write_q.init  <= walk_i.kind == dhn_pkg::WalkInit;
-      walk_write_q.row   <= walk_i.row[RowW-1:0];
-      walk_write_q.ways  <= (walk_i.kind == dhn_pkg::WalkInit) ? '1 : walk_i.ways[NumWays-1:0];
+      walk_write_q.init  <= walk_q.kind == dhn_pkg::WalkInit;
+      walk_write_q.row   <= walk_q.row[RowW-1:0];
+      walk_write_q.ways  <= (walk_q.kind == dhn_pkg::WalkInit) ? '1 : walk_q.ways[NumWays-1:0];
     end
   end
 
@@ -564,6 +687,44 @@ module dhn_sf_pipe #(
 
   a_way_init_disabled: assert property (walk_write_q.valid && !walk_write_q.init
       |-> (walk_write_q.ways & way_enable_i) == '0);
+
+  // Walk issue against the locks and bank counts of its own cycle
+  logic walk_set_locked;
+  always_comb begin
+    walk_set_locked = 1'b0;
+    for (int unsigned l = 0; l < NumLocks; l++) begin
+      walk_set_locked |= lock_valid_o[l] && lock_set_o[l] == walk_set;
+    end
+  end
+
+  a_walk_go_held: assert property (walk_go_q |-> walk_held_q);
+  a_op_ready_copy: assert property (op_ready_o == op_ready);
+  a_walk_ready_copy: assert property (walk_ready_o == walk_ready);
+  a_walk_unlocked: assert property (walk_fire && !walk_writes_only |-> !walk_set_locked);
+  a_walk_bank_room: assert property (walk_fire && !walk_writes_only
+      |-> bank_ready_o[bank_of(walk_set)]);
+  a_walk_init_empty: assert property (walk_fire && walk_q.kind == dhn_pkg::WalkInit |-> pipe_empty);
+  a_walk_turn: assert property (walk_fire |-> walk_turn_q || !op_offered_q);
+  a_walk_held_stable: assert property (walk_held_q && !walk_take |=> walk_held_q
+      && $stable(walk_q));
+
+  // dhn_pm counts its settle cycles from the handshake, so a row that writes
+  // must never wait in the spare place and must issue within three cycles
+  logic [1:0] walk_wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q <= '0;
+    end else if (walk_take || !walk_held_q) begin
+      walk_wait_q <= '0;
+    end else if (walk_wait_q != 2'd3) begin
+      walk_wait_q <= walk_wait_q + 1'b1;
+    end
+  end
+  a_row_prompt: assert property (walk_held_q && walk_writes_only && walk_wait_q == 2'd3
+      |-> walk_take);
+  a_spare_behind: assert property (walk_spare_valid_q |-> walk_held_q);
+  a_spare_no_row: assert property (walk_spare_valid_q
+      |-> !(walk_spare_q.kind inside {dhn_pkg::WalkInit, dhn_pkg::WalkWayInit}));
   // verilog_format: on
 `endif
 
