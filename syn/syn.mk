@@ -32,13 +32,15 @@ pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)
 PNR_SETUP_MARGIN_dhn_victim_bi ?= 20
 pnr_setup = $(if $(PNR_SETUP_MARGIN_$(1)),SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN_$(1)))
 
-# The region filter's compare network left thousands of metal-2 spacing
-# violations in detailed routing at 40% utilization, so it gets a larger die
-# and a lower placement density
+# The region filter left over 11,000 violations after the first iteration of
+# detailed routing, most of them metal-2 end-of-line spacing at cell pins,
+# both at 40% and at 30% utilization. Its cells therefore get two sites of
+# padding on each side, on a die sized for 30% utilization.
 PNR_UTIL_dhn_region_filter ?= 30
-PNR_DENSITY_dhn_region_filter ?= 0.45
+PNR_PAD_dhn_region_filter ?= 2
 pnr_floorplan = $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
-  $(if $(PNR_DENSITY_$(1)),PLACE_DENSITY=$(PNR_DENSITY_$(1)))
+  $(if $(PNR_PAD_$(1)),CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=$(PNR_PAD_$(1)) \
+    CELL_PAD_IN_SITES_DETAIL_PLACEMENT=$(PNR_PAD_$(1)))
 
 # Detailed routing holds a worker per thread, so the two units past 60,000
 # cells route with two threads to stay inside the machine's memory
