@@ -1024,17 +1024,17 @@ rows alone. The results are below.
      - ``poc_small``
      - killed by a failed check
    * - m62
-     - ``dhn_poc_atomic.sv:100``
+     - ``dhn_poc_atomic.sv:103``
      - ``swap_arms``
      - ``poc_small``
      - killed by a failed check
    * - m63
-     - ``dhn_poc_sched.sv:34``
+     - ``dhn_poc_sched.sv:39``
      - ``drop_invert``
      - ``poc_small``
      - killed by assertion ``a_mem_still_wanted``
    * - m64
-     - ``dhn_poc_sched.sv:57``
+     - ``dhn_poc_sched.sv:62``
      - ``one_to_zero``
      - ``poc_small``
      - killed by assertion ``a_onehot_matches``

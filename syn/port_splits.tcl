@@ -90,8 +90,6 @@ set port_splits {
   {dhn_atomic_alu   busy_o                dhn_pm            cg_work_i             0.20 0.70}
   {dhn_atomic_alu   dat_flit_o            dhn_link_tx       send_data_i           0.30 0.60}
   {dhn_atomic_alu   dat_flit_o            dhn_poc           alu_sent_txn_i        0.30 0.60}
-  {dhn_atomic_alu   done_home_txn_o       dhn_poc           alu_done_txn_i        0.35 0.55}
-  {dhn_atomic_alu   done_valid_o          dhn_poc           alu_done_valid_i      0.80 0.10}
 
   {dhn_io_port      free_valid_o          dhn_data_buffer   free_valid_i          0.25 0.65}
   {dhn_io_port      rd_beat_o             dhn_data_buffer   rd_beat_i             0.35 0.55}
@@ -117,7 +115,6 @@ set port_splits {
   {dhn_poc          late_handoff_o        dhn_mem_master    late_i                0.50 0.40}
   {dhn_poc          late_handoff_valid_o  dhn_mem_master    late_valid_i          0.60 0.30}
   {dhn_poc          mem_done_line_o       dhn_pm            mem_err_line_i        0.80 0.10}
-  {dhn_poc          mem_job_o             dhn_mem_master    poc_job_i             0.40 0.50}
   {dhn_poc          op_o                  dhn_sf_pipe       op_i                  0.65 0.25}
   {dhn_poc          op_valid_o            dhn_sf_pipe       op_valid_i            0.65 0.25}
   {dhn_poc          region_line_o         dhn_region_filter lookup_line_i         0.45 0.45}

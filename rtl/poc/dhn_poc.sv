@@ -392,7 +392,7 @@ module dhn_poc #(
   logic [N-1:0] io_hold;
   logic [N-1:0] io_release;
   logic [LineBytes-1:0] io_mem_strb;
-  logic [IdxW-1:0] mem_out_idx;
+  logic [N-1:0] mem_next_onehot;
 
   dhn_poc_io #(
       .CFG       (CFG),
@@ -436,7 +436,7 @@ module dhn_poc #(
       .release_slot_i    (io_release_slot_i),
       .release_o         (io_release),
       .strb_i            (io_strb_q),
-      .mem_idx_i         (mem_out_idx),
+      .mem_onehot_i      (mem_next_onehot),
       .mem_strb_o        (io_mem_strb),
       .keep_idx_i        (keep_idx_i),
       .keep_mask_o       (keep_mask_o)
@@ -498,9 +498,8 @@ module dhn_poc #(
   logic held_take;
   logic [N-1:0] held_gnt;
 
-  assign held_take = region_late_valid_q && region_late_read_q && !region_late_hit
-      && held_valid_q;
-  assign held_gnt = held_take ? region_late_onehot : '0;
+  assign held_take = region_late_valid_q && region_late_read_q && !region_late_hit && held_valid_q;
+  assign held_gnt  = held_take ? region_late_onehot : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -533,15 +532,18 @@ module dhn_poc #(
   dhn_poc_sched #(
       .N(N)
   ) u_buf (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_buf),
-      .take_i      (bufsel_take),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (bufsel_valid),
-      .idx_o       (bufsel_idx),
-      .onehot_o    (bufsel_onehot)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (wants_buf),
+      .take_i       (bufsel_take),
+      .load_valid_i (1'b0),
+      .load_idx_i   ('0),
+      .valid_o      (bufsel_valid),
+      .idx_o        (bufsel_idx),
+      .onehot_o     (bufsel_onehot),
+      .load_o       (),
+      .next_idx_o   (),
+      .next_onehot_o()
   );
 
   // Read sent from F5 for the entry of the registered result
@@ -554,6 +556,8 @@ module dhn_poc #(
   logic rsp_slot_want;
   logic mem_slot_want;
   logic late_want;
+  logic mem_load_slot_valid;
+  logic [SlotW-1:0] mem_load_slot;
   logic dat_slot_valid;
   logic [SlotW-1:0] dat_slot;
   logic dat_slot_waiting;
@@ -574,9 +578,13 @@ module dhn_poc #(
   logic late_valid;
   logic [IdxW-1:0] late_idx;
   logic [N-1:0] late_onehot;
+  logic late_slot_valid;
+  logic [SlotW-1:0] late_slot;
   logic late_fire;
   logic mem_bind;
   logic [IdxW-1:0] mem_bind_entry;
+  logic [SlotW-1:0] mem_bind_slot;
+  logic [SlotW-1:0] direct_slot;
 
   // Memory jobs, buffer release, snoop jobs and Comp or WbGrant responses
   logic [N-1:0] mem_take;
@@ -606,15 +614,16 @@ module dhn_poc #(
       .mem_write_i       (mem_write),
       .handoff_ok_i      (handoff_ok),
       .mem_slot_want_o   (mem_slot_want),
-      .mem_slot_valid_i  (mem_slot_valid),
-      .mem_slot_i        (mem_slot),
+      .mem_slot_valid_i  (mem_load_slot_valid),
+      .mem_slot_i        (mem_load_slot),
       .mem_slot_waiting_o(mem_slot_waiting),
       .mem_slot_bind_o   (mem_slot_bind),
       .mem_slot_entry_o  (mem_slot_entry),
       .fast_valid_i      (held_take),
       .fast_idx_i        (region_late_idx_q),
+      .fast_buf_line_i   (held_idx_q),
+      .mem_next_onehot_o (mem_next_onehot),
       .mem_strb_i        (io_mem_strb),
-      .mem_idx_o         (mem_out_idx),
       .mem_take_o        (mem_take),
       .mem_job_valid_o   (mem_job_valid_o),
       .mem_job_o         (mem_job_o),
@@ -642,22 +651,25 @@ module dhn_poc #(
       .slot_bind_entry_o (rsp_slot_entry)
   );
 
-  // Hand-off of a read whose memory read is already in flight. It uses the
-  // memory job's spare only while no memory job is presented, and the memory
-  // master takes it in the cycle it is sent. A winner whose read completes
-  // meanwhile is dropped.
+  // Hand-off of a read whose memory read is already in flight. It claims a
+  // spare only while no memory job is presented, and the memory master takes
+  // it in the cycle it is sent. A winner whose read completes meanwhile is
+  // dropped.
   dhn_poc_sched #(
       .N(N)
   ) u_late (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (late_handoff_ok),
-      .take_i      (late_valid && (late_fire || !late_handoff_ok[late_idx])),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (late_valid),
-      .idx_o       (late_idx),
-      .onehot_o    (late_onehot)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (late_handoff_ok),
+      .take_i       (late_valid && (late_fire || !late_handoff_ok[late_idx])),
+      .load_valid_i (1'b0),
+      .load_idx_i   ('0),
+      .valid_o      (late_valid),
+      .idx_o        (late_idx),
+      .onehot_o     (late_onehot),
+      .load_o       (),
+      .next_idx_o   (),
+      .next_onehot_o()
   );
 
   // The memory master no longer holds a read whose completion it reports in
@@ -667,15 +679,16 @@ module dhn_poc #(
 
   assign late_done_now = mem_done_valid_i && !mem_done_i.write
       && IdxW'(mem_done_i.home_txn) == late_idx;
-  assign late_want = late_valid && late_handoff_ok[late_idx] && !mem_job_valid_o;
-  assign late_fire = late_want && mem_slot_valid && !late_done_now;
+  assign late_want = late_valid && late_handoff_ok[late_idx] && !mem_job_valid_o && !late_done_now;
+  assign late_fire = late_want && late_slot_valid;
   assign mem_bind = mem_slot_bind || late_fire;
   assign mem_bind_entry = mem_slot_bind ? mem_slot_entry : late_idx;
+  assign mem_bind_slot = mem_slot_bind ? mem_slot : late_slot;
   assign late_handoff_valid_o = late_fire;
 
   always_comb begin
     late_handoff_o = '0;
-    late_handoff_o.home_txn = HomeTxnW'(CompAckTxnBase + 32'(mem_slot));
+    late_handoff_o.home_txn = HomeTxnW'(CompAckTxnBase + 32'(late_slot));
     late_handoff_o.line = entry_line[late_idx];
     late_handoff_o.buf_line = buf_idx[late_idx];
     late_handoff_o.handoff = 1'b1;
@@ -735,55 +748,64 @@ module dhn_poc #(
   dhn_poc_compack #(
       .CFG(CFG)
   ) u_compack (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .dat_want_i          (dat_slot_want),
-      .dat_spare_valid_o   (dat_slot_valid),
-      .dat_spare_o         (dat_slot),
-      .dat_waiting_i       (dat_slot_waiting),
-      .dat_bind_i          (dat_slot_bind),
-      .dat_bind_entry_i    (dat_slot_entry),
-      .rsp_want_i          (rsp_slot_want),
-      .rsp_spare_valid_o   (rsp_slot_valid),
-      .rsp_spare_o         (rsp_slot),
-      .rsp_waiting_i       (rsp_slot_waiting),
-      .rsp_bind_i          (rsp_slot_bind),
-      .rsp_bind_entry_i    (rsp_slot_entry),
-      .mem_want_i          (mem_slot_want || late_want),
-      .mem_spare_valid_o   (mem_slot_valid),
-      .mem_spare_o         (mem_slot),
-      .mem_waiting_i       (mem_slot_waiting),
-      .mem_bind_i          (mem_bind),
-      .mem_bind_entry_i    (mem_bind_entry),
-      .direct_spare_valid_o(direct_slot_valid_o),
-      .direct_spare_o      (direct_slot_o),
-      .direct_bind_i       (direct_sent_i && direct_sent_handoff_i),
-      .direct_bind_entry_i (result_idx),
-      .handoff_i           (handoff),
-      .handoff_slot_i      (ack_slot[retire_idx]),
-      .handoff_line_i      (retire_line),
-      .handoff_set_i       (retire_set),
-      .handoff_way_valid_i (retire_way_valid),
-      .handoff_way_i       (retire_way),
-      .handoff_next_valid_i(handoff_next_valid),
-      .handoff_next_i      (handoff_next),
-      .handoff_tail_i      (handoff_tail),
-      .compack_valid_i     (compack_to_slot),
-      .compack_slot_i      (compack_slot),
-      .entry_ack_valid_o   (slot_ack_valid),
-      .entry_ack_idx_o     (slot_ack_idx),
-      .wake_valid_o        (slot_wake_valid),
-      .wake_idx_o          (slot_wake_idx),
-      .alloc_fire_i        (alloc_fire),
-      .alloc_line_i        (alloc_line),
-      .alloc_idx_i         (spare_idx),
-      .alloc_behind_o      (alloc_behind_slot),
-      .alloc_match_o       (alloc_slot_match),
-      .excl_set_i          (excl_set_i),
-      .excl_ways_o         (slot_excl_ways),
-      .freed_valid_o       (slot_freed_valid),
-      .freed_set_o         (slot_freed_set),
-      .used_o              (compack_used)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .dat_want_i            (dat_slot_want),
+      .dat_spare_valid_o     (dat_slot_valid),
+      .dat_spare_o           (dat_slot),
+      .dat_waiting_i         (dat_slot_waiting),
+      .dat_bind_i            (dat_slot_bind),
+      .dat_bind_entry_i      (dat_slot_entry),
+      .rsp_want_i            (rsp_slot_want),
+      .rsp_spare_valid_o     (rsp_slot_valid),
+      .rsp_spare_o           (rsp_slot),
+      .rsp_waiting_i         (rsp_slot_waiting),
+      .rsp_bind_i            (rsp_slot_bind),
+      .rsp_bind_entry_i      (rsp_slot_entry),
+      .mem_want_i            (mem_slot_want),
+      .mem_load_spare_valid_o(mem_load_slot_valid),
+      .mem_load_spare_o      (mem_load_slot),
+      .mem_spare_valid_o     (mem_slot_valid),
+      .mem_spare_o           (mem_slot),
+      .mem_waiting_i         (mem_slot_waiting),
+      .mem_bind_i            (mem_slot_bind),
+      .mem_bind_entry_i      (mem_slot_entry),
+      .late_want_i           (late_want),
+      .late_spare_valid_o    (late_slot_valid),
+      .late_spare_o          (late_slot),
+      .late_bind_i           (late_fire),
+      .late_bind_entry_i     (late_idx),
+      .direct_spare_valid_o  (),
+      .direct_spare_o        (direct_slot),
+      .direct_port_valid_o   (direct_slot_valid_o),
+      .direct_port_o         (direct_slot_o),
+      .direct_bind_i         (direct_sent_i && direct_sent_handoff_i),
+      .direct_bind_entry_i   (result_idx),
+      .handoff_i             (handoff),
+      .handoff_slot_i        (ack_slot[retire_idx]),
+      .handoff_line_i        (retire_line),
+      .handoff_set_i         (retire_set),
+      .handoff_way_valid_i   (retire_way_valid),
+      .handoff_way_i         (retire_way),
+      .handoff_next_valid_i  (handoff_next_valid),
+      .handoff_next_i        (handoff_next),
+      .handoff_tail_i        (handoff_tail),
+      .compack_valid_i       (compack_to_slot),
+      .compack_slot_i        (compack_slot),
+      .entry_ack_valid_o     (slot_ack_valid),
+      .entry_ack_idx_o       (slot_ack_idx),
+      .wake_valid_o          (slot_wake_valid),
+      .wake_idx_o            (slot_wake_idx),
+      .alloc_fire_i          (alloc_fire),
+      .alloc_line_i          (alloc_line),
+      .alloc_idx_i           (spare_idx),
+      .alloc_behind_o        (alloc_behind_slot),
+      .alloc_match_o         (alloc_slot_match),
+      .excl_set_i            (excl_set_i),
+      .excl_ways_o           (slot_excl_ways),
+      .freed_valid_o         (slot_freed_valid),
+      .freed_set_o           (slot_freed_set),
+      .used_o                (compack_used)
   );
 
   assign excl_ways_o = entry_excl_ways | slot_excl_ways;
@@ -942,13 +964,13 @@ module dhn_poc #(
         .direct_ok_o(direct_ok[entry]),
         .direct_sent_i(direct_onehot[entry]),
         .direct_line_i(direct_sent_line_i),
-        .direct_slot_i(direct_slot_o),
+        .direct_slot_i(direct_slot),
         .mem_take_i(mem_take[entry]),
         .mem_done_i(mem_done_onehot[entry]),
         .handoff_ok_o(handoff_ok[entry]),
         .late_handoff_ok_o(late_handoff_ok[entry]),
         .handoff_take_i(mem_bind && mem_bind_entry == IdxW'(entry)),
-        .handoff_slot_i(mem_slot),
+        .handoff_slot_i(mem_bind_slot),
         .mem_err_i(mem_done_q.err),
         .wants_dat_o(wants_dat[entry]),
         .dat_take_i(dat_take[entry]),
@@ -1026,6 +1048,10 @@ module dhn_poc #(
   a_direct_handoff: assert property (direct_sent_i |-> direct_sent_handoff_i
     == allocates(entry_op[result_idx]));
   a_handoff_mem_take: assert property (mem_slot_bind |-> mem_take[mem_slot_entry]);
+  a_mem_job_claim: assert property (mem_job_valid_o |-> mem_job_o.handoff == mem_slot_valid
+    && (!mem_slot_valid || mem_job_o.home_txn == HomeTxnW'(CompAckTxnBase + 32'(mem_slot))));
+  a_mem_job_strb: assert property (mem_job_valid_o |-> mem_job_o.strb == (strobed[mem_slot_entry]
+    ? io_strb_q[entry_src[mem_slot_entry][0]][entry_txn[mem_slot_entry][IoSlotW-1:0]] : '1));
   a_late_alone: assert property (late_fire |-> !mem_slot_bind && !mem_done_onehot[late_idx]
     && !(mem_done_valid_i && IdxW'(mem_done_i.home_txn) == late_idx));
   a_mem_done_not_handed: assert property (mem_done_valid_i && !mem_done_i.write

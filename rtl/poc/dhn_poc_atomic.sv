@@ -86,15 +86,18 @@ module dhn_poc_atomic #(
   dhn_poc_sched #(
       .N(N)
   ) u_sched (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_i),
-      .take_i      (store_read),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (sel_valid),
-      .idx_o       (sel_idx),
-      .onehot_o    (sel_onehot)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (wants_i),
+      .take_i       (store_read),
+      .load_valid_i (1'b0),
+      .load_idx_i   ('0),
+      .valid_o      (sel_valid),
+      .idx_o        (sel_idx),
+      .onehot_o     (sel_onehot),
+      .load_o       (),
+      .next_idx_o   (),
+      .next_onehot_o()
   );
 
   assign take_o = store_read ? sel_onehot : '0;

@@ -1,10 +1,12 @@
 // CompAck table: slots that keep a line's hazard after its POC entry is freed.
 //
-// Two spare slots are shared by the DAT, RSP and memory-read jobs. A job whose
-// grant needs a CompAck claims a spare while it is presented and binds it as
-// it leaves, and home_txn is then CompAckTxnBase + slot. A third spare is kept
-// for reads that the filter pipeline sends from F5, and is bound a cycle after
-// the memory master takes such a read. Once the entry has
+// Two spare slots are shared by the DAT, RSP and memory-read jobs and the
+// hand-off of reads in flight. A DAT or RSP job whose grant needs a CompAck
+// claims a spare while it is presented, a memory job claims one in the cycle
+// it is loaded, and each binds its spare as it leaves, and home_txn is then
+// CompAckTxnBase + slot. A third spare is kept for reads that the filter
+// pipeline sends from F5, and is bound a cycle after the memory master takes
+// such a read. Once the entry has
 // nothing left but the CompAck it retires into its slot, which then holds the
 // line, its recorded way and the entry's place in the line's chain. The
 // CompAck frees the slot and wakes the next entry of the chain, or goes on to
@@ -24,7 +26,9 @@ module dhn_poc_compack #(
     input logic rst_ni,
 
     // Spare claims of the grant and memory jobs. A job that waits keeps the
-    // claim of its first cycle, so a presented job keeps its home_txn.
+    // claim of its first cycle, so a presented job keeps its home_txn. The
+    // memory job's claim is made in its load cycle (mem_want_i, answered on
+    // mem_load_spare) and held from the next cycle (mem_spare).
     input  logic             dat_want_i,
     output logic             dat_spare_valid_o,
     output logic [SlotW-1:0] dat_spare_o,
@@ -38,15 +42,26 @@ module dhn_poc_compack #(
     input  logic             rsp_bind_i,
     input  logic [ IdxW-1:0] rsp_bind_entry_i,
     input  logic             mem_want_i,
+    output logic             mem_load_spare_valid_o,
+    output logic [SlotW-1:0] mem_load_spare_o,
     output logic             mem_spare_valid_o,
     output logic [SlotW-1:0] mem_spare_o,
     input  logic             mem_waiting_i,
     input  logic             mem_bind_i,
     input  logic [ IdxW-1:0] mem_bind_entry_i,
 
-    // Spare of the reads sent from F5
+    // Hand-off of a read in flight, which binds in the cycle of its claim
+    input  logic             late_want_i,
+    output logic             late_spare_valid_o,
+    output logic [SlotW-1:0] late_spare_o,
+    input  logic             late_bind_i,
+    input  logic [ IdxW-1:0] late_bind_entry_i,
+
+    // Spare of the reads sent from F5, with a copy for the pipeline
     output logic             direct_spare_valid_o,
     output logic [SlotW-1:0] direct_spare_o,
+    output logic             direct_port_valid_o,
+    output logic [SlotW-1:0] direct_port_o,
     input  logic             direct_bind_i,
     input  logic [ IdxW-1:0] direct_bind_entry_i,
 
@@ -133,10 +148,12 @@ module dhn_poc_compack #(
   logic [Slots-1:0] tail_q;
   logic [UsedW-1:0] used_q;
 
-  // Spares and claims. The paths claim in the order DAT, RSP, memory, so a
-  // grant is never left without a slot by a memory job.
+  // Spares and claims. New claims are made in the order DAT, RSP, hand-off
+  // in flight, memory job, so a grant is never left without a slot by a
+  // memory read. A memory job only ever holds the claim of its load cycle.
   localparam int unsigned NumSpares = 2;
   localparam int unsigned NumPaths = 3;
+  localparam int unsigned PathMem = 2;
 
   logic [NumSpares-1:0] spare_valid_q;
   logic [NumSpares-1:0][SlotW-1:0] spare_q;
@@ -148,15 +165,21 @@ module dhn_poc_compack #(
   logic [NumPaths-1:0] held_sel_q;
   logic [NumPaths-1:0] claim_valid;
   logic [NumPaths-1:0] claim_sel;
+  logic late_valid;
+  logic late_sel;
+  logic load_valid;
+  logic load_sel;
   logic [NumSpares-1:0] held_on;
   logic [NumSpares-1:0] bind_spare;
   logic [NumSpares-1:0] reload;
   logic [NumSpares-1:0][Slots-1:0] pick;
 
-  assign want = {mem_want_i, rsp_want_i, dat_want_i};
+  assign want = {1'b0, rsp_want_i, dat_want_i};
   assign waiting = {mem_waiting_i, rsp_waiting_i, dat_waiting_i};
   assign binds = {mem_bind_i, rsp_bind_i, dat_bind_i};
 
+  // A spare's slot number only steers the home_txn muxes, so the choice of
+  // spare does not wait for a path's want
   always_comb begin
     logic [NumSpares-1:0] taken;
     held_on = '0;
@@ -179,6 +202,11 @@ module dhn_poc_compack #(
         taken[1] = 1'b1;
       end
     end
+    late_sel   = taken[0];
+    late_valid = late_want_i && !(&taken);
+    if (late_valid) taken[late_sel] = 1'b1;
+    load_sel   = taken[0];
+    load_valid = mem_want_i && !(&taken);
   end
 
   always_comb begin
@@ -186,6 +214,7 @@ module dhn_poc_compack #(
     for (int unsigned path = 0; path < NumPaths; path++) begin
       if (binds[path]) bind_spare[claim_sel[path]] = 1'b1;
     end
+    if (late_bind_i) bind_spare[late_sel] = 1'b1;
   end
 
   // Both candidates come from free_q alone, so a late bind only steers muxes.
@@ -200,6 +229,8 @@ module dhn_poc_compack #(
   logic [Slots-1:0] last_free;
   logic direct_spare_valid_q;
   logic [SlotW-1:0] direct_spare_q;
+  logic direct_port_valid_n_q;
+  logic [SlotW-1:0] direct_port_n_q;
   logic direct_release_q;
   logic direct_reload;
   logic direct_drop;
@@ -247,12 +278,14 @@ module dhn_poc_compack #(
   logic [Slots-1:0] dat_bind_onehot;
   logic [Slots-1:0] rsp_bind_onehot;
   logic [Slots-1:0] mem_bind_onehot;
+  logic [Slots-1:0] late_bind_onehot;
   logic [Slots-1:0] direct_bind_onehot;
 
   assign handoff_onehot = decode(handoff_i, handoff_slot_i);
   assign dat_bind_onehot = decode(dat_bind_i, dat_spare_o);
   assign rsp_bind_onehot = decode(rsp_bind_i, rsp_spare_o);
   assign mem_bind_onehot = decode(mem_bind_i, mem_spare_o);
+  assign late_bind_onehot = decode(late_bind_i, late_spare_o);
   assign direct_bind_onehot = decode(direct_bind_i, direct_spare_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,6 +295,8 @@ module dhn_poc_compack #(
       spare_q <= '0;
       direct_spare_valid_q <= 1'b0;
       direct_spare_q <= '0;
+      direct_port_valid_n_q <= 1'b1;
+      direct_port_n_q <= '1;
       direct_release_q <= 1'b0;
       held_q <= '0;
       held_valid_q <= '0;
@@ -273,8 +308,11 @@ module dhn_poc_compack #(
       if (direct_reload) begin
         direct_spare_valid_q <= direct_pick != '0;
         direct_spare_q <= encode(last_free);
+        direct_port_valid_n_q <= direct_pick == '0;
+        direct_port_n_q <= ~encode(last_free);
       end else if (direct_bind_i || direct_drop) begin
-        direct_spare_valid_q <= 1'b0;
+        direct_spare_valid_q  <= 1'b0;
+        direct_port_valid_n_q <= 1'b1;
       end
       for (int unsigned spare = 0; spare < NumSpares; spare++) begin
         if (reload[spare]) begin
@@ -285,8 +323,13 @@ module dhn_poc_compack #(
       held_q <= waiting;
       held_valid_q <= claim_valid;
       held_sel_q <= claim_sel;
+      if (!mem_waiting_i) begin
+        held_q[PathMem] <= 1'b1;
+        held_valid_q[PathMem] <= load_valid;
+        held_sel_q[PathMem] <= load_sel;
+      end
       used_q <= used_q + UsedW'(dat_bind_i) + UsedW'(rsp_bind_i) + UsedW'(mem_bind_i)
-          + UsedW'(direct_bind_i) - UsedW'(compack_valid_i);
+          + UsedW'(late_bind_i) + UsedW'(direct_bind_i) - UsedW'(compack_valid_i);
     end
   end
 
@@ -305,7 +348,7 @@ module dhn_poc_compack #(
         next_valid_q[slot] <= 1'b0;
         tail_q[slot] <= 1'b0;
       end else if (dat_bind_onehot[slot] || rsp_bind_onehot[slot] || mem_bind_onehot[slot]
-          || direct_bind_onehot[slot]) begin
+          || late_bind_onehot[slot] || direct_bind_onehot[slot]) begin
         bound_q[slot] <= 1'b1;
       end else if (handoff_onehot[slot]) begin
         active_q[slot] <= 1'b1;
@@ -325,6 +368,8 @@ module dhn_poc_compack #(
         entry_q[slot] <= rsp_bind_entry_i;
       end else if (mem_bind_onehot[slot]) begin
         entry_q[slot] <= mem_bind_entry_i;
+      end else if (late_bind_onehot[slot]) begin
+        entry_q[slot] <= late_bind_entry_i;
       end else if (direct_bind_onehot[slot]) begin
         entry_q[slot] <= direct_bind_entry_i;
       end
@@ -343,10 +388,16 @@ module dhn_poc_compack #(
   assign dat_spare_o = spare_q[claim_sel[0]];
   assign rsp_spare_valid_o = claim_valid[1];
   assign rsp_spare_o = spare_q[claim_sel[1]];
-  assign mem_spare_valid_o = claim_valid[2];
-  assign mem_spare_o = spare_q[claim_sel[2]];
+  assign mem_load_spare_valid_o = load_valid;
+  assign mem_load_spare_o = spare_q[load_sel];
+  assign mem_spare_valid_o = claim_valid[PathMem];
+  assign mem_spare_o = spare_q[claim_sel[PathMem]];
+  assign late_spare_valid_o = late_valid;
+  assign late_spare_o = spare_q[late_sel];
   assign direct_spare_valid_o = direct_spare_valid_q;
   assign direct_spare_o = direct_spare_q;
+  assign direct_port_valid_o = !direct_port_valid_n_q;
+  assign direct_port_o = ~direct_port_n_q;
   assign used_o = used_q;
 
   // Ways held by active slots of the queried set, answered a cycle later
@@ -398,12 +449,24 @@ module dhn_poc_compack #(
   a_claims_differ: assert property (claim_valid[0] && claim_valid[1] |-> claim_sel[0] != claim_sel[1]);
   a_claims_differ_mem: assert property (claim_valid[2] |-> !(claim_valid[0] && claim_sel[0] == claim_sel[2])
     && !(claim_valid[1] && claim_sel[1] == claim_sel[2]));
+  a_late_differs: assert property (late_valid |-> !(claim_valid[0] && claim_sel[0] == late_sel)
+    && !(claim_valid[1] && claim_sel[1] == late_sel) && !(claim_valid[2] && claim_sel[2] == late_sel));
+  a_load_differs: assert property (load_valid |-> !(claim_valid[0] && claim_sel[0] == load_sel)
+    && !(claim_valid[1] && claim_sel[1] == load_sel) && !(claim_valid[2] && claim_sel[2] == load_sel)
+    && !(late_valid && late_sel == load_sel));
+  a_late_spare: assert property (late_valid |-> spare_valid_q[late_sel]);
+  a_load_spare: assert property (load_valid |-> spare_valid_q[load_sel]);
+  a_late_bind_claimed: assert property (late_bind_i |-> late_valid && !mem_bind_i
+    && !mem_spare_valid_o);
+  a_load_not_waiting: assert property (mem_want_i |-> !mem_waiting_i);
+  a_direct_port_copy: assert property (direct_port_valid_o == direct_spare_valid_q
+    && direct_port_o == direct_spare_q);
   a_claim_valid_spare: assert property (claim_valid[0] |-> spare_valid_q[claim_sel[0]]);
   a_claim_valid_spare_rsp: assert property (claim_valid[1] |-> spare_valid_q[claim_sel[1]]);
   a_claim_valid_spare_mem: assert property (claim_valid[2] |-> spare_valid_q[claim_sel[2]]);
   a_bind_claimed: assert property ((binds & ~claim_valid) == '0);
   a_bind_unbound: assert property (((dat_bind_onehot | rsp_bind_onehot | mem_bind_onehot
-    | direct_bind_onehot) & (bound_q | free_q)) == '0);
+    | late_bind_onehot | direct_bind_onehot) & (bound_q | free_q)) == '0);
   a_dat_claim_stable: assert property (dat_waiting_i |=> dat_spare_valid_o == $past(dat_spare_valid_o)
     && (!dat_spare_valid_o || dat_spare_o == $past(dat_spare_o)));
   a_rsp_claim_stable: assert property (rsp_waiting_i |=> rsp_spare_valid_o == $past(rsp_spare_valid_o)

@@ -66,9 +66,10 @@ module dhn_poc_io #(
     input  logic [Ports-1:0][SlotW-1:0] release_slot_i,
     output logic [    N-1:0]            release_o,
 
-    // Byte strobes of the ports' writes, for the memory job and for snoop data
+    // Byte strobes of the ports' writes, for the memory job that is loaded
+    // (by its one-hot) and for snoop data
     input  logic [    Ports-1:0][Slots-1:0][LineBytes-1:0] strb_i,
-    input  logic [     IdxW-1:0]                           mem_idx_i,
+    input  logic [        N-1:0]                           mem_onehot_i,
     output logic [LineBytes-1:0]                           mem_strb_o,
     input  logic [     IdxW-1:0]                           keep_idx_i,
     output logic [LineBytes-1:0]                           keep_mask_o
@@ -252,8 +253,22 @@ module dhn_poc_io #(
 
   // Strobes. A partial write with no dirty data writes memory under its own
   // strobes, and snoop data never lands on the bytes a partial write brought.
-  assign mem_strb_o = entry_strobed_i[mem_idx_i] ?
-      strb_i[entry_src_i[mem_idx_i][0]][entry_txn_i[mem_idx_i][SlotW-1:0]] : '1;
+  logic mem_strobed;
+  logic mem_port;
+  logic [SlotW-1:0] mem_slot;
+
+  always_comb begin
+    mem_strobed = 1'b0;
+    mem_port = 1'b0;
+    mem_slot = '0;
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      mem_strobed |= entry_strobed_i[entry] && mem_onehot_i[entry];
+      mem_port |= entry_src_i[entry][0] && mem_onehot_i[entry];
+      mem_slot |= entry_txn_i[entry][SlotW-1:0] & {SlotW{mem_onehot_i[entry]}};
+    end
+  end
+
+  assign mem_strb_o = mem_strobed ? strb_i[mem_port][mem_slot] : '1;
   assign keep_mask_o = (entry_op_i[keep_idx_i] == ReqIoWritePart) ?
       strb_i[entry_src_i[keep_idx_i][0]][entry_txn_i[keep_idx_i][SlotW-1:0]] : '0;
 

@@ -46,15 +46,18 @@ module dhn_poc_respond #(
   dhn_poc_sched #(
       .N(N)
   ) u_dat (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_dat_i),
-      .take_i      (datsel_valid && dat_job_ready_i),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (datsel_valid),
-      .idx_o       (datsel_idx),
-      .onehot_o    (datsel_onehot)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (wants_dat_i),
+      .take_i       (datsel_valid && dat_job_ready_i),
+      .load_valid_i (1'b0),
+      .load_idx_i   ('0),
+      .valid_o      (datsel_valid),
+      .idx_o        (datsel_idx),
+      .onehot_o     (datsel_onehot),
+      .load_o       (),
+      .next_idx_o   (),
+      .next_onehot_o()
   );
 
   assign dat_job_valid_o = datsel_valid;

@@ -4,7 +4,9 @@
 // register, which the owner presents on its output in the next cycle. The
 // register is refilled when it is empty or its job is taken. A direct load
 // (a bypass or a fast path of the owner) wins over the pick. The presented
-// entry is masked from the pick, so a job is never presented twice.
+// entry is masked from the pick, so a job is never presented twice. The
+// entry that is loaded is also given out in its load cycle, so an owner can
+// register the job's fields beside the winner.
 module dhn_poc_sched #(
     parameter  int unsigned N    = 64,
     localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
@@ -17,7 +19,10 @@ module dhn_poc_sched #(
     input  logic [IdxW-1:0] load_idx_i,
     output logic            valid_o,
     output logic [IdxW-1:0] idx_o,
-    output logic [   N-1:0] onehot_o
+    output logic [   N-1:0] onehot_o,
+    output logic            load_o,
+    output logic [IdxW-1:0] next_idx_o,
+    output logic [   N-1:0] next_onehot_o
 );
 
   logic valid_q;
@@ -69,6 +74,11 @@ module dhn_poc_sched #(
   assign idx_o    = idx_q;
   assign onehot_o = onehot_q;
 
+  // Entry loaded at this edge
+  assign load_o = slot_free && (load_valid_i || pick_valid);
+  assign next_idx_o = load_valid_i ? load_idx_i : pick_idx;
+  assign next_onehot_o = load_valid_i ? (N'(1) << load_idx_i) : pick_onehot;
+
 `ifndef SYNTHESIS
   // verilog_format: off
   default clocking @(posedge clk_i); endclocking
@@ -78,6 +88,8 @@ module dhn_poc_sched #(
   a_take_needs_valid: assert property (take_i |-> valid_q);
   a_onehot_matches: assert property (onehot_q == (valid_q ? (N'(1) << idx_q) : '0));
   a_held_until_taken: assert property (valid_q && !take_i |=> valid_q && $stable(idx_q));
+  a_next_loaded: assert property (load_o |=> valid_q && idx_q == $past(next_idx_o)
+    && onehot_q == $past(next_onehot_o));
   // verilog_format: on
 `endif
 

@@ -225,15 +225,18 @@ module dhn_poc_store #(
   dhn_poc_sched #(
       .N(N)
   ) u_retire (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (done_i),
-      .take_i      (retire_valid),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (retire_valid),
-      .idx_o       (retire_idx),
-      .onehot_o    (retire_onehot)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (done_i),
+      .take_i       (retire_valid),
+      .load_valid_i (1'b0),
+      .load_idx_i   ('0),
+      .valid_o      (retire_valid),
+      .idx_o        (retire_idx),
+      .onehot_o     (retire_onehot),
+      .load_o       (),
+      .next_idx_o   (),
+      .next_onehot_o()
   );
 
   assign retire_fire = retire_valid;
@@ -395,15 +398,18 @@ module dhn_poc_store #(
   dhn_poc_sched #(
       .N(N)
   ) u_lookup (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .req_i       (wants_lookup_i & ~pending_onehot_q),
-      .take_i      (lookup_valid),
-      .load_valid_i(1'b0),
-      .load_idx_i  ('0),
-      .valid_o     (lookup_valid),
-      .idx_o       (lookup_idx),
-      .onehot_o    (lookup_onehot)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (wants_lookup_i & ~pending_onehot_q),
+      .take_i       (lookup_valid),
+      .load_valid_i (1'b0),
+      .load_idx_i   ('0),
+      .valid_o      (lookup_valid),
+      .idx_o        (lookup_idx),
+      .onehot_o     (lookup_onehot),
+      .load_o       (),
+      .next_idx_o   (),
+      .next_onehot_o()
   );
 
   assign lookup_line_o = entry_line_q[lookup_idx];
