@@ -253,12 +253,13 @@ Top-level logic means the link receivers and transmitters, the RSP and DAT
 arbiters and the DAT-in router, which sit in ``dhn_slice`` and have no run of
 their own. A link receiver's valid and a link transmitter's ready are a flop
 and one gate, so they keep the default. Every other connection with a
-combinational side has a row in ``syn/port_splits.tcl``, 98 between units
-and 23 with top-level logic, except the nine whose sender is being
+combinational side has a row in ``syn/port_splits.tcl``, 83 between units
+and 20 with top-level logic, except the nine whose sender is being
 registered (marked below). The three connections between two pieces of
 top-level logic have no row, because no unit's constraints would read it.
-The pipeline's ``lock_set_o``, ``excl_set_o`` and ``walk_done_set_o`` lost
-their earlier rows, because the RTL drives them straight from flops.
+The pipeline's ``lock_set_o``, ``excl_set_o`` and ``walk_done_set_o``, the
+ALU's ``done_valid_o`` and ``done_home_txn_o`` and the POC's ``mem_job_o``
+lost their earlier rows, because the RTL drives them straight from flops.
 
 The sender's share is its arrival in its own run, plus 3% and rounded up to
 the next 5%, and the receiver gets the rest of the 90%. An output that
@@ -830,22 +831,6 @@ matched.
      - not run
      - +1,108
      - +1,104
-   * - ``dhn_atomic_alu.done_home_txn_o``
-     - ``dhn_poc.alu_done_txn_i``
-     - 35 / 55
-     - arrival
-     - 497
-     - not run
-     - +832
-     - +847
-   * - ``dhn_atomic_alu.done_valid_o``
-     - ``dhn_poc.alu_done_valid_i``
-     - 80 / 10
-     - arrival
-     - 1,299
-     - not run
-     - +451
-     - +467
    * - ``dhn_atomic_alu.job_ready_o``
      - ``dhn_poc.alu_job_ready_i``
      - 15 / 75
@@ -1038,14 +1023,6 @@ matched.
      - 1,625
      - +1,116
      - +1,121
-   * - ``dhn_poc.mem_job_o``
-     - ``dhn_mem_master.poc_job_i``
-     - 40 / 50
-     - receiver
-     - not run
-     - -294
-     - +284
-     - +84
    * - ``dhn_poc.op_o``
      - ``dhn_sf_pipe.op_i``
      - 65 / 25
@@ -1301,9 +1278,8 @@ count.
 Units against the table
 -----------------------
 
-Every unit run of Results is timed against this table. Nine units meet it
-in both builds, and the data buffer, the POC and the pipeline miss it
-(Results).
+Every unit run of Results is timed against this table. Ten units meet it
+in both builds, and the data buffer and the pipeline miss it (Results).
 
 Reading the synthesis timing
 ============================
@@ -1328,10 +1304,11 @@ Results
 =======
 
 Measured by ``make synth`` at commit ``3853922`` (``dhn_victim_bi`` at
-commit ``40e7dac``) at the slow corner before placement and against the
-port budgets of Constraints. Both commits hold the present RTL of the units
-they time. Slacks are in picoseconds and
-area is in square micrometres, macros included. Full-map:
+commit ``40e7dac``, and ``dhn_poc``, ``dhn_atomic_alu`` and
+``dhn_mem_master`` with ``make synth-<unit>`` at commit ``a48e001``) at the
+slow corner before placement and against the port budgets of Constraints.
+These commits hold the present RTL of the units they time. Slacks are in
+picoseconds and area is in square micrometres, macros included. Full-map:
 
 .. list-table::
    :header-rows: 1
@@ -1354,13 +1331,13 @@ area is in square micrometres, macros included. Full-map:
      - +1,013
      - ``alloc_valid_o`` register to its port (2)
    * - ``dhn_poc``
-     - 206,639
-     - 17,828
+     - 208,411
+     - 17,971
      - 3
-     - 26,314
-     - -279
-     - +595
-     - ``mem_done_q`` register to ``mem_job_o`` (20)
+     - 26,601
+     - +38
+     - +561
+     - ``in_pipe_q`` of an entry to ``op_o`` (21)
    * - ``dhn_sf_pipe``
      - 106,738
      - 10,876
@@ -1465,13 +1442,13 @@ Pointer:
      - +859
      - ``alloc_ready_i`` into the stored count (7)
    * - ``dhn_poc``
-     - 230,770
-     - 20,948
+     - 230,600
+     - 21,091
      - 3
-     - 29,542
-     - -284
-     - +566
-     - ``u_out.u_mem.idx_o`` register to ``mem_job_o`` (19)
+     - 29,716
+     - +34
+     - +583
+     - ``u_out.u_mem.valid_o`` register to ``mem_job_valid_o`` (4)
    * - ``dhn_sf_pipe``
      - 132,505
      - 12,852
@@ -1553,29 +1530,35 @@ Pointer:
      - +202
      - ``mem_err_line_i`` into the error log (3)
 
-Nine units meet their budgets in both builds. ``dhn_region_filter``,
+Ten units meet their budgets in both builds. ``dhn_region_filter``,
 ``dhn_mem_master``, ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``
 and ``dhn_data_buffer`` do not depend on the directory format and give the
-same netlist in both builds. Three units miss, and the whole slice, which
+same netlist in both builds. Two units miss, and the whole slice, which
 times the same paths without budgets, meets the clock in both builds (Whole
 slice).
 
 - The data buffer misses by 625 ps on 222 endpoints, from the POC's
   reservation request (``agent_rsv_req_i``) into its registered offers. The
   POC's row gives the buffer 10% of the clock after that input.
-- The POC misses by 279 ps (Full-map) and 284 ps (Pointer) on 269 and 267
-  endpoints. The memory job leaves through the output choice of the memory
-  job queue (``mem_done_q`` and ``u_out.u_mem.idx_o`` to ``mem_job_o``, 19
-  and 20 levels) against its 40% share, and ``alu_done_valid_i`` reaches
-  the entries' memory-write flops with -204 and -170 ps against the 10% that
-  the ALU's row leaves. The ALU now sends ``done_valid_o`` from a register,
-  so that row no longer needs its 80% sender share.
 - The pipeline misses by 795 ps (Full-map) and 778 ps (Pointer) on 66 and
   695 endpoints. ``op_ready_o`` and ``walk_ready_o`` still depend on the
   walk request of the same cycle and take the default budgets (Paths through
   two boundaries), and ``lock_set_o`` (-231 and -213 ps), ``vsel_entries_o``
   (-61 and -85 ps) and, in Pointer, ``result_o`` (-59 ps) leave the lookup
   stage's registers later than their rows allow.
+
+The POC builds its memory job into a register at the edge where the memory
+scheduler's winner loads, and the CompAck table claims the job's spare slot
+in that same cycle, so ``mem_job_o`` leaves from flops with the default 15%
+(+125 ps in Full-map, +135 ps in Pointer). The memory master's
+``poc_job_i`` then arrives at 25% of the period, and its run above is timed
+that way (+513 ps on ``poc_job_i``). With the ALU's registered
+``done_valid_o`` and ``done_home_txn_o`` at the default too,
+``alu_done_valid_i`` has +946 and +937 ps. The POC's worst path is the F0
+pick to ``op_o`` in Full-map and the memory job's valid register to
+``mem_job_valid_o`` in Pointer. At the reduced size that ``make pnr`` lays
+out (``DhnFullPnrReducedCfg``), ``make synth-dhn_poc`` gives 36,324 cells
+with +73 ps at commit ``a48e001``.
 
 Each wide way keeps its own copy of the bank write queue's head codeword,
 so a write data net drives the four macros of one way rather than the 64 of

@@ -305,8 +305,8 @@ read when all of these hold in the cycle:
      - The data buffer's picked-ahead line register (``ahead_valid_o``,
        ``ahead_idx_o``)
    * - A CompAck slot, for a read that hands off
-     - The CompAck table's F5 spare (``direct_spare_valid_o``,
-       ``direct_spare_o``)
+     - The CompAck table's F5 spare, which the POC sends from its own copy
+       of the spare register (``direct_slot_valid_o``, ``direct_slot_o``)
    * - No take in the cycle before
      - ``pipe_sent_q`` of the memory master
 
@@ -909,15 +909,15 @@ until the CompAck. Three paths can take one.
    * - RSP
      - When a Comp that grants UC or UD leaves.
    * - Memory
-     - When a read leaves for memory whose entry has made its F5 decision,
-       has no snoop outstanding and owes a CompData from memory. The job
-       then carries ``home_txn`` = 72 + *s* with the requester, the
-       transaction and the granted state. This covers a read that waited for
-       its line or for the snoops of its pass. In a
-       cycle with no memory job, a read already in flight (a region miss, or
-       a read that left without a slot) that has made its decision sends the
-       same fields to the memory master instead, unless the memory master
-       reports its completion in that cycle.
+     - When a read leaves for memory whose entry had made its F5 decision,
+       had no snoop outstanding and owed a CompData from memory when the
+       job was loaded into the memory job register. The job then carries
+       ``home_txn`` = 72 + *s* with the requester, the transaction and the
+       granted state. This covers a read that waited for its line or for the
+       snoops of its pass. In a cycle with no memory job, a read already in
+       flight (a region miss, or a read that left without a slot) that has
+       made its decision sends the same fields to the memory master instead,
+       unless the memory master reports its completion in that cycle.
 
    * - F5
      - When the memory master takes a read sent from F5. The slot is the F5
@@ -925,10 +925,15 @@ until the CompAck. Three paths can take one.
        registered result.
 
 The table keeps two spare slots for the three paths above, refilled from
-the free slots in the cycle after they are taken. A path that presents a job needing a slot claims a
-spare, DAT first, then RSP, then memory, so a memory job never leaves a
-grant without a slot. A job that waits keeps the claim of its first cycle,
-with or without a slot, so its ``home_txn`` never changes. When no spare is
+the free slots in the cycle after they are taken. A DAT or RSP job that
+needs a slot claims a spare when it is presented. The memory job leaves the
+POC from a register, so it claims its spare in the cycle it is loaded, one
+cycle before it is presented. New claims go DAT first, then RSP, then a read
+in flight, then the memory job, so a memory job never leaves a grant without
+a slot. A job that waits keeps its claim, with or without a slot, so its
+``home_txn`` never changes. A read whose F5 decision lands in the very
+cycle its memory job is loaded goes without a slot and hands off later,
+while in flight. When no spare is
 left, the read stays in its entry, and its grant names the entry, which then
 waits for its own CompAck. For example, with four slots and agent 1 holding
 back its CompAcks, four reads of fresh lines take all four slots, and the

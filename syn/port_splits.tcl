@@ -12,10 +12,11 @@
 # a few per cent to spare, and the receiver gets the rest. Where an output
 # also depends on an input in the same cycle, the share covers that path.
 # Where the POC or the pipeline sends, its share is its earlier row, an
-# earlier figure or what the receiver's own run leaves it, and both still
-# miss some of their rows (implementation document, Results). The top level's arbiters and DAT-in router
-# have no run of their own, and their shares are estimates. The whole-slice
-# figure of each row is in the implementation document (Constraints).
+# earlier figure or what the receiver's own run leaves it, and the pipeline
+# still misses some of its rows (implementation document, Results). The top
+# level's arbiters and DAT-in router have no run of their own, and their
+# shares are estimates. The whole-slice figure of each row is in the
+# implementation document (Constraints).
 #
 # Registered outputs have no row. op_ready_o and walk_ready_o of dhn_sf_pipe
 # still depend on the walk request of the same cycle and have no row either,

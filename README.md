@@ -218,7 +218,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 | The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.4% (Full-map) and 51.2% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 122 to 212 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.4% (Full-map) and 10.5% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
 | Layout is not complete | none | With the present hold budgets the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, and the DAT egress and the data buffer meet hold but miss setup by 30 ps and 590 ps at the slow corner, each on an input from the POC. The POC, the filter pipeline, the region filter, the snoop engine and the memory master have no layout of their present RTL or with the hold budgets. Each was stopped at least twice before in global or detailed routing, for memory or for time, and none was run again. Since their last runs the POC and the pipeline carry the first-pass flag of the event counters and the pipeline takes the one-hot victim pick, and the two have not been split along their module boundaries (Synthesis and layout, Layout). |
-| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split (implementation document, Constraints). At commit 3853922, and for the BI tracker at commit 40e7dac, `make synth-<unit>` meets it in nine units in both builds, and three miss. The data buffer misses by 625 ps from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers. The POC misses by 279 and 284 ps (Full-map, Pointer) from its memory job queue to `mem_job_o` and from `alu_done_valid_i`, whose row still gives the ALU 80% although the ALU now registers that output. The pipeline misses by 795 and 778 ps on `op_ready_o` and `walk_ready_o`, which depend on the walk request of the same cycle and have no row, and by up to 231 ps on `lock_set_o`, `vsel_entries_o` and, in Pointer, `result_o`. Outputs that still depend on an input of the same cycle, so that a path through them crosses two unit boundaries, are listed in the implementation document (Paths through two boundaries). |
+| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split (implementation document, Constraints). At commit 3853922, and for the BI tracker at commit 40e7dac and the POC, the ALU and the memory master at commit a48e001, `make synth-<unit>` meets it in ten units in both builds, and two miss. The data buffer misses by 625 ps from the POC's reservation request (`agent_rsv_req_i`, whose row leaves the buffer 10% of the clock) into its registered offers. The pipeline misses by 795 and 778 ps on `op_ready_o` and `walk_ready_o`, which depend on the walk request of the same cycle and have no row, and by up to 231 ps on `lock_set_o`, `vsel_entries_o` and, in Pointer, `result_o`. Outputs that still depend on an input of the same cycle, so that a path through them crosses two unit boundaries, are listed in the implementation document (Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs meet the target (Measured results). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
