@@ -42,8 +42,8 @@ pnr_floorplan = $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
   $(if $(PNR_PAD_$(1)),CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=$(PNR_PAD_$(1)) \
     CELL_PAD_IN_SITES_DETAIL_PLACEMENT=$(PNR_PAD_$(1)))
 
-# Detailed routing holds a worker per thread, so the two units past 60,000
-# cells route with two threads to stay inside the machine's memory
+# Detailed routing holds a worker per thread, so the two largest layouts
+# route with two threads to stay inside the machine's memory
 PNR_CORES_dhn_sf_pipe ?= 2
 PNR_CORES_dhn_poc ?= 2
 pnr_cores = $(or $(PNR_CORES_$(1)),$(NUM_CORES))
