@@ -1,18 +1,20 @@
-// F5 decision tables. From the request, the clean hit entry (if any) and
-// whether a damaged way shares the partial tag, we work out the snoops, the
-// grant and the next directory entry. A lookup pass follows the request
-// table, a damaged entry with no clean hit gets a broadcast first, and the
-// rewrite pass after it builds an exact entry from the holders the snoops found.
+// F5 decision tables. From the request, the clean hit entry (if any) with
+// the holders that F4 decoded from it, and whether a damaged way shares the
+// partial tag, we work out the snoops, the grant and the next directory
+// entry. A lookup pass follows the request table, a damaged entry with no
+// clean hit gets a broadcast first, and the rewrite pass after it builds an
+// exact entry from the holders the snoops found.
 module dhn_sf_decide #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type op_t = dhn_pkg::pipe_op_t
 ) (
-    input  op_t                      op_i,
-    input  logic                     hit_i,
-    input  dhn_sf_pkg::entry_t       entry_i,
-    input  logic                     damaged_i,
-    input  dhn_sf_pkg::pointer_set_t exact_i,
-    output dhn_sf_pkg::decision_t    decision_o
+    input  op_t                                               op_i,
+    input  logic                                              hit_i,
+    input  dhn_sf_pkg::entry_t                                entry_i,
+    input  logic                     [dhn_pkg::MaxAgents-1:0] holders_i,
+    input  logic                                              damaged_i,
+    input  dhn_sf_pkg::pointer_set_t                          exact_i,
+    output dhn_sf_pkg::decision_t                             decision_o
 );
 
   import dhn_pkg::*;
@@ -34,7 +36,7 @@ module dhn_sf_decide #(
 
   assign requester = op_i.requester;
   assign requester_bit = dhn_sf_pkg::agent_bit(requester);
-  assign holders = dhn_sf_pkg::holders_of(entry_i, Pointer) & AllAgents;
+  assign holders = holders_i & AllAgents;
   assign others = holders & ~requester_bit;
   assign owned = entry_i.state inside {DirU, DirO};
   assign owner_is_requester = owned && entry_i.owner == requester;

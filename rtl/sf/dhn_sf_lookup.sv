@@ -1,7 +1,8 @@
 // Snoop-filter lookup, F2 to F4. F2 checks the narrow word and picks the wide
-// ways to read, F3 reads them, and F4 checks them and compares full tags,
-// while the back-invalidation lines are compared a stage ahead of F5. The
-// stage registers up to and including F5 live here and hold while F5 holds.
+// ways to read, F3 reads them, and F4 checks them, compares full tags and
+// unpacks every way for F5, while the back-invalidation lines are compared a
+// stage ahead of F5. The stage registers up to and including F5 live here and
+// hold while F5 holds.
 module dhn_sf_lookup #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type stage_t = logic,
@@ -42,10 +43,11 @@ module dhn_sf_lookup #(
     input logic [NumWays-1:0] way_enable_i,
     input logic [NumWays-1:0] way_draining_i,
 
-    // Stages for the interlock
-    output stage_t f2_o,
-    output stage_t f3_o,
-    output stage_t f4_o,
+    // Stages for the interlock, and their sets from flops of their own
+    output stage_t            f2_o,
+    output stage_t            f3_o,
+    output stage_t            f4_o,
+    output logic   [SetW-1:0] lock_set_o[4],
 
     // F4 may need a victim, for the tracker's clock gate
     output logic f4_victim_o,
@@ -59,6 +61,7 @@ module dhn_sf_lookup #(
     output logic                     [   BiIdxW-1:0] f5_bi_index_o
 );
 
+  import dhn_sf_pkg::entry_t;
   import dhn_sf_pkg::pointer_set_t;
 
   localparam int unsigned BankW = dhn_pkg::bank_w(CFG);
@@ -81,6 +84,18 @@ module dhn_sf_lookup #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  function automatic dhn_pkg::dir_info_t info_of(entry_t entry);
+    dhn_pkg::dir_info_t info;
+    info.line = entry.line;
+    info.state = entry.state;
+    info.holders = dhn_sf_pkg::holders_of(entry, CFG.PointerDir);
+    info.coarse = CFG.PointerDir && entry.coarse;
+    info.owner_valid = entry.state inside {dhn_pkg::DirU, dhn_pkg::DirO};
+    info.owner = entry.owner;
+    info.region = entry.region;
+    return info;
+  endfunction
+
   stage_t f2_q;
   stage_t f3_q;
   stage_t f4_q;
@@ -98,6 +113,25 @@ module dhn_sf_lookup #(
       f2_q <= '0;
     end else if (advance_i) begin
       f2_q <= f1_i;
+    end
+  end
+
+  // Interlock sets
+  //
+  // The stage sets fan out to the macro addresses and the line rebuild. The
+  // interlock and the exclusion query read copies that load only with a
+  // valid operation, so synthesis keeps them as flops of their own that
+  // drive little beyond their ports.
+  logic [SetW-1:0] lock_set_q[4];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_set_q <= '{default: '0};
+    end else if (advance_i) begin
+      if (f1_i.valid) lock_set_q[0] <= f1_i.set;
+      if (f2_q.valid) lock_set_q[1] <= f2_q.set;
+      if (f3_q.valid) lock_set_q[2] <= f3_q.set;
+      if (f4_q.valid) lock_set_q[3] <= f4_q.set;
     end
   end
 
@@ -152,6 +186,19 @@ module dhn_sf_lookup #(
       .double_err_o  (f2_narrow.double_err)
   );
 
+  // The F3 and F4 banks are registered decoded, so the wide read enables and
+  // the F4 way select hang off flops of their own rather than off the stage
+  // valid and set
+  logic [NumBanks-1:0] f3_bank_q;
+  logic [NumBanks-1:0] f4_bank_q;
+
+  // Victim flags for F4, all but the tag hit
+  logic f3_alloc;
+  logic f4_victim_sure_q;
+  logic f4_full_alloc_q;
+
+  assign f3_alloc = f3_q.valid && f3_q.may_allocate && !f3_narrow_q.single_err;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f3_q <= '0;
@@ -160,6 +207,10 @@ module dhn_sf_lookup #(
       f4_narrow_q <= '0;
       f3_exact_q <= '0;
       f4_exact_q <= '0;
+      f3_bank_q <= '0;
+      f4_bank_q <= '0;
+      f4_victim_sure_q <= 1'b0;
+      f4_full_alloc_q <= 1'b0;
     end else if (advance_i) begin
       f3_q <= f2_q;
       f4_q <= f3_q;
@@ -167,6 +218,13 @@ module dhn_sf_lookup #(
       f4_narrow_q <= f3_narrow_q;
       f3_exact_q <= f3_exact;
       f4_exact_q <= f3_exact_q;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        f3_bank_q[b] <= f2_q.valid && bank_of(f2_q.set) == BankW'(b);
+        f4_bank_q[b] <= bank_of(f3_q.set) == BankW'(b);
+      end
+      f4_victim_sure_q <= f3_alloc && (f3_narrow_q.double_err
+          || ((f3_narrow_q.free == '0) && f3_q.op.pass == dhn_pkg::PassRewrite));
+      f4_full_alloc_q <= f3_alloc && (f3_narrow_q.free == '0);
     end
   end
 
@@ -174,12 +232,10 @@ module dhn_sf_lookup #(
   // F3 wide read
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_wide_read
-    assign wide_read_o[b] = (f3_q.valid && advance_i && bank_of(
-        f3_q.set
-    ) == BankW'(b)) ? f3_narrow_q.read : '0;
+    assign wide_read_o[b] = (f3_bank_q[b] && advance_i) ? f3_narrow_q.read : '0;
   end
 
-  assign excl_set_o = f3_q.set;
+  assign excl_set_o = lock_set_q[1];
 
   //--------------------------------------------------------------------------
   // F4 wide check
@@ -208,7 +264,7 @@ module dhn_sf_lookup #(
     for (int unsigned w = 0; w < NumWays; w++) begin
       f4_code[w] = '0;
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        f4_code[w] |= (bank_of(f4_q.set) == BankW'(b)) ? wide_code_i[b][w] : '0;
+        f4_code[w] |= f4_bank_q[b] ? wide_code_i[b][w] : '0;
       end
     end
   end
@@ -242,18 +298,44 @@ module dhn_sf_lookup #(
       .partial_o     (f4_partial)
   );
 
+  // Every way is unpacked here for the victim choice and the BI tracker, and
+  // the hit entry's holders for the decision, so F5 reads them from flops
+  // rather than rebuilding lines and decoding pointers behind its outputs
   for (genvar w = 0; w < NumWays; w++) begin : g_f4_pack
+    entry_t way_entry;
+
+    dhn_sf_entry_unpack #(
+        .CFG(CFG)
+    ) u_unpack (
+        .payload_i(f4_payload[w]),
+        .set_i    (f4_q.set),
+        .entry_o  (way_entry)
+    );
+
     assign f4_wide.payload[w] = f4_payload[w];
     assign f4_wide.partial[w] = f4_partial[w];
+    assign f4_wide.info[w] = info_of(way_entry);
   end
+
+  entry_t f4_hit_entry;
+
+  dhn_sf_entry_unpack #(
+      .CFG(CFG)
+  ) u_hit_unpack (
+      .payload_i(f4_wide.hit_payload),
+      .set_i    (f4_q.set),
+      .entry_o  (f4_hit_entry)
+  );
+
+  assign f4_wide.hit_holders = dhn_sf_pkg::holders_of(f4_hit_entry, CFG.PointerDir);
 
   // A possible victim is flagged from the raw hit and the narrow free vector,
   // ahead of the syndromes. A rebuild always holds, because its free vector
   // is known only from the wide entries. A rewrite pass ignores the raw hit,
-  // because the way that hits may be the damaged one it is replacing.
-  assign f4_wide.victim = f4_q.valid && f4_q.may_allocate && !f4_narrow_q.single_err
-      && (f4_narrow_q.double_err || ((f4_narrow_q.free == '0)
-          && ((f4_wide.hit == '0) || f4_q.op.pass == dhn_pkg::PassRewrite)));
+  // because the way that hits may be the damaged one it is replacing. The
+  // flag also opens the tracker's clock gate through bi_wake_o, so all but
+  // the hit comes registered from F3.
+  assign f4_wide.victim = f4_victim_sure_q || (f4_full_alloc_q && (f4_wide.hit == '0));
 
   // Back-invalidation compare, a stage ahead of its use. An entry that
   // completes before F5 is masked there by its valid bit, and the match is
@@ -309,6 +391,7 @@ module dhn_sf_lookup #(
   assign f2_o = f2_q;
   assign f3_o = f3_q;
   assign f4_o = f4_q;
+  assign lock_set_o = lock_set_q;
   assign f4_victim_o = f4_wide.victim;
   assign f5_o = f5_q;
   assign f5_narrow_o = f5_narrow_q;
@@ -334,6 +417,13 @@ module dhn_sf_lookup #(
   end
   a_read_enabled: assert property (f3_q.valid |-> (f3_narrow_q.read & ~f3_enable_q) == '0);
   a_bi_match_onehot: assert property (f4_q.valid |-> $onehot0(f4_bi_match));
+  a_victim_flag: assert property (f4_wide.victim == (f4_q.valid && f4_q.may_allocate
+      && !f4_narrow_q.single_err && (f4_narrow_q.double_err || ((f4_narrow_q.free == '0)
+          && ((f4_wide.hit == '0) || f4_q.op.pass == dhn_pkg::PassRewrite)))));
+  a_f4_bank: assert property (f4_q.valid |-> f4_bank_q == NumBanks'(1) << bank_of(f4_q.set));
+  a_lock_sets: assert property ((!f2_q.valid || lock_set_q[0] == f2_q.set)
+      && (!f3_q.valid || lock_set_q[1] == f3_q.set) && (!f4_q.valid || lock_set_q[2] == f4_q.set)
+      && (!f5_q.valid || lock_set_q[3] == f5_q.set));
 
   // The registered compare equals a compare made in F5
   logic [BiEntries-1:0] bi_match_now;

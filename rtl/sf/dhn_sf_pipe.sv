@@ -141,7 +141,9 @@ module dhn_sf_pipe #(
     logic [NumWays-1:0] free;
     logic [NumWays-1:0] movable;
     logic [NumWays-1:0] candidate;
+    dhn_pkg::dir_info_t [NumWays-1:0] info;
     logic [PayloadW-1:0] hit_payload;
+    logic [dhn_pkg::MaxAgents-1:0] hit_holders;
     logic victim;
   } wide_t;
 
@@ -202,19 +204,29 @@ module dhn_sf_pipe #(
   //--------------------------------------------------------------------------
   // Interlock and bank credits
 
+  // The sets of F2 to F6 come from copies that load only with a valid
+  // operation, which keeps the stage flops' address fan-out off the ports
   stage_t front[FrontStages];
+  logic [SetW-1:0] front_set[FrontStages];
+  logic [SetW-1:0] lookup_lock_set[4];
+  logic [SetW-1:0] f6_lock_set;
+
   assign front[0] = f1_q;
   assign front[1] = f2;
   assign front[2] = f3;
   assign front[3] = f4;
   assign front[4] = f5;
+  assign front_set[0] = f1_q.set;
+  for (genvar s = 1; s < FrontStages; s++) begin : g_front_set
+    assign front_set[s] = lookup_lock_set[s-1];
+  end
 
   for (genvar s = 0; s < FrontStages; s++) begin : g_lock_front
     assign lock_valid_o[s] = front[s].valid;
-    assign lock_set_o[s]   = front[s].set;
+    assign lock_set_o[s]   = front_set[s];
   end
   assign lock_valid_o[FrontStages] = f6_valid;
-  assign lock_set_o[FrontStages]   = f6_set;
+  assign lock_set_o[FrontStages]   = f6_lock_set;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_lock_queue
     for (genvar d = 0; d < QueueDepth; d++) begin : g_slot
@@ -234,9 +246,9 @@ module dhn_sf_pipe #(
     for (int unsigned b = 0; b < NumBanks; b++) begin
       inflight[b] = InflightW'(queue_count[b]);
       for (int unsigned s = 0; s < FrontStages; s++) begin
-        inflight[b] += InflightW'(front[s].valid && bank_of(front[s].set) == BankW'(b));
+        inflight[b] += InflightW'(front[s].valid && bank_of(front_set[s]) == BankW'(b));
       end
-      inflight[b] += InflightW'(f6_write && bank_of(f6_set) == BankW'(b));
+      inflight[b] += InflightW'(f6_write && bank_of(f6_lock_set) == BankW'(b));
       bank_ready_o[b] = inflight[b] < InflightW'(QueueDepth - 1);
     end
   end
@@ -400,6 +412,7 @@ module dhn_sf_pipe #(
       .f2_o          (f2),
       .f3_o          (f3),
       .f4_o          (f4),
+      .lock_set_o    (lookup_lock_set),
       .f4_victim_o   (f4_victim),
       .f5_o          (f5),
       .f5_narrow_o   (f5_narrow),
@@ -430,6 +443,7 @@ module dhn_sf_pipe #(
       .f5_exact_i           (f5_exact),
       .f5_bi_match_i        (f5_bi_match),
       .f5_bi_index_i        (f5_bi_index),
+      .f5_lock_set_i        (lookup_lock_set[3]),
       .hold_o               (stall),
       .result_valid_o       (result_valid_o),
       .result_o             (result_o),
@@ -457,6 +471,7 @@ module dhn_sf_pipe #(
       .f6_valid_o           (f6_valid),
       .f6_write_o           (f6_write),
       .f6_set_o             (f6_set),
+      .f6_lock_set_o        (f6_lock_set),
       .f6_data_o            (f6_data),
       .ecc_event_o          (ecc_event_o),
       .pipe_event_o         (pipe_event_o),

@@ -31,6 +31,7 @@ module dhn_sf_resolve #(
     input  dhn_sf_pkg::pointer_set_t                 f5_exact_i,
     input  logic                     [BiEntries-1:0] f5_bi_match_i,
     input  logic                     [   BiIdxW-1:0] f5_bi_index_i,
+    input  logic                     [     SetW-1:0] f5_lock_set_i,
     output logic                                     hold_o,
 
     // Results
@@ -72,6 +73,7 @@ module dhn_sf_resolve #(
     output logic              f6_valid_o,
     output logic              f6_write_o,
     output logic   [SetW-1:0] f6_set_o,
+    output logic   [SetW-1:0] f6_lock_set_o,
     output write_t            f6_data_o,
 
     // Events
@@ -112,18 +114,6 @@ module dhn_sf_resolve #(
     return index;
   endfunction
 
-  function automatic dhn_pkg::dir_info_t info_of(entry_t entry);
-    dhn_pkg::dir_info_t info;
-    info.line = entry.line;
-    info.state = entry.state;
-    info.holders = dhn_sf_pkg::holders_of(entry, CFG.PointerDir);
-    info.coarse = CFG.PointerDir && entry.coarse;
-    info.owner_valid = entry.state inside {dhn_pkg::DirU, dhn_pkg::DirO};
-    info.owner = entry.owner;
-    info.region = entry.region;
-    return info;
-  endfunction
-
   // The allocation flag has done its work by F4
   logic unused_may_allocate;
   assign unused_may_allocate = f5_i.may_allocate;
@@ -153,6 +143,7 @@ module dhn_sf_resolve #(
   logic f6_valid_q;
   logic f6_write_q;
   logic [SetW-1:0] f6_set_q;
+  logic [SetW-1:0] f6_lock_set_q;
   write_t f6_data_q;
 
   //--------------------------------------------------------------------------
@@ -193,6 +184,7 @@ module dhn_sf_resolve #(
       .op_i      (f5_i.op),
       .hit_i     (clean_hit),
       .entry_i   (hit_entry),
+      .holders_i (f5_wide_i.hit_holders),
       .damaged_i (damaged),
       .exact_i   (f5_exact_i),
       .decision_o(decision)
@@ -273,8 +265,12 @@ module dhn_sf_resolve #(
 
   assign proceed = f5_request && outcome == dhn_pkg::OutProceed;
   assign allocate = proceed && decision.allocate;
-  assign use_victim = allocate && !have_free;
   assign freed = proceed && decision.entry_freed;
+
+  // The same as allocate && !have_free, written with the BI compare last,
+  // because bi_valid_i arrives late and reaches the event and BI ports here
+  assign use_victim = f5_request && !fix_error && decision.allocate && !have_free && have_victim
+      && !bi_hit;
 
   // Memory read that F5 sends itself. It is found from the F5 registers
   // without the decision tables, and only for an operation whose entry has no
@@ -404,57 +400,40 @@ module dhn_sf_resolve #(
     end
   end
 
+  // The interlock's copy of the F6 set loads only with a valid operation, so
+  // it stays a flop of its own beside the one that feeds the bank queues
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f6_lock_set_q <= '0;
+    end else if (f5_emit) begin
+      f6_lock_set_q <= f5_i.set;
+    end
+  end
+
   //--------------------------------------------------------------------------
   // F5 results
 
   // Victim select
-  dhn_pkg::dir_info_t way_info[NumWays];
-
   for (genvar w = 0; w < NumWays; w++) begin : g_way_info
-    entry_t way_entry;
-    dhn_sf_entry_unpack #(
-        .CFG(CFG)
-    ) u_unpack (
-        .payload_i(f5_wide_i.payload[w]),
-        .set_i    (f5_i.set),
-        .entry_o  (way_entry)
-    );
-    assign way_info[w] = info_of(way_entry);
+    assign vsel_entries_o[w] = f5_wide_i.info[w];
   end
 
   assign vsel_valid_o = hold;
-  assign vsel_entries_o = way_info;
   assign vsel_candidates_o = f5_wide_i.candidate;
 
   // Back-invalidation of a victim or a walked entry. We pick the way by the
-  // stage's walk flag rather than the late allocate decision, and rebuild the
-  // line once after the way mux, which keeps the set hash off the decision
-  // path and out of every way.
+  // stage's walk flag rather than the late allocate decision, which keeps
+  // the decision off this path.
   logic [NumWays-1:0] moved_way;
-  logic [PayloadW-1:0] moved_payload;
-  entry_t moved_entry;
 
   assign moved_way = f5_i.walk ? walk_way : victim_way;
   assign bi_alloc_valid_o = use_victim || walk_move;
 
   always_comb begin
-    moved_payload = '0;
-    for (int unsigned w = 0; w < NumWays; w++) begin
-      moved_payload |= moved_way[w] ? f5_wide_i.payload[w] : '0;
-    end
-  end
-
-  dhn_sf_entry_unpack #(
-      .CFG(CFG)
-  ) u_moved_unpack (
-      .payload_i(moved_payload),
-      .set_i    (f5_i.set),
-      .entry_o  (moved_entry)
-  );
-
-  always_comb begin
     bi_alloc_o = '0;
-    bi_alloc_o.entry = info_of(moved_entry);
+    for (int unsigned w = 0; w < NumWays; w++) begin
+      bi_alloc_o.entry |= moved_way[w] ? f5_wide_i.info[w] : '0;
+    end
     bi_alloc_o.way = way_index(moved_way);
   end
 
@@ -524,7 +503,7 @@ module dhn_sf_resolve #(
 
   // Walk progress
   assign walk_done_valid_o = f5_walk;
-  assign walk_done_set_o = f5_i.set;
+  assign walk_done_set_o = f5_lock_set_i;
   assign walk_done_remaining_o = f5_i.walk_ways & f5_wide_i.valid & ~(walk_move ? walk_way : '0);
   assign walk_done_damaged_o = f5_i.walk_ways & f5_wide_i.double_err;
 
@@ -564,8 +543,9 @@ module dhn_sf_resolve #(
 
   assign f6_valid_o = f6_valid_q;
   assign f6_write_o = f6_write_q;
-  assign f6_set_o   = f6_set_q;
-  assign f6_data_o  = f6_data_q;
+  assign f6_set_o = f6_set_q;
+  assign f6_lock_set_o = f6_lock_set_q;
+  assign f6_data_o = f6_data_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off
@@ -579,10 +559,13 @@ module dhn_sf_resolve #(
   a_entry_way_onehot: assert property (proceed && (decision.write_entry || decision.allocate
       || decision.entry_freed) |-> $onehot(entry_way));
   a_victim_expected: assert property (use_victim |-> f5_wide_i.victim && second_q);
+  a_victim_use: assert property (use_victim == (allocate && !have_free));
+  a_lock_set_f6: assert property (f6_valid_q |-> f6_lock_set_q == f6_set_q);
   a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_i.candidate != '0));
   a_victim_candidate: assert property (use_victim |-> (f5_wide_i.candidate & victim_way) != '0);
   a_victim_way_onehot: assert property (use_victim |-> $onehot(victim_way));
-  a_moved_entry: assert property (bi_alloc_valid_o |-> bi_alloc_o.entry == way_info[bi_alloc_o.way]);
+  a_moved_entry: assert property (bi_alloc_valid_o
+      |-> bi_alloc_o.entry == f5_wide_i.info[bi_alloc_o.way]);
   a_direct_read: assert property (direct_read |-> proceed && !decision.snoop_valid
       && (decision.grant == dhn_pkg::GrantAtomic
           || (decision.grant == dhn_pkg::GrantCompData && !decision.mem_write
