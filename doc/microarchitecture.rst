@@ -177,11 +177,12 @@ line bit) and runs beside the CAM compare of the allocation cycle.
 The set then travels with the operation (``pipe_op_t.set``), so F0, the lock
 compares and the way-exclusion query never hash. The stored tag is the
 unhashed line[38:12], which leaves the tag compare and the partial-tag fold
-as they were. Only a line rebuilt from a stored tag and its set, which is a
-victim or walked entry on its way to the BI tracker, needs
-``dhn_pkg::line_of`` to undo the XOR. F5 picks the moved way's payload first
-and rebuilds that one line, so a single hash sits after the way mux instead
-of one per way.
+as they were. Only a line rebuilt from a stored tag and its set needs
+``dhn_pkg::line_of`` to undo the XOR. F4 unpacks every way it read into a
+``dir_info_t``, line included, so the entries that F5 offers to the victim
+choice and moves into the BI tracker come straight from flops. F4 also
+decodes the hit entry's holders for the F5 decision, and notes whether they
+name the requester.
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +200,7 @@ of one per way.
      - Read the wide ways whose partial tag matched, or every enabled way for
        a victim search, a narrow uncorrectable error or a walk.
    * - F4
-     - Wide SECDED, full tag compare, BI line compare.
+     - Wide SECDED, full tag compare, BI line compare, unpack of every way.
    * - F5
      - Decision: next directory state, victim, snoop, memory and grant plans
        to the POC, and the memory read sent from F5. The covering region

@@ -12,6 +12,7 @@ module dhn_sf_decide #(
     input  logic                                              hit_i,
     input  dhn_sf_pkg::entry_t                                entry_i,
     input  logic                     [dhn_pkg::MaxAgents-1:0] holders_i,
+    input  logic                                              requester_held_i,
     input  logic                                              damaged_i,
     input  dhn_sf_pkg::pointer_set_t                          exact_i,
     output dhn_sf_pkg::decision_t                             decision_o
@@ -22,6 +23,7 @@ module dhn_sf_decide #(
   import dhn_sf_pkg::decision_t;
 
   localparam bit Pointer = CFG.PointerDir;
+  localparam int unsigned CountW = dhn_sf_pkg::PointerCountW;
   localparam logic [MaxAgents-1:0] AllAgents = MaxAgents'((65'd1 << CFG.NumAgents) - 1);
 
   logic [AgentIdW-1:0] requester;
@@ -44,7 +46,20 @@ module dhn_sf_decide #(
   // A coarse group bit does not prove that the requester still holds the
   // line, so only the recorded owner counts as holding it
   assign requester_holds = hit_i && entry_i.state inside {DirS, DirO}
-      && (entry_i.coarse ? (entry_i.state == DirO && owner_is_requester) : holders[requester]);
+      && (entry_i.coarse ? (entry_i.state == DirO && owner_is_requester) : requester_held_i);
+
+  // No holder is left once the requester is removed, the same as no_holders
+  // of remove_holder. A pointer entry names the requester exactly when
+  // requester_held_i is set, so we need neither the pointer compares nor the
+  // decrement here.
+  logic requester_last;
+
+  if (Pointer) begin : g_last_pointer
+    assign requester_last = entry_i.coarse ? entry_i.groups == '0
+        : entry_i.count == '0 || (entry_i.count == CountW'(1) && requester_held_i);
+  end else begin : g_last_presence
+    assign requester_last = others == '0;
+  end
 
   // Holders reported by the snoops of a broadcast
   assign found = op_i.holders & AllAgents;
@@ -150,8 +165,7 @@ module dhn_sf_decide #(
           lookup.write_entry = 1'b1;
           lookup.next_entry = dhn_sf_pkg::remove_holder(entry_i, requester, Pointer);
           lookup.next_entry.state = DirS;
-          lookup.entry_freed = entry_i.state == DirU ||
-              dhn_sf_pkg::no_holders(lookup.next_entry, Pointer);
+          lookup.entry_freed = entry_i.state == DirU || requester_last;
         end else begin
           lookup.grant = GrantComp;
         end
@@ -159,12 +173,11 @@ module dhn_sf_decide #(
 
       ReqEvict: begin
         lookup.grant = GrantComp;
-        if (hit_i && holders[requester]) begin
+        if (hit_i && requester_held_i) begin
           lookup.write_entry = 1'b1;
           lookup.next_entry  = dhn_sf_pkg::remove_holder(entry_i, requester, Pointer);
           if (owner_is_requester) lookup.next_entry.state = DirS;
-          lookup.entry_freed = (entry_i.state == DirU && owner_is_requester)
-              || dhn_sf_pkg::no_holders(lookup.next_entry, Pointer);
+          lookup.entry_freed = (entry_i.state == DirU && owner_is_requester) || requester_last;
         end
       end
 

@@ -328,6 +328,7 @@ module dhn_sf_lookup #(
   );
 
   assign f4_wide.hit_holders = dhn_sf_pkg::holders_of(f4_hit_entry, CFG.PointerDir);
+  assign f4_wide.hit_holds_requester = f4_wide.hit_holders[f4_q.op.requester];
 
   // A possible victim is flagged from the raw hit and the narrow free vector,
   // ahead of the syndromes. A rebuild always holds, because its free vector

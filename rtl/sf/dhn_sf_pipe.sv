@@ -144,6 +144,7 @@ module dhn_sf_pipe #(
     dhn_pkg::dir_info_t [NumWays-1:0] info;
     logic [PayloadW-1:0] hit_payload;
     logic [dhn_pkg::MaxAgents-1:0] hit_holders;
+    logic hit_holds_requester;
     logic victim;
   } wide_t;
 
@@ -437,6 +438,8 @@ module dhn_sf_pipe #(
   ) u_resolve (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
+      .f4_valid_i           (f4.valid),
+      .f4_victim_i          (f4_victim),
       .f5_i                 (f5),
       .f5_narrow_i          (f5_narrow),
       .f5_wide_i            (f5_wide),

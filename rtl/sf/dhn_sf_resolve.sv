@@ -24,7 +24,9 @@ module dhn_sf_resolve #(
     input logic clk_i,
     input logic rst_ni,
 
-    // F5 from the lookup
+    // F4 victim flag, and F5 from the lookup
+    input  logic                                     f4_valid_i,
+    input  logic                                     f4_victim_i,
     input  stage_t                                   f5_i,
     input  narrow_kept_t                             f5_narrow_i,
     input  wide_t                                    f5_wide_i,
@@ -124,20 +126,30 @@ module dhn_sf_resolve #(
   // An operation that may need a victim holds F5 for a second cycle while
   // dhn_victim_bi picks the way. F1 to F5 hold and no array is accessed in
   // that cycle, so the read data of F2 and F4 stays on the SRAM outputs.
-
-  logic hold;
+  //
+  // The hold drives the enable of every stage flop. It is registered from
+  // the F4 flag a cycle ahead, and so is whether F5 emits, which keeps the
+  // F5 outputs off the enable's buffer tree. After a hold F5 always emits,
+  // and otherwise the F4 operation moves up.
+  logic hold_q;
+  logic emit_q;
   logic second_q;
-
-  assign hold   = f5_i.valid && f5_wide_i.victim && !second_q;
-  assign hold_o = hold;
+  logic hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hold_q   <= 1'b0;
+      emit_q   <= 1'b0;
       second_q <= 1'b0;
     end else begin
-      second_q <= hold;
+      hold_q   <= !hold_q && f4_victim_i;
+      emit_q   <= hold_q || (f4_valid_i && !f4_victim_i);
+      second_q <= hold_q;
     end
   end
+
+  assign hold   = hold_q;
+  assign hold_o = hold;
 
   // F6 registers
   logic f6_valid_q;
@@ -153,7 +165,7 @@ module dhn_sf_resolve #(
   logic f5_request;
   logic f5_walk;
 
-  assign f5_emit = f5_i.valid && !hold;
+  assign f5_emit = emit_q;
   assign f5_request = f5_emit && !f5_i.walk;
   assign f5_walk = f5_emit && f5_i.walk;
 
@@ -181,13 +193,14 @@ module dhn_sf_resolve #(
       .CFG (CFG),
       .op_t(op_t)
   ) u_decide (
-      .op_i      (f5_i.op),
-      .hit_i     (clean_hit),
-      .entry_i   (hit_entry),
-      .holders_i (f5_wide_i.hit_holders),
-      .damaged_i (damaged),
-      .exact_i   (f5_exact_i),
-      .decision_o(decision)
+      .op_i            (f5_i.op),
+      .hit_i           (clean_hit),
+      .entry_i         (hit_entry),
+      .holders_i       (f5_wide_i.hit_holders),
+      .requester_held_i(f5_wide_i.hit_holds_requester),
+      .damaged_i       (damaged),
+      .exact_i         (f5_exact_i),
+      .decision_o      (decision)
   );
 
   // Errors
@@ -560,6 +573,15 @@ module dhn_sf_resolve #(
       || decision.entry_freed) |-> $onehot(entry_way));
   a_victim_expected: assert property (use_victim |-> f5_wide_i.victim && second_q);
   a_victim_use: assert property (use_victim == (allocate && !have_free));
+  a_hold_registered: assert property (hold_q == (f5_i.valid && f5_wide_i.victim && !second_q));
+  a_emit_registered: assert property (emit_q == (f5_i.valid && !hold_q));
+  a_f4_victim_valid: assert property (f4_victim_i |-> f4_valid_i);
+  a_hit_holders: assert property (f5_i.valid |-> f5_wide_i.hit_holders
+      == dhn_sf_pkg::holders_of(hit_entry, CFG.PointerDir)
+      && f5_wide_i.hit_holds_requester == f5_wide_i.hit_holders[f5_i.op.requester]);
+  a_requester_last: assert property (f5_i.valid && clean_hit |-> u_decide.requester_last
+      == dhn_sf_pkg::no_holders(dhn_sf_pkg::remove_holder(hit_entry, f5_i.op.requester,
+          CFG.PointerDir), CFG.PointerDir));
   a_lock_set_f6: assert property (f6_valid_q |-> f6_lock_set_q == f6_set_q);
   a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_i.candidate != '0));
   a_victim_candidate: assert property (use_victim |-> (f5_wide_i.candidate & victim_way) != '0);
