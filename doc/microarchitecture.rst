@@ -182,7 +182,15 @@ as they were. Only a line rebuilt from a stored tag and its set needs
 ``dir_info_t``, line included, so the entries that F5 offers to the victim
 choice and moves into the BI tracker come straight from flops. F4 also
 decodes the hit entry's holders for the F5 decision, and notes whether they
-name the requester.
+name the requester. For the rewrite pass it also works out whether the snoops
+of the broadcast found no holder, one holder or only the owner, and it finds
+the walk's lowest movable way and whether any way has a correctable error, so
+F5 takes all of these from flops. Whether an allocation into a full set needs
+a victim is known in F4, because it opens the BI tracker's clock gate
+(``bi_wake_o``). That flag compares the tags of every bank ahead of the bank
+select, against a copy of the request's tag that only its own bank loads,
+because the selected words also feed the syndromes and the hit mux and would
+reach the port too late.
 
 .. list-table::
    :header-rows: 1

@@ -15,6 +15,7 @@ module dhn_sf_decide #(
     input  logic                                              requester_held_i,
     input  logic                                              damaged_i,
     input  dhn_sf_pkg::pointer_set_t                          exact_i,
+    input  dhn_sf_pkg::found_t                                found_i,
     output dhn_sf_pkg::decision_t                             decision_o
 );
 
@@ -34,7 +35,6 @@ module dhn_sf_decide #(
   logic owner_is_requester;
   logic requester_holds;
   logic [MaxAgents-1:0] found;
-  logic found_single;
 
   assign requester = op_i.requester;
   assign requester_bit = dhn_sf_pkg::agent_bit(requester);
@@ -61,9 +61,9 @@ module dhn_sf_decide #(
     assign requester_last = others == '0;
   end
 
-  // Holders reported by the snoops of a broadcast
+  // Holders reported by the snoops of a broadcast. F4 has already found
+  // whether there are none, one or only the owner, and which one.
   assign found = op_i.holders & AllAgents;
-  assign found_single = (found != '0) && ((found & (found - 1'b1)) == '0);
 
   function automatic entry_t unique_entry(entry_t entry, logic [AgentIdW-1:0] agent);
     entry_t next;
@@ -284,9 +284,9 @@ module dhn_sf_decide #(
     found_entry.state = DirS;
     if (op_i.owner_valid) begin
       found_entry.owner = op_i.owner;
-      found_entry.state = (found == dhn_sf_pkg::agent_bit(op_i.owner)) ? DirU : DirO;
-    end else if (found_single) begin
-      found_entry.owner = dhn_sf_pkg::agent_index(found);
+      found_entry.state = found_i.only_owner ? DirU : DirO;
+    end else if (found_i.single) begin
+      found_entry.owner = found_i.index;
       found_entry.state = DirU;
     end
 
@@ -298,7 +298,7 @@ module dhn_sf_decide #(
     rewrite.next_entry = found_entry;
     case (op_i.op)
       ReqReadShared: begin
-        if (found == '0) begin
+        if (found_i.none) begin
           rewrite.grant_state = StUC;
           rewrite.next_entry  = unique_entry(entry_i, requester);
         end else begin
@@ -314,7 +314,7 @@ module dhn_sf_decide #(
         rewrite.next_entry.state = DirI;
       end
       default: begin
-        if (found == '0) rewrite.next_entry.state = DirI;
+        if (found_i.none) rewrite.next_entry.state = DirI;
       end
     endcase
     rewrite.write_entry = hit_i || rewrite.next_entry.state != DirI;

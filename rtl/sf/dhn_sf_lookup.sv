@@ -57,15 +57,20 @@ module dhn_sf_lookup #(
     output narrow_kept_t                             f5_narrow_o,
     output wide_t                                    f5_wide_o,
     output dhn_sf_pkg::pointer_set_t                 f5_exact_o,
+    output dhn_sf_pkg::found_t                       f5_found_o,
     output logic                     [BiEntries-1:0] f5_bi_match_o,
     output logic                     [   BiIdxW-1:0] f5_bi_index_o
 );
 
   import dhn_sf_pkg::entry_t;
+  import dhn_sf_pkg::found_t;
   import dhn_sf_pkg::pointer_set_t;
 
   localparam int unsigned BankW = dhn_pkg::bank_w(CFG);
   localparam int unsigned PartialW = dhn_pkg::PartialTagW;
+  localparam int unsigned TagW = dhn_pkg::tag_w(CFG);
+  localparam int unsigned MaxAgents = dhn_pkg::MaxAgents;
+  localparam logic [MaxAgents-1:0] AllAgents = MaxAgents'((65'd1 << CFG.NumAgents) - 1);
 
   typedef struct packed {
     logic [NarrowW-1:0] payload;
@@ -83,6 +88,13 @@ module dhn_sf_lookup #(
     return set[BankW-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [NumWays-1:0] lowest_way(logic [NumWays-1:0] ways);
+    logic [NumWays-1:0] below;
+    below = '0;
+    for (int unsigned w = 1; w < NumWays; w++) below[w] = below[w-1] | ways[w-1];
+    return ways & ~below;
+  endfunction
 
   function automatic dhn_pkg::dir_info_t info_of(entry_t entry);
     dhn_pkg::dir_info_t info;
@@ -197,7 +209,13 @@ module dhn_sf_lookup #(
   logic f4_victim_sure_q;
   logic f4_full_alloc_q;
 
+  // Ways whose tags the victim flag compares, per bank
+  logic [NumWays-1:0] f3_acted;
+  logic [NumWays-1:0] f4_compare_q[NumBanks];
+  logic [TagW-1:0] f4_compare_tag_q[NumBanks];
+
   assign f3_alloc = f3_q.valid && f3_q.may_allocate && !f3_narrow_q.single_err;
+  assign f3_acted = f3_narrow_q.read & (f3_narrow_q.double_err ? '1 : f3_narrow_q.valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,6 +229,8 @@ module dhn_sf_lookup #(
       f4_bank_q <= '0;
       f4_victim_sure_q <= 1'b0;
       f4_full_alloc_q <= 1'b0;
+      f4_compare_q <= '{default: '0};
+      f4_compare_tag_q <= '{default: '0};
     end else if (advance_i) begin
       f3_q <= f2_q;
       f4_q <= f3_q;
@@ -221,6 +241,8 @@ module dhn_sf_lookup #(
       for (int unsigned b = 0; b < NumBanks; b++) begin
         f3_bank_q[b] <= f2_q.valid && bank_of(f2_q.set) == BankW'(b);
         f4_bank_q[b] <= bank_of(f3_q.set) == BankW'(b);
+        f4_compare_q[b] <= (bank_of(f3_q.set) == BankW'(b)) ? f3_acted : '0;
+        if (bank_of(f3_q.set) == BankW'(b)) f4_compare_tag_q[b] <= f3_q.op.line[LineW-1:SetW];
       end
       f4_victim_sure_q <= f3_alloc && (f3_narrow_q.double_err
           || ((f3_narrow_q.free == '0) && f3_q.op.pass == dhn_pkg::PassRewrite));
@@ -271,6 +293,8 @@ module dhn_sf_lookup #(
 
   logic [PayloadW-1:0] f4_payload[NumWays];
   logic [PartialW-1:0] f4_partial[NumWays];
+  logic [NumWays-1:0] f4_single_err;
+  logic [NumWays-1:0] f4_movable;
   wide_t f4_wide;
 
   dhn_sf_wide_check #(
@@ -286,14 +310,14 @@ module dhn_sf_lookup #(
       .way_draining_i(way_draining_i),
       .excluded_i    (f4_excluded),
       .payload_o     (f4_payload),
-      .single_err_o  (f4_wide.single_err),
+      .single_err_o  (f4_single_err),
       .double_err_o  (f4_wide.double_err),
       .hit_o         (f4_wide.hit),
       .damaged_o     (f4_wide.damaged),
       .hit_payload_o (f4_wide.hit_payload),
       .valid_o       (f4_wide.valid),
       .free_o        (f4_wide.free),
-      .movable_o     (f4_wide.movable),
+      .movable_o     (f4_movable),
       .candidate_o   (f4_wide.candidate),
       .partial_o     (f4_partial)
   );
@@ -317,6 +341,12 @@ module dhn_sf_lookup #(
     assign f4_wide.info[w] = info_of(way_entry);
   end
 
+  // Walk move and error summary, a stage ahead of F5
+  assign f4_wide.single_err = f4_single_err;
+  assign f4_wide.movable = f4_movable;
+  assign f4_wide.single_any = f4_single_err != '0;
+  assign f4_wide.walk_way = lowest_way(f4_movable & f4_q.walk_ways);
+
   entry_t f4_hit_entry;
 
   dhn_sf_entry_unpack #(
@@ -336,7 +366,36 @@ module dhn_sf_lookup #(
   // because the way that hits may be the damaged one it is replacing. The
   // flag also opens the tracker's clock gate through bi_wake_o, so all but
   // the hit comes registered from F3.
-  assign f4_wide.victim = f4_victim_sure_q || (f4_full_alloc_q && (f4_wide.hit == '0));
+  //
+  // The flag takes its own tag compare in every bank ahead of the bank
+  // select, against a copy of the tag that only that bank loads, because the
+  // selected code and the stage's tag also feed the syndromes, the hit mux
+  // and the BI compare, and their load made the hit too late for bi_wake_o.
+  logic f4_victim_hit;
+
+  always_comb begin
+    f4_victim_hit = 1'b0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned w = 0; w < NumWays; w++) begin
+        f4_victim_hit |= f4_compare_q[b][w]
+            && wide_code_i[b][w][TagW-1:0] == f4_compare_tag_q[b]
+            && wide_code_i[b][w][TagW+:2] != dhn_pkg::DirI;
+      end
+    end
+  end
+
+  assign f4_wide.victim = f4_victim_sure_q || (f4_full_alloc_q && !f4_victim_hit);
+
+  // Holders that the snoops of a broadcast found, for a rewrite pass
+  logic [MaxAgents-1:0] f4_found_agents;
+  found_t f4_found;
+  found_t f5_found_q;
+
+  assign f4_found_agents = f4_q.op.holders & AllAgents;
+  assign f4_found.none = f4_found_agents == '0;
+  assign f4_found.single = !f4_found.none && (f4_found_agents & (f4_found_agents - 1'b1)) == '0;
+  assign f4_found.only_owner = f4_found_agents == dhn_sf_pkg::agent_bit(f4_q.op.owner);
+  assign f4_found.index = dhn_sf_pkg::agent_index(f4_found_agents);
 
   // Back-invalidation compare, a stage ahead of its use. An entry that
   // completes before F5 is masked there by its valid bit, and the match is
@@ -375,6 +434,7 @@ module dhn_sf_lookup #(
       f5_narrow_q <= '0;
       f5_wide_q <= '0;
       f5_exact_q <= '0;
+      f5_found_q <= '0;
     end else if (advance_i) begin
       f5_q <= f4_q;
       f5_narrow_q <= '{
@@ -385,6 +445,7 @@ module dhn_sf_lookup #(
       };
       f5_wide_q <= f4_wide;
       f5_exact_q <= f4_exact_q;
+      f5_found_q <= f4_found;
     end
   end
 
@@ -398,6 +459,7 @@ module dhn_sf_lookup #(
   assign f5_narrow_o = f5_narrow_q;
   assign f5_wide_o = f5_wide_q;
   assign f5_exact_o = f5_exact_q;
+  assign f5_found_o = f5_found_q;
   assign f5_bi_match_o = f5_bi_match_q & bi_valid_i;
   assign f5_bi_index_o = f5_bi_index_q;
 
@@ -421,6 +483,11 @@ module dhn_sf_lookup #(
   a_victim_flag: assert property (f4_wide.victim == (f4_q.valid && f4_q.may_allocate
       && !f4_narrow_q.single_err && (f4_narrow_q.double_err || ((f4_narrow_q.free == '0)
           && ((f4_wide.hit == '0) || f4_q.op.pass == dhn_pkg::PassRewrite)))));
+  a_victim_hit: assert property (f4_victim_hit == (f4_wide.hit != '0));
+  for (genvar b = 0; b < NumBanks; b++) begin : g_compare_tag_check
+    a_compare_tag: assert property (f4_compare_q[b] != '0
+        |-> f4_compare_tag_q[b] == f4_q.op.line[LineW-1:SetW]);
+  end
   a_f4_bank: assert property (f4_q.valid |-> f4_bank_q == NumBanks'(1) << bank_of(f4_q.set));
   a_lock_sets: assert property ((!f2_q.valid || lock_set_q[0] == f2_q.set)
       && (!f3_q.valid || lock_set_q[1] == f3_q.set) && (!f4_q.valid || lock_set_q[2] == f4_q.set)

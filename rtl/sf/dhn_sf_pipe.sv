@@ -141,6 +141,8 @@ module dhn_sf_pipe #(
     logic [NumWays-1:0] free;
     logic [NumWays-1:0] movable;
     logic [NumWays-1:0] candidate;
+    logic single_any;
+    logic [NumWays-1:0] walk_way;
     dhn_pkg::dir_info_t [NumWays-1:0] info;
     logic [PayloadW-1:0] hit_payload;
     logic [dhn_pkg::MaxAgents-1:0] hit_holders;
@@ -184,6 +186,7 @@ module dhn_sf_pipe #(
   narrow_kept_t f5_narrow;
   wide_t f5_wide;
   pointer_set_t f5_exact;
+  dhn_sf_pkg::found_t f5_found;
   logic [BiEntries-1:0] f5_bi_match;
   logic [BiIdxW-1:0] f5_bi_index;
   logic f6_valid;
@@ -419,6 +422,7 @@ module dhn_sf_pipe #(
       .f5_narrow_o   (f5_narrow),
       .f5_wide_o     (f5_wide),
       .f5_exact_o    (f5_exact),
+      .f5_found_o    (f5_found),
       .f5_bi_match_o (f5_bi_match),
       .f5_bi_index_o (f5_bi_index)
   );
@@ -444,6 +448,7 @@ module dhn_sf_pipe #(
       .f5_narrow_i          (f5_narrow),
       .f5_wide_i            (f5_wide),
       .f5_exact_i           (f5_exact),
+      .f5_found_i           (f5_found),
       .f5_bi_match_i        (f5_bi_match),
       .f5_bi_index_i        (f5_bi_index),
       .f5_lock_set_i        (lookup_lock_set[3]),

@@ -27,6 +27,15 @@ package dhn_sf_pkg;
     logic [dhn_pkg::NumGroups-1:0] groups;
   } pointer_set_t;
 
+  // Holders that the snoops of a broadcast found, summed up in F4 for the
+  // rewrite pass
+  typedef struct packed {
+    logic none;
+    logic single;
+    logic only_owner;
+    logic [dhn_pkg::AgentIdW-1:0] index;
+  } found_t;
+
   // F5 decision for one request, before the pipeline adds the way and region
   typedef struct packed {
     logic snoop_valid;
@@ -64,8 +73,15 @@ package dhn_sf_pkg;
   // fields they need
   // verilator lint_off UNUSEDSIGNAL
 
+  // Decoders are written as compares rather than shifts. Yosys's resource
+  // sharing tries to prove every pair of shifts exclusive, and the holder
+  // decodes of sixteen ways took it over half an hour in Pointer.
   function automatic logic [dhn_pkg::MaxAgents-1:0] agent_bit(logic [dhn_pkg::AgentIdW-1:0] agent);
-    return dhn_pkg::MaxAgents'(1) << agent;
+    logic [dhn_pkg::MaxAgents-1:0] bits;
+    for (int unsigned a = 0; a < dhn_pkg::MaxAgents; a++) begin
+      bits[a] = agent == dhn_pkg::AgentIdW'(a);
+    end
+    return bits;
   endfunction
 
   function automatic logic [dhn_pkg::NumGroups-1:0] group_bit(logic [dhn_pkg::AgentIdW-1:0] agent);

@@ -31,6 +31,7 @@ module dhn_sf_resolve #(
     input  narrow_kept_t                             f5_narrow_i,
     input  wide_t                                    f5_wide_i,
     input  dhn_sf_pkg::pointer_set_t                 f5_exact_i,
+    input  dhn_sf_pkg::found_t                       f5_found_i,
     input  logic                     [BiEntries-1:0] f5_bi_match_i,
     input  logic                     [   BiIdxW-1:0] f5_bi_index_i,
     input  logic                     [     SetW-1:0] f5_lock_set_i,
@@ -200,6 +201,7 @@ module dhn_sf_resolve #(
       .requester_held_i(f5_wide_i.hit_holds_requester),
       .damaged_i       (damaged),
       .exact_i         (f5_exact_i),
+      .found_i         (f5_found_i),
       .decision_o      (decision)
   );
 
@@ -213,7 +215,7 @@ module dhn_sf_resolve #(
 
   assign narrow_single = f5_narrow_i.single_err;
   assign rebuild = f5_narrow_i.double_err;
-  assign wide_single = f5_wide_i.single_err != '0;
+  assign wide_single = f5_wide_i.single_any;
   assign wide_single_way = lowest_way(f5_wide_i.single_err);
   assign wide_double_way = lowest_way(f5_wide_i.double_err);
   assign fix_error = narrow_single || wide_single;
@@ -316,11 +318,11 @@ module dhn_sf_resolve #(
 
   assign direct_valid_o = direct_read;
 
-  // Walk move: the lowest movable way of the walk
+  // Walk move: the lowest movable way of the walk, found in F4
   logic [NumWays-1:0] walk_way;
   logic walk_move;
 
-  assign walk_way  = lowest_way(f5_wide_i.movable & f5_i.walk_ways);
+  assign walk_way  = f5_wide_i.walk_way;
   assign walk_move = f5_walk && !fix_error && bi_free_q && walk_way != '0;
 
   // Entry written back
@@ -582,6 +584,12 @@ module dhn_sf_resolve #(
   a_requester_last: assert property (f5_i.valid && clean_hit |-> u_decide.requester_last
       == dhn_sf_pkg::no_holders(dhn_sf_pkg::remove_holder(hit_entry, f5_i.op.requester,
           CFG.PointerDir), CFG.PointerDir));
+  a_f4_summaries: assert property (f5_i.valid |-> wide_single == (f5_wide_i.single_err != '0)
+      && walk_way == lowest_way(f5_wide_i.movable & f5_i.walk_ways));
+  a_found_summary: assert property (f5_i.valid |-> f5_found_i.none == (u_decide.found == '0)
+      && f5_found_i.single == $onehot(u_decide.found)
+      && f5_found_i.only_owner == (u_decide.found == dhn_sf_pkg::agent_bit(f5_i.op.owner))
+      && (!f5_found_i.single || dhn_sf_pkg::agent_bit(f5_found_i.index) == u_decide.found));
   a_lock_set_f6: assert property (f6_valid_q |-> f6_lock_set_q == f6_set_q);
   a_victim_found: assert property (second_q |-> vsel_found_i == (f5_wide_i.candidate != '0));
   a_victim_candidate: assert property (use_victim |-> (f5_wide_i.candidate & victim_way) != '0);
