@@ -70,6 +70,7 @@ module dhn_sf_lookup #(
   localparam int unsigned PartialW = dhn_pkg::PartialTagW;
   localparam int unsigned TagW = dhn_pkg::tag_w(CFG);
   localparam int unsigned MaxAgents = dhn_pkg::MaxAgents;
+  localparam int unsigned WayW = dhn_pkg::WayIdxW;
   localparam logic [MaxAgents-1:0] AllAgents = MaxAgents'((65'd1 << CFG.NumAgents) - 1);
 
   typedef struct packed {
@@ -94,6 +95,13 @@ module dhn_sf_lookup #(
     below = '0;
     for (int unsigned w = 1; w < NumWays; w++) below[w] = below[w-1] | ways[w-1];
     return ways & ~below;
+  endfunction
+
+  function automatic logic [WayW-1:0] way_index(logic [NumWays-1:0] onehot);
+    logic [WayW-1:0] index;
+    index = '0;
+    for (int unsigned w = 0; w < NumWays; w++) index |= onehot[w] ? WayW'(w) : '0;
+    return index;
   endfunction
 
   function automatic dhn_pkg::dir_info_t info_of(entry_t entry);
@@ -294,7 +302,10 @@ module dhn_sf_lookup #(
   logic [PayloadW-1:0] f4_payload[NumWays];
   logic [PartialW-1:0] f4_partial[NumWays];
   logic [NumWays-1:0] f4_single_err;
+  logic [NumWays-1:0] f4_double_err;
   logic [NumWays-1:0] f4_movable;
+  logic [PayloadW-1:0] f4_hit_payload;
+  logic [MaxAgents-1:0] f4_hit_holders;
   wide_t f4_wide;
 
   dhn_sf_wide_check #(
@@ -311,10 +322,10 @@ module dhn_sf_lookup #(
       .excluded_i    (f4_excluded),
       .payload_o     (f4_payload),
       .single_err_o  (f4_single_err),
-      .double_err_o  (f4_wide.double_err),
+      .double_err_o  (f4_double_err),
       .hit_o         (f4_wide.hit),
       .damaged_o     (f4_wide.damaged),
-      .hit_payload_o (f4_wide.hit_payload),
+      .hit_payload_o (f4_hit_payload),
       .valid_o       (f4_wide.valid),
       .free_o        (f4_wide.free),
       .movable_o     (f4_movable),
@@ -346,19 +357,25 @@ module dhn_sf_lookup #(
   assign f4_wide.movable = f4_movable;
   assign f4_wide.single_any = f4_single_err != '0;
   assign f4_wide.walk_way = lowest_way(f4_movable & f4_q.walk_ways);
+  assign f4_wide.double_err = f4_double_err;
+  assign f4_wide.error_way = way_index(
+      lowest_way((f4_single_err != '0) ? f4_single_err : f4_double_err)
+  );
 
   entry_t f4_hit_entry;
 
   dhn_sf_entry_unpack #(
       .CFG(CFG)
   ) u_hit_unpack (
-      .payload_i(f4_wide.hit_payload),
+      .payload_i(f4_hit_payload),
       .set_i    (f4_q.set),
       .entry_o  (f4_hit_entry)
   );
 
-  assign f4_wide.hit_holders = dhn_sf_pkg::holders_of(f4_hit_entry, CFG.PointerDir);
-  assign f4_wide.hit_holds_requester = f4_wide.hit_holders[f4_q.op.requester];
+  assign f4_hit_holders = dhn_sf_pkg::holders_of(f4_hit_entry, CFG.PointerDir);
+  assign f4_wide.hit_payload = f4_hit_payload;
+  assign f4_wide.hit_holders = f4_hit_holders;
+  assign f4_wide.hit_holds_requester = f4_hit_holders[f4_q.op.requester];
 
   // A possible victim is flagged from the raw hit and the narrow free vector,
   // ahead of the syndromes. A rebuild always holds, because its free vector

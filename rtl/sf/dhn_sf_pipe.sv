@@ -143,6 +143,7 @@ module dhn_sf_pipe #(
     logic [NumWays-1:0] candidate;
     logic single_any;
     logic [NumWays-1:0] walk_way;
+    logic [dhn_pkg::WayIdxW-1:0] error_way;
     dhn_pkg::dir_info_t [NumWays-1:0] info;
     logic [PayloadW-1:0] hit_payload;
     logic [dhn_pkg::MaxAgents-1:0] hit_holders;

@@ -210,14 +210,14 @@ module dhn_sf_resolve #(
   logic rebuild;
   logic wide_single;
   logic [NumWays-1:0] wide_single_way;
-  logic [NumWays-1:0] wide_double_way;
+  logic wide_double;
   logic fix_error;
 
   assign narrow_single = f5_narrow_i.single_err;
   assign rebuild = f5_narrow_i.double_err;
   assign wide_single = f5_wide_i.single_any;
   assign wide_single_way = lowest_way(f5_wide_i.single_err);
-  assign wide_double_way = lowest_way(f5_wide_i.double_err);
+  assign wide_double = f5_wide_i.double_err != '0;
   assign fix_error = narrow_single || wide_single;
 
   // Back-invalidation check on the F4 compare
@@ -547,12 +547,12 @@ module dhn_sf_resolve #(
     end else if (wide_single) begin
       ecc_event_o.valid = f5_emit;
       ecc_event_o.wide  = 1'b1;
-      ecc_event_o.way   = way_index(wide_single_way);
-    end else if (wide_double_way != '0) begin
+      ecc_event_o.way   = f5_wide_i.error_way;
+    end else if (wide_double) begin
       ecc_event_o.valid = f5_emit;
       ecc_event_o.uncorrectable = 1'b1;
       ecc_event_o.wide = 1'b1;
-      ecc_event_o.way = way_index(wide_double_way);
+      ecc_event_o.way = f5_wide_i.error_way;
     end
   end
 
@@ -585,7 +585,10 @@ module dhn_sf_resolve #(
       == dhn_sf_pkg::no_holders(dhn_sf_pkg::remove_holder(hit_entry, f5_i.op.requester,
           CFG.PointerDir), CFG.PointerDir));
   a_f4_summaries: assert property (f5_i.valid |-> wide_single == (f5_wide_i.single_err != '0)
-      && walk_way == lowest_way(f5_wide_i.movable & f5_i.walk_ways));
+      && walk_way == lowest_way(f5_wide_i.movable & f5_i.walk_ways)
+      && (!wide_single || f5_wide_i.error_way == way_index(wide_single_way))
+      && (wide_single || !wide_double
+          || f5_wide_i.error_way == way_index(lowest_way(f5_wide_i.double_err))));
   a_found_summary: assert property (f5_i.valid |-> f5_found_i.none == (u_decide.found == '0)
       && f5_found_i.single == $onehot(u_decide.found)
       && f5_found_i.only_owner == (u_decide.found == dhn_sf_pkg::agent_bit(f5_i.op.owner))
