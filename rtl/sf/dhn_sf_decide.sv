@@ -1,18 +1,22 @@
-// F5 decision tables. From the request, the clean hit entry (if any) and
-// whether a damaged way shares the partial tag, we work out the snoops, the
-// grant and the next directory entry. A lookup pass follows the request
-// table, a damaged entry with no clean hit gets a broadcast first, and the
-// rewrite pass after it builds an exact entry from the holders the snoops found.
+// F5 decision tables. From the request, the clean hit entry (if any) with
+// the holders that F4 decoded from it, and whether a damaged way shares the
+// partial tag, we work out the snoops, the grant and the next directory
+// entry. A lookup pass follows the request table, a damaged entry with no
+// clean hit gets a broadcast first, and the rewrite pass after it builds an
+// exact entry from the holders the snoops found.
 module dhn_sf_decide #(
     parameter dhn_pkg::dhn_cfg_t CFG = dhn_pkg::DhnFullCfg,
     parameter type op_t = dhn_pkg::pipe_op_t
 ) (
-    input  op_t                      op_i,
-    input  logic                     hit_i,
-    input  dhn_sf_pkg::entry_t       entry_i,
-    input  logic                     damaged_i,
-    input  dhn_sf_pkg::pointer_set_t exact_i,
-    output dhn_sf_pkg::decision_t    decision_o
+    input  op_t                                               op_i,
+    input  logic                                              hit_i,
+    input  dhn_sf_pkg::entry_t                                entry_i,
+    input  logic                     [dhn_pkg::MaxAgents-1:0] holders_i,
+    input  logic                                              requester_held_i,
+    input  logic                                              damaged_i,
+    input  dhn_sf_pkg::pointer_set_t                          exact_i,
+    input  dhn_sf_pkg::found_t                                found_i,
+    output dhn_sf_pkg::decision_t                             decision_o
 );
 
   import dhn_pkg::*;
@@ -20,6 +24,7 @@ module dhn_sf_decide #(
   import dhn_sf_pkg::decision_t;
 
   localparam bit Pointer = CFG.PointerDir;
+  localparam int unsigned CountW = dhn_sf_pkg::PointerCountW;
   localparam logic [MaxAgents-1:0] AllAgents = MaxAgents'((65'd1 << CFG.NumAgents) - 1);
 
   logic [AgentIdW-1:0] requester;
@@ -30,11 +35,10 @@ module dhn_sf_decide #(
   logic owner_is_requester;
   logic requester_holds;
   logic [MaxAgents-1:0] found;
-  logic found_single;
 
   assign requester = op_i.requester;
   assign requester_bit = dhn_sf_pkg::agent_bit(requester);
-  assign holders = dhn_sf_pkg::holders_of(entry_i, Pointer) & AllAgents;
+  assign holders = holders_i & AllAgents;
   assign others = holders & ~requester_bit;
   assign owned = entry_i.state inside {DirU, DirO};
   assign owner_is_requester = owned && entry_i.owner == requester;
@@ -42,11 +46,24 @@ module dhn_sf_decide #(
   // A coarse group bit does not prove that the requester still holds the
   // line, so only the recorded owner counts as holding it
   assign requester_holds = hit_i && entry_i.state inside {DirS, DirO}
-      && (entry_i.coarse ? (entry_i.state == DirO && owner_is_requester) : holders[requester]);
+      && (entry_i.coarse ? (entry_i.state == DirO && owner_is_requester) : requester_held_i);
 
-  // Holders reported by the snoops of a broadcast
+  // No holder is left once the requester is removed, the same as no_holders
+  // of remove_holder. A pointer entry names the requester exactly when
+  // requester_held_i is set, so we need neither the pointer compares nor the
+  // decrement here.
+  logic requester_last;
+
+  if (Pointer) begin : g_last_pointer
+    assign requester_last = entry_i.coarse ? entry_i.groups == '0
+        : entry_i.count == '0 || (entry_i.count == CountW'(1) && requester_held_i);
+  end else begin : g_last_presence
+    assign requester_last = others == '0;
+  end
+
+  // Holders reported by the snoops of a broadcast. F4 has already found
+  // whether there are none, one or only the owner, and which one.
   assign found = op_i.holders & AllAgents;
-  assign found_single = (found != '0) && ((found & (found - 1'b1)) == '0);
 
   function automatic entry_t unique_entry(entry_t entry, logic [AgentIdW-1:0] agent);
     entry_t next;
@@ -148,8 +165,7 @@ module dhn_sf_decide #(
           lookup.write_entry = 1'b1;
           lookup.next_entry = dhn_sf_pkg::remove_holder(entry_i, requester, Pointer);
           lookup.next_entry.state = DirS;
-          lookup.entry_freed = entry_i.state == DirU ||
-              dhn_sf_pkg::no_holders(lookup.next_entry, Pointer);
+          lookup.entry_freed = entry_i.state == DirU || requester_last;
         end else begin
           lookup.grant = GrantComp;
         end
@@ -157,12 +173,11 @@ module dhn_sf_decide #(
 
       ReqEvict: begin
         lookup.grant = GrantComp;
-        if (hit_i && holders[requester]) begin
+        if (hit_i && requester_held_i) begin
           lookup.write_entry = 1'b1;
           lookup.next_entry  = dhn_sf_pkg::remove_holder(entry_i, requester, Pointer);
           if (owner_is_requester) lookup.next_entry.state = DirS;
-          lookup.entry_freed = (entry_i.state == DirU && owner_is_requester)
-              || dhn_sf_pkg::no_holders(lookup.next_entry, Pointer);
+          lookup.entry_freed = (entry_i.state == DirU && owner_is_requester) || requester_last;
         end
       end
 
@@ -269,9 +284,9 @@ module dhn_sf_decide #(
     found_entry.state = DirS;
     if (op_i.owner_valid) begin
       found_entry.owner = op_i.owner;
-      found_entry.state = (found == dhn_sf_pkg::agent_bit(op_i.owner)) ? DirU : DirO;
-    end else if (found_single) begin
-      found_entry.owner = dhn_sf_pkg::agent_index(found);
+      found_entry.state = found_i.only_owner ? DirU : DirO;
+    end else if (found_i.single) begin
+      found_entry.owner = found_i.index;
       found_entry.state = DirU;
     end
 
@@ -283,7 +298,7 @@ module dhn_sf_decide #(
     rewrite.next_entry = found_entry;
     case (op_i.op)
       ReqReadShared: begin
-        if (found == '0) begin
+        if (found_i.none) begin
           rewrite.grant_state = StUC;
           rewrite.next_entry  = unique_entry(entry_i, requester);
         end else begin
@@ -299,7 +314,7 @@ module dhn_sf_decide #(
         rewrite.next_entry.state = DirI;
       end
       default: begin
-        if (found == '0) rewrite.next_entry.state = DirI;
+        if (found_i.none) rewrite.next_entry.state = DirI;
       end
     endcase
     rewrite.write_entry = hit_i || rewrite.next_entry.state != DirI;
