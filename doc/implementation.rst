@@ -30,10 +30,10 @@ slice is synthesized and timed but never laid out.
 ``make pnr`` runs each unit at 512 sets (``DhnFullPnrCfg``) through the whole
 flow to a routed and reported design, and then checks it: every net routed,
 no detailed-route DRC violation, and no negative setup or hold slack at the
-slow (WC) or fast (BC) corner with extracted parasitics. The POC and the
-region filter do not shrink with the sets and stay past 40,000 cells, so
-they are laid out in ``DhnFullPnrReducedCfg``, which has 16 POC entries and
-16 region registers and is otherwise ``DhnFullPnrCfg``. ``make pnr-<unit>``
+slow (WC) or fast (BC) corner with extracted parasitics. Four units stay past
+40,000 cells at 512 sets and are laid out at reduced sizes (Layout sizes).
+After the layouts it runs ``make gate`` (Gate-level runs), because a release
+needs both. ``make pnr-<unit>``
 runs one unit, and ``make pnr-summary`` prints one line per unit from the
 check summaries (routing, DRC count, the four slacks, cells, macros, area and
 power at both corners). It fails when a unit has no summary, a summary lacks
@@ -63,7 +63,8 @@ of this runs in CI.
      - ``DhnFullPnrCfg``
      - Configuration for ``make pnr``
    * - ``PNR_CFG_<unit>``
-     - ``DhnFullPnrReducedCfg`` for ``dhn_poc`` and ``dhn_region_filter``
+     - ``DhnFullPnrReducedCfg`` for ``dhn_poc``, ``dhn_mem_master`` and
+       ``dhn_region_filter``, and ``DhnFullPnrEightWayCfg`` for ``dhn_sf_pipe``
      - Configuration of one unit for ``make pnr``, in place of ``PNR_CFG``
    * - ``NUM_CORES``
      - 4
@@ -1572,8 +1573,8 @@ The POC builds its memory job into a register at the edge where the memory
 scheduler's winner loads, and the CompAck table claims the job's spare slot
 in that same cycle, so ``mem_job_o`` leaves from flops with the default 15%
 (+125 ps in Full-map, +135 ps in Pointer). The memory master's
-``poc_job_i`` then arrives at 25% of the period, and its run above is timed
-that way (+513 ps on ``poc_job_i``). With the ALU's registered
+``poc_job_i`` then arrives at 25% of the period, and a run of the memory
+master timed that way at commit ``a48e001`` gave +513 ps on ``poc_job_i``. With the ALU's registered
 ``done_valid_o`` and ``done_home_txn_o`` at the default too,
 ``alu_done_valid_i`` has +946 and +937 ps. The POC's worst path is the F0
 pick to ``op_o`` in Full-map and the memory job's valid register to

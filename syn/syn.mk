@@ -32,10 +32,10 @@ pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)
 PNR_SETUP_MARGIN_dhn_victim_bi ?= 20
 pnr_setup = $(if $(PNR_SETUP_MARGIN_$(1)),SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN_$(1)))
 
-# The region filter left over 11,000 violations after the first iteration of
-# detailed routing, most of them metal-2 end-of-line spacing at cell pins,
-# both at 40% and at 30% utilization. Its cells therefore get two sites of
-# padding on each side, on a die sized for 30% utilization.
+# The region filter leaves over 11,000 violations after the first iteration
+# of detailed routing, most of them metal-2 end-of-line keep-outs at cell
+# pins. Two sites of padding on each side, on a die sized for 30%, gave the
+# fewest of the three floorplans tried, and it has not routed in any of them.
 PNR_UTIL_dhn_region_filter ?= 30
 PNR_PAD_dhn_region_filter ?= 2
 pnr_floorplan = $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \

@@ -94,7 +94,7 @@ The top is `dhn_slice`. The full port list, with every field of the flits, is in
 | `SnpQueueDepth` | Snoop job queue | 8 | 8 |
 | `WriteQueueDepth` | Filter write queue per bank | 4 | 4 |
 
-The package also holds `DhnFullPnrCfg` and `DhnFullPnrReducedCfg` for layout at 512 sets, and `DhnFullSmallCfg` and `DhnPtrSmallCfg`, the small sizes of the unit and top-level tests.
+The package also holds `DhnFullPnrCfg`, `DhnFullPnrReducedCfg` and `DhnFullPnrEightWayCfg` for layout at 512 sets, and `DhnFullSmallCfg` and `DhnPtrSmallCfg`, the small sizes of the unit and top-level tests.
 
 ## Clocks and reset
 
@@ -141,7 +141,7 @@ make coverage COVERAGE=1
 | `make regress` | The random top-level tests on 20 seeds | no |
 | `make model` | The protocol models in rumur | no |
 | `make synth` | ASAP7 synthesis and slow-corner timing of each unit and of the slice | no |
-| `make pnr` | ASAP7 layout of each unit at 512 sets | no |
+| `make pnr` | ASAP7 layout of each unit at 512 sets, four of them at reduced sizes, followed by `make gate` | no |
 | `make gate` | Gate-level runs of the small Full-map netlist | no |
 
 `make help` lists them. A single test runs as `make test-<name>` (on `SEED=1` unless given), a single mutant row as `make mutant-<row>` (`make mutant-m09`), and a test is added by listing it in the `Makefile.inc` beside its testbench. A test passes when its simulation exits cleanly and its last summary line reads `N passed, 0 failed` with N above zero. The verification document describes each target, what it leaves out, and the build settings that keep CI within its time (Build time).
