@@ -481,8 +481,11 @@ read.
        whole slice meets the clock with no failing endpoint in both builds
        (Full-map +88 ps, Pointer +79 ps). Every combinational connection
        has a split, and ``make synth-<unit>`` at commit ``3853922`` (the BI
-       tracker at ``40e7dac``) meets it in every unit run except the data buffer (-625 ps), the POC
-       (-279 and -284 ps) and the pipeline (-795 and -778 ps).
+       tracker at ``40e7dac``) met it in every unit run except the data buffer (-625 ps), the POC
+       (-279 and -284 ps) and the pipeline (-795 and -778 ps). Those three
+       now meet it too (``make synth-<unit>`` at commits ``a7bbeef``,
+       ``a48e001`` and ``5fca6fd``), and the slice has not been synthesized
+       again since ``40e7dac``.
    * - DR-23
      - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4
        in the same cycle, copies the same line and slot from context staged

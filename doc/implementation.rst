@@ -1274,8 +1274,8 @@ the POC registers memory completions and its I/O accept count.
 Units against the table
 -----------------------
 
-Every unit run of Results is timed against this table. Ten units meet it
-in both builds, and the pipeline misses it (Results).
+Every unit run of Results is timed against this table, and every unit meets
+it in both builds (Results).
 
 Reading the synthesis timing
 ============================
@@ -1304,9 +1304,9 @@ commit ``40e7dac``, ``dhn_data_buffer`` by
 ``make synth-dhn_data_buffer`` at commit ``a7bbeef``, ``dhn_dat_egress``
 and ``dhn_mem_master`` at commit ``3a39870``, ``dhn_poc`` and
 ``dhn_atomic_alu`` at commit ``a48e001``, and ``dhn_sf_pipe`` at commit
-``237c9a0``) at the slow corner before placement and against the port
+``5fca6fd``) at the slow corner before placement and against the port
 budgets of Constraints. These commits hold the present RTL of the units they
-time, except the pipeline's. Slacks are in picoseconds and
+time. Slacks are in picoseconds and
 area is in square micrometres, macros included. Full-map:
 
 .. list-table::
@@ -1338,13 +1338,13 @@ area is in square micrometres, macros included. Full-map:
      - +561
      - ``in_pipe_q`` of an entry to ``op_o`` (21)
    * - ``dhn_sf_pipe``
-     - 109,382
-     - 10,940
+     - 112,569
+     - 11,402
      - 272
-     - 211,269
-     - -201
-     - +596
-     - ``u_lookup.f4_o`` register to ``lock_set_o`` (10)
+     - 213,015
+     - +15
+     - +482
+     - ``u_resolve.hold_o`` register to ``inject_done_o`` (19)
    * - ``dhn_region_filter``
      - 97,275
      - 7,151
@@ -1449,13 +1449,13 @@ Pointer:
      - +583
      - ``u_out.u_mem.valid_o`` register to ``mem_job_valid_o`` (4)
    * - ``dhn_sf_pipe``
-     - 133,402
-     - 12,916
+     - 133,998
+     - 14,406
      - 272
-     - 390,115
-     - -182
-     - +607
-     - ``u_lookup.f4_o`` register to ``lock_set_o`` (10)
+     - 391,073
+     - +12
+     - +420
+     - ``u_lookup.f5_o`` register to ``entry_alloc_o`` (20)
    * - ``dhn_region_filter``
      - 97,275
      - 7,151
@@ -1529,25 +1529,19 @@ Pointer:
      - +202
      - ``mem_err_line_i`` into the error log (3)
 
-Ten units meet their budgets in both builds. ``dhn_region_filter``,
+Every unit meets its budgets in both builds. ``dhn_region_filter``,
 ``dhn_mem_master``, ``dhn_dat_egress``, ``dhn_atomic_alu``, ``dhn_io_port``
 and ``dhn_data_buffer`` do not depend on the directory format and give the
-same netlist in both builds. Two units miss, and the whole slice, which
-times the same paths without budgets, meets the clock in both builds (Whole
-slice).
-
-- The pipeline misses by 201 ps (Full-map) and 182 ps (Pointer) on 57 and
-  694 endpoints, all of them outputs. ``lock_set_o`` (-201 and -182 ps),
-  ``vsel_entries_o`` (-46 and -96 ps), ``excl_set_o`` (-12 and -20 ps) and,
-  in Pointer, ``result_o`` (-81 ps) leave the lookup stage's registers later
-  than their rows allow. ``bi_wake_o`` misses by 91 and 51 ps from the wide
-  read. The walk results ``walk_done_set_o`` and ``walk_done_remaining_o``
-  miss by up to 22 ps (Full-map) and 63 ps (Pointer), and in Pointer
-  ``walk_done_valid_o`` misses by 136 ps from the victim hold
-  (``u_resolve.second_q``), ``ecc_event_o`` by 21 ps and ``inject_done_o``
-  by 3 ps. ``op_ready_o`` and ``walk_ready_o`` leave from registers with
-  +154 ps in both builds, and the late ``op_valid_i`` and ``op_i`` have
-  +135 and +288 ps (Full-map) and +173 and +295 ps (Pointer).
+same netlist in both builds. The thinnest margins are the pipeline's
+(+15 ps in Full-map and +12 ps in Pointer, on ``inject_done_o`` and
+``entry_alloc_o``), and in Pointer its ``vsel_valid_o`` has +10 ps against
+its row. The pipeline sends ``op_ready_o`` and ``walk_ready_o`` from
+registers of their own, decides a walk's issue a cycle ahead from a walk held
+in its own register, and drives ``lock_set_o``, ``excl_set_o``,
+``vsel_entries_o`` and the BI entry from flops. F4 works out what F5 needs
+from the hit entry (the holder count, the lone holder, the lowest movable way
+and the way of an ECC event), and the victim flag of ``bi_wake_o`` compares
+the tags in every bank before the bank select.
 
 The memory master finds a late hand-off of the read at its buffer write port
 by comparing the buffer line of ``late_i`` with the beat's registered id,
@@ -1633,7 +1627,9 @@ at a time. The runs below took 31 minutes in each build with
 and 4.6 GB (Pointer).
 
 Measured by ``make synth-dhn_slice`` at commit ``40e7dac`` (slow corner,
-before placement, data pins only).
+before placement, data pins only). Since then the POC, the pipeline, the
+data buffer, the DAT egress and the memory master have been changed for
+their port budgets, and the slice has not been synthesized again.
 
 .. list-table::
    :header-rows: 1
@@ -1702,11 +1698,66 @@ the router's own metric after its last iteration (``5_2_route.json``), and
 power from OpenSTA with its default activity on inputs and registers, so the
 power figures compare units rather than predict a workload.
 
+Layout sizes
+------------
+
+Eight units stay under 40,000 cells in ``DhnFullPnrCfg`` and are laid out in
+it. The units that do not depend on the set count (ingress, ALU, I/O port,
+data buffer and DAT egress) are then at their full size, and the snoop
+engine, the BI tracker and power and maintenance differ from it only in the
+widths that follow the sets. The other four are laid out at the reduced sizes
+below. Each keeps every path of its unit and has fewer entries, registers,
+lines or ways, and ``make synth`` times its full size (Results).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 30 15 15
+
+   * - Unit
+     - Configuration
+     - Reduced to
+     - Cells, full size
+     - Cells, layout size
+   * - ``dhn_poc``
+     - ``DhnFullPnrReducedCfg``
+     - 8 entries, 8 CompAck slots, 32 buffer lines, 24 reads and 8 writes
+     - 208,411 (``a48e001``)
+     - 36,324 (``a48e001``)
+   * - ``dhn_mem_master``
+     - ``DhnFullPnrReducedCfg``
+     - 32 buffer lines, 24 reads and 8 writes outstanding
+     - 56,078 (``3a39870``)
+     - 37,503 (``3a39870``)
+   * - ``dhn_region_filter``
+     - ``DhnFullPnrReducedCfg``
+     - 16 region registers
+     - 97,275 (``3853922``)
+     - 20,412 (``a3ad964``)
+   * - ``dhn_sf_pipe``
+     - ``DhnFullPnrEightWayCfg``
+     - 8 ways
+     - 112,569 (``5fca6fd``)
+     - 45,335 (``f697b66``)
+
+At 16 POC entries and 8 CompAck slots the POC had 61,508 cells, so it takes
+8 entries. The memory master keeps 32 buffer lines, because at 16 lines the
+path from ``late_i`` to the ``poc_done_o`` register, then its worst, was
+shorter than at full size, and the layout would no longer have shown it as it
+is. The pipeline
+at 512 sets had 77,740 cells with 16 ways, 51,608 with two banks and 45,335
+with 8 ways, so it keeps its four banks and loses half its ways.
+
+Layout results
+--------------
+
 Each row below was measured by ``make pnr-<unit>`` with extracted
 parasitics, and the README's layout table gives the same rows. Slacks are
-in picoseconds, WC then BC. Power is in each run's ``summary.txt``. A row
-from an earlier tree or earlier budgets says so, and a row that does not name
-the hold budgets predates them.
+in picoseconds, WC then BC. Power is in each run's ``summary.txt``. Every
+unit's RTL and constraints are unchanged since its run, with two exceptions.
+The filter pipeline has no layout of its present RTL. The memory master ran
+with the POC's memory job row, which has since been removed because the POC
+now sends that job from a register, so ``poc_job_i`` now has the default
+input budget, which is looser.
 
 .. list-table::
    :header-rows: 1
@@ -1725,124 +1776,121 @@ the hold budgets predates them.
      - every net, no violation
      - +19, +145
      - +38, +18
-     - present RTL and hold budgets, commit 72257d2, 5.4 GB peak
+     - commit 72257d2, 5.4 GB peak
    * - ``dhn_region_filter``
      - ``DhnFullPnrReducedCfg``
      - 20,412 at synthesis
      - not finished
      - none
      - none
-     - stopped twice in detailed routing
+     - commit a3ad964, stopped after the first detailed-routing iteration with 11,025 violations, 10.6 GB peak
    * - ``dhn_sf_pipe``
-     - ``DhnFullPnrCfg``
-     - 77,740 at synthesis
-     - not finished
+     - ``DhnFullPnrEightWayCfg``
+     - 45,335 at synthesis, commit f697b66
+     - not laid out
      - none
      - none
-     - stopped in global routing for memory
+     - no layout of the present RTL
    * - ``dhn_victim_bi``
      - ``DhnFullPnrCfg``
      - 11,625
      - every net, no violation
      - +37, +163
      - +33, +15
-     - present RTL and hold budgets, commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero
+     - commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
-     - 74,091 at synthesis
+     - 36,324 at synthesis
      - not finished
      - none
      - none
-     - stopped in detailed routing for memory
+     - commit 786d4aa, stopped in the second detailed-routing iteration after 10,721 violations in the first, 11.2 GB peak
    * - ``dhn_snoop``
      - ``DhnFullPnrCfg``
-     - 25,018 placed
+     - 22,606
+     - every net, no violation
+     - +23, +103
+     - +31, +18
+     - commit a8b3e7b, 8.2 GB peak
+   * - ``dhn_mem_master``
+     - ``DhnFullPnrReducedCfg``
+     - 37,503 at synthesis
      - not finished
      - none
      - none
-     - stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets
-   * - ``dhn_mem_master``
-     - ``DhnFullPnrCfg``
-     - 19,816
-     - every net, no violation
-     - +411, +859
-     - +37, +38
-     - earlier run, before the read hand-off and the F5 read queue
+     - commit a5b1da1, stopped at 70% of the first detailed-routing iteration with 4,373 violations, 10.0 GB
    * - ``dhn_atomic_alu``
      - ``DhnFullPnrCfg``
      - 10,454
      - every net, no violation
      - +18, +173
      - +41, +19
-     - present RTL and hold budgets, commit 73e9020, 4.4 GB peak
+     - commit 786d4aa, 3.9 GB peak
    * - ``dhn_io_port``
      - ``DhnFullPnrCfg``
      - 17,818
      - every net, no violation
      - +1, +166
      - +47, +10
-     - present RTL and hold budgets, commit 0d32c5e, 6.5 GB peak
+     - commit 0d32c5e, 6.5 GB peak
    * - ``dhn_data_buffer``
      - ``DhnFullPnrCfg``
-     - 8,853 and 8 macros
+     - 7,286 and 8 macros
      - every net, no violation
-     - -590, -187
-     - +28, +7
-     - hold budgets, commit 73e9020, 4.5 GB peak, with the offers then found at the edge before their cycle. Setup misses on ``agent_rsv_req_i`` into those offer flops, the same path as in that synthesis. The present RTL has not been laid out
+     - -56, +45
+     - +26, -1
+     - commit 26a2771, 3.7 GB peak, hold repaired to zero
    * - ``dhn_dat_egress``
      - ``DhnFullPnrCfg``
-     - 6,338
+     - 6,371
      - every net, no violation
-     - -30, +81
-     - +54, +18
-     - earlier RTL with the present hold budgets, commit 73e9020, 3.4 GB peak. Setup missed at the slow corner on ``job_i`` into the job queue's head, an input from the POC, which the job slots now load straight from the port (Results)
+     - +38, +112
+     - +46, +18
+     - commit 08f2b57, 2.7 GB peak
    * - ``dhn_pm``
      - ``DhnFullPnrCfg``
      - 32,426
      - every net, no violation
      - +11, +92
      - +31, +14
-     - present RTL and hold budgets, commit 73e9020, 10.5 GB peak
+     - commit 73e9020, 10.5 GB peak
 
-The units that do not depend on the set count (ingress, memory master, ALU,
-I/O port, data buffer and DAT egress) are laid out at their full
-configuration. The filter pipeline has 512 sets in ``DhnFullPnrCfg``, and
-power and maintenance sizes its walk counters from them. The POC and the
-region filter do not shrink with the sets, so they are laid out in
-``DhnFullPnrReducedCfg`` (16 POC entries and 16 region registers), and their
-full configurations have the synthesis slacks of Results (POC -279 ps in
-Full-map and -284 ps in Pointer against its budgets, region filter +18 ps in
-both).
+Seven units meet every condition: the ingress, the BI tracker, the snoop
+engine, the ALU, the I/O port, the DAT egress and power and maintenance. The
+other five do not, so ``make pnr`` fails.
 
-``dhn_mem_master`` after the read hand-off, which added the CompData jobs
-(41,407 cells at synthesis then, 56,281 now), was laid out twice, and the kernel stopped both runs in detailed routing for
-want of memory, at 13.4 GB and at 10.4 GB, while other layouts and builds ran
-beside it on the machine's 24 GB. The row above is therefore its earlier
-layout.
+The data buffer is routed without a violation but misses setup by 56 ps at
+the slow corner, from the ``rd_beat_q`` register to ``rd_data_o``. That
+register selects the bank of each read port's 256 data bits, and after
+placement one buffer drives 51 of its select gates across the die, so the
+last gate alone takes 130 ps. It also misses hold by 1 ps at the fast corner
+on a write mask pin of a macro, where hold is repaired only to zero (above).
+The earlier RTL missed setup by 590 ps on the POC's reservation request,
+which now reaches only a flop through one gate.
 
-``dhn_sf_pipe`` had 77,740 cells at 512 sets in its last layout, 136 of them
-fakeram7_128x64 macros. Its first layout did not finish, and the second was
-stopped in global routing after about 1 hour 45 minutes, so that the other
-layouts could keep their memory. At 60,000 cells the flow takes about 18 GB,
-so its detailed routing needs the machine to itself. Splitting it along its
-module boundaries (lookup, resolve, banks) with port budgets from the
-whole-slice run has not been done.
+The region filter, the POC and the memory master were stopped in detailed
+routing, because no run could finish in the time and memory left. All three
+leave thousands of violations after the router's first iteration, most of
+them metal-2 end-of-line keep-outs and shorts at cell pins, while global
+routing reports no overflow. The region filter ended its first iteration
+with 12,137 violations at 40% utilization, 11,774 at 30% with a placement
+density of 0.45, and 11,025 at 30% with two sites of padding on each side of
+every cell, which is the present setting (``PNR_UTIL_dhn_region_filter`` and
+``PNR_PAD_dhn_region_filter``). The 40% run was at 2,706 violations in its
+fourth iteration when it was stopped. The POC ended its first iteration with
+10,721 violations, and after global routing its estimated worst setup slack
+was -9 ps on ``keep_mask_o`` (12 endpoints), an output whose row gives the
+POC 80% of the clock. The memory master had 4,373 violations at 70% of its
+first iteration. Which cells or pins cause these violations has not been
+found. The ingress, the snoop engine and power and maintenance route cleanly
+with the same settings. Of the region filter's 20,412 cells, 4,667 are
+two-input XOR and XNOR gates from the region compares, but whether their pins
+are the cause has not been checked.
 
-``dhn_poc`` had 74,091 cells in ``DhnFullPnrReducedCfg`` in its last layout, because the
-64-slot CompAck table, the request buffers and the atomic operand store do
-not shrink with the entries. Its detailed routing reached 20% of the first
-iteration in about 50 minutes at 15.9 GB, and was stopped for the same
-reason. A smaller configuration or a split has not been run.
-
-``dhn_snoop`` (22,687 cells at synthesis) was laid out twice. The kernel
-stopped the first run in detailed routing for want of memory, and the
-second was stopped at 30% of the first detailed-routing iteration, with
-1,580 violations left, when the time for this layout ran out.
-
-``dhn_region_filter`` in ``DhnFullPnrReducedCfg`` (20,412 cells at
-synthesis) was stopped twice in detailed routing: once at half of the first
-iteration, to free memory, and once in the second iteration with 5,347
-violations left, when the time for this layout ran out.
+The filter pipeline has not been laid out on its present RTL. A run of
+``DhnFullPnrEightWayCfg`` on an earlier pipeline was stopped in synthesis to
+give its memory to the POC's layout, and the earlier layouts in
+``DhnFullPnrCfg`` (77,740 cells) did not finish either.
 
 The BI tracker repairs setup 20 ps past zero
 (``PNR_SETUP_MARGIN_dhn_victim_bi``), because the hold buffers on its
@@ -1913,9 +1961,9 @@ then writes each module's flops that share a clock and reset as one
 Results
 -------
 
-The table gives the results of ``make gate`` at commit ``8a39700``, with
+The table gives the results of ``make gate`` at commit ``5fca6fd``, with
 ``GATE_SEEDS`` at its default of 1 to 4. Times are wall-clock on a machine
-shared with a whole-slice synthesis.
+shared with layouts and synthesis runs.
 
 .. list-table::
    :header-rows: 1
@@ -1928,35 +1976,35 @@ shared with a whole-slice synthesis.
    * - ``gate_full_flows_read``
      - 1
      - 262 passed, 0 failed
-     - 3 s
+     - 2 s
    * - ``gate_full_flows_read``
      - 2
      - 262 passed, 0 failed
-     - 3 s
+     - 2 s
    * - ``gate_full_flows_read``
      - 3
      - 258 passed, 0 failed
-     - 3 s
+     - 2 s
    * - ``gate_full_flows_read``
      - 4
      - 263 passed, 0 failed
      - 3 s
    * - ``gate_full_mix``
      - 1
-     - 101790 passed, 0 failed
-     - 12 s
+     - 102074 passed, 0 failed
+     - 14 s
    * - ``gate_full_mix``
      - 2
-     - 103765 passed, 0 failed
+     - 101878 passed, 0 failed
      - 12 s
    * - ``gate_full_mix``
      - 3
-     - 102783 passed, 0 failed
-     - 11 s
+     - 104885 passed, 0 failed
+     - 13 s
    * - ``gate_full_mix``
      - 4
-     - 102885 passed, 0 failed
-     - 11 s
+     - 101168 passed, 0 failed
+     - 12 s
    * - ``gate_reset`` (Icarus, from X)
      - none
      - 201 passed, 0 failed
@@ -1995,13 +2043,15 @@ with the RTL.
 What has been run and what has not
 ==================================
 
-The rows of the two unit tables come from ``make synth`` at commit
-``3853922``, except those of ``dhn_victim_bi``, which come from commit
-``40e7dac`` like both whole-slice runs. Each holds the present RTL of what it times.
-``make pnr`` has been run to the end on the units of the layout table whose
-run names the hold budgets, and the other rows have not been repeated since
-the change named there. The units without a routed result are described
-under Layout. ``make gate`` has been run on seeds 1 to 4 at commit
-``8a39700``, and both top-level tests and the Icarus reset check pass
-(Gate-level runs). No layout has been checked with KLayout DRC or LVS,
-and no gate-level run has used the ASAP7 netlist or any timing.
+The rows of the two unit tables come from ``make synth-<unit>`` runs at the
+commits named in Results, each of which holds the present RTL of the unit it
+times. A plain ``make synth`` has not been run on the present tree, and the
+whole slice was last synthesized at commit ``40e7dac``, before the POC, the
+pipeline, the data buffer, the DAT egress and the memory master were changed
+for their budgets. ``make pnr-<unit>`` has been run to the end on eight
+units, each at the commit of its row, and the present RTL of the other four
+has no routed layout (Layout). A plain ``make pnr`` has not been run.
+``make gate`` has been run on seeds 1 to 4 at commit ``5fca6fd``, and both
+top-level tests and the Icarus reset check pass (Gate-level runs). No layout
+has been checked with KLayout DRC or LVS, and no gate-level run has used the
+ASAP7 netlist or any timing.

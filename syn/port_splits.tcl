@@ -12,9 +12,8 @@
 # a few per cent to spare, and the receiver gets the rest. Where an output
 # also depends on an input in the same cycle, the share covers that path.
 # Where the POC or the pipeline sends, its share is its earlier row, an
-# earlier figure or what the receiver's own run leaves it, and the pipeline
-# still misses some of its rows (implementation document, Results). The top
-# level's arbiters and DAT-in router have no run of their own, and their
+# earlier figure or what the receiver's own run leaves it, and both now meet
+# their rows (implementation document, Results). The top level's arbiters and DAT-in router have no run of their own, and their
 # shares are estimates. The whole-slice figure of each row is in the
 # implementation document (Constraints).
 #

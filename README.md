@@ -38,8 +38,8 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 In the runs that measure them at the shipped sizes, the tree meets the latency, read bandwidth (in both builds) and snoop accuracy targets of the requirements, and it misses the tag-read target (Measured results and Known issues). These release conditions of the requirements are not met yet, and each is in Known issues:
 
-- The whole slice meets the 575 MHz clock at synthesis in both builds (Full-map +88 ps, Pointer +79 ps, no failing endpoint, commit 40e7dac), but not every unit meets its own composed port budgets, and the slice is not laid out.
-- `make pnr` has no routed layout of the present RTL for every unit, so layout of the slice is not signed off.
+- Every unit meets its own composed port budgets at synthesis in both builds, but the whole slice has not been synthesized since five units were changed for them. At commit 40e7dac it met the 575 MHz clock in both builds (Full-map +88 ps, Pointer +79 ps).
+- `make pnr` fails. Seven units meet every layout condition, the data buffer misses setup by 56 ps and hold by 1 ps, the region filter, the POC and the memory master do not finish detailed routing, and the filter pipeline has no layout of its present RTL.
 
 The later work of the requirements is not part of release 1.0:
 
@@ -186,28 +186,41 @@ The `make measure` runs and the short forms of `make test` below were run at com
 | CI time, all six steps | half an hour | 1,251 s on 8 idle cores at commit 2a73e2d, and 1,453 s on 8 idle cores at commit 1655dc7 and 4,114 s on 2 at commit ca4505a | `.ci/run` |
 | Seed sweep | every run passes | 379 of 380 runs passed on earlier trees, and the failure was a reference model fault, now fixed and kept as `top_full_reset_traffic_seed18`. The verification document (Seed sweep) names the commits | `make regress` |
 | Protocol models | every run passes | all twelve runs pass, and each of the thirteen counterexamples returns when its fix is removed | `make model`, `make -C model counterexamples` |
-| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass at commit 8a39700 | `make gate` |
+| Gate-level runs | every check passes | both top-level tests on seeds 1 to 4 and the reset check from X pass at commit 5fca6fd | `make gate` |
 
 ## Synthesis and layout
 
-`make synth` synthesizes and times every unit at full size in both builds, and the whole slice in both builds. At commit 40e7dac the whole slice meets the clock in both builds, Full-map by +88 ps and Pointer by +79 ps, with no failing endpoint (implementation document, Whole slice). `make pnr` lays out each unit at 512 sets, and the POC and the region filter in a reduced configuration. The rows below are the layout figures, each with the commit it ran on, and Synthesis and layout (Layout) gives the details.
+`make synth` synthesizes and times every unit at full size in both builds against its composed port budgets, and then the whole slice in both builds. It fails on a missing or unparsed report or on any negative setup slack. `make pnr` lays out every unit, one at a time, and then runs `make gate`. It fails when a unit is not routed, is left with a DRC violation or has negative setup or hold slack at either corner, and when a gate-level run fails. Both run for hours. The reported `make synth` took about 2.4 hours, and each layout below took from one to over two hours on a shared 8-core machine.
+
+Units are laid out at 512 sets. Four units stay past 40,000 cells at that size, so `make pnr` lays them out at a reduced size from the same configuration struct and SDC (`PNR_CFG_<unit>` in `syn/syn.mk`), and `make synth` times their full size. The reduced sizes keep every path of the unit and shrink only the number of entries, registers, lines or ways.
+
+| Unit | Layout configuration | Reduced to | Cells at full size | Cells at layout size |
+|---|---|---|---|---|
+| `dhn_poc` | `DhnFullPnrReducedCfg` | 8 entries, 8 CompAck slots, 32 buffer lines, 24 reads and 8 writes | 208,411 | 36,324 |
+| `dhn_mem_master` | `DhnFullPnrReducedCfg` | 32 buffer lines, 24 reads and 8 writes outstanding | 56,078 | 37,503 |
+| `dhn_region_filter` | `DhnFullPnrReducedCfg` | 16 region registers | 97,275 | 20,412 |
+| `dhn_sf_pipe` | `DhnFullPnrEightWayCfg` | 8 ways | 112,569 | 45,335 |
+
+The cell counts come from synthesis in Full-map, and the implementation document (Synthesis and layout, Layout) gives the commit of each. The rows below are the layout figures, each with the commit it ran on. Every unit's RTL is unchanged since its row was laid out, except the filter pipeline's, which has no layout of its present RTL. The memory master ran with a row for the POC's memory job that has since been removed, so its `poc_job_i` input now has the looser default budget.
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
-| `dhn_ingress` | `DhnFullPnrCfg` | 4,349 and 4 macros | every net, no violation | +19, +145 | +38, +18 | present RTL and hold budgets, commit 72257d2, 5.4 GB peak |
-| `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished | | | stopped twice in detailed routing |
-| `dhn_sf_pipe` | `DhnFullPnrCfg` | 77,740 at synthesis | not finished | | | stopped in global routing for memory |
-| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,625 | every net, no violation | +37, +163 | +33, +15 | present RTL and hold budgets, commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero |
-| `dhn_poc` | `DhnFullPnrReducedCfg` | 74,091 at synthesis | not finished | | | stopped in detailed routing for memory |
-| `dhn_snoop` | `DhnFullPnrCfg` | 25,018 placed | not finished | | | stopped three times in detailed routing, the third time in its second iteration with 7,950 violations at 8.4 GB, earlier budgets |
-| `dhn_mem_master` | `DhnFullPnrCfg` | 19,816 | every net, no violation | +411, +859 | +37, +38 | earlier run, before the read hand-off and the F5 read queue |
-| `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,454 | every net, no violation | +18, +173 | +41, +19 | present RTL and hold budgets, commit 73e9020, 4.4 GB peak |
-| `dhn_io_port` | `DhnFullPnrCfg` | 17,818 | every net, no violation | +1, +166 | +47, +10 | present RTL and hold budgets, commit 0d32c5e, 6.5 GB peak |
-| `dhn_data_buffer` | `DhnFullPnrCfg` | 8,853 and 8 macros | every net, no violation | -590, -187 | +28, +7 | hold budgets, commit 73e9020, 4.5 GB peak, with the offers then found at the edge before their cycle. Setup misses on `agent_rsv_req_i` into those offer flops, the same path as in that synthesis. The present RTL has not been laid out |
-| `dhn_dat_egress` | `DhnFullPnrCfg` | 6,338 | every net, no violation | -30, +81 | +54, +18 | earlier RTL with the present hold budgets, commit 73e9020, 3.4 GB peak. Setup missed at the slow corner on `job_i` into the job queue's head, an input from the POC, which the job slots now load straight from the port |
-| `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | present RTL and hold budgets, commit 73e9020, 10.5 GB peak |
+| `dhn_ingress` | `DhnFullPnrCfg` | 4,349 and 4 macros | every net, no violation | +19, +145 | +38, +18 | commit 72257d2, 5.4 GB peak |
+| `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished |  |  | commit a3ad964, stopped after the first detailed-routing iteration with 11,025 violations, 10.6 GB peak |
+| `dhn_sf_pipe` | `DhnFullPnrEightWayCfg` | 45,335 at synthesis, commit f697b66 | not laid out |  |  | no layout of the present RTL |
+| `dhn_victim_bi` | `DhnFullPnrCfg` | 11,625 | every net, no violation | +37, +163 | +33, +15 | commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero |
+| `dhn_poc` | `DhnFullPnrReducedCfg` | 36,324 at synthesis | not finished |  |  | commit 786d4aa, stopped in the second detailed-routing iteration after 10,721 violations in the first, 11.2 GB peak |
+| `dhn_snoop` | `DhnFullPnrCfg` | 22,606 | every net, no violation | +23, +103 | +31, +18 | commit a8b3e7b, 8.2 GB peak |
+| `dhn_mem_master` | `DhnFullPnrReducedCfg` | 37,503 at synthesis | not finished |  |  | commit a5b1da1, stopped at 70% of the first detailed-routing iteration with 4,373 violations, 10.0 GB |
+| `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,454 | every net, no violation | +18, +173 | +41, +19 | commit 786d4aa, 3.9 GB peak |
+| `dhn_io_port` | `DhnFullPnrCfg` | 17,818 | every net, no violation | +1, +166 | +47, +10 | commit 0d32c5e, 6.5 GB peak |
+| `dhn_data_buffer` | `DhnFullPnrCfg` | 7,286 and 8 macros | every net, no violation | -56, +45 | +26, -1 | commit 26a2771, 3.7 GB peak, hold repaired to zero |
+| `dhn_dat_egress` | `DhnFullPnrCfg` | 6,371 | every net, no violation | +38, +112 | +46, +18 | commit 08f2b57, 2.7 GB peak |
+| `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | commit 73e9020, 10.5 GB peak |
 
-The rows with commits 72257d2, 73e9020, 0d32c5e and 5ac2a04 were laid out one at a time, or two side by side, with the present constraints: inputs counted from 20 ps and outputs held for 40 ps after the unit's reference pin (`syn/constraint.sdc`), and the composed port splits (`syn/port_splits.tcl`). They hold the present RTL of their unit, except the data buffer and the DAT egress. The ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners with every net routed and no DRC violation. The earlier RTL of the DAT egress missed setup by 30 ps at the slow corner on an input from the POC, and that of the data buffer by 590 ps on the POC's reservation request, and both met hold. Both units now meet their budgets in synthesis (data buffer at commit a7bbeef, egress at commit 3a39870) and have not been laid out since. Every other row predates the hold budgets and its unit's present RTL. The whole slice is synthesized and timed but not laid out (Synthesis and layout, Whole slice and Layout).
+Seven units meet every condition of `make pnr`: the ingress, the BI tracker, the snoop engine, the ALU, the I/O port, the DAT egress and power and maintenance. The data buffer misses setup by 56 ps and hold by 1 ps. The region filter, the POC and the memory master were stopped in detailed routing with thousands of violations left, and the filter pipeline has no layout of its present RTL, so `make pnr` fails (Known issues). `make gate`, which `make pnr` runs last, passes at commit 5fca6fd.
+
+Every unit meets its composed port budgets in both builds at full size, each at the commit that the implementation document gives (Synthesis and layout, Results), with the thinnest margins in the pipeline (+15 ps Full-map, +12 ps Pointer). A plain `make synth` has not been run on the present tree. The whole slice was last synthesized at commit 40e7dac, where it met the clock in both builds (Full-map +88 ps, Pointer +79 ps, no failing endpoint), before five units were changed for their budgets.
 
 ## Known issues
 
@@ -217,8 +230,8 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 |---|---|---|
 | The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.4% (Full-map) and 51.2% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 122 to 212 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.4% (Full-map) and 10.5% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| Layout is not complete | none | With the present hold budgets the ingress, the BI tracker, the ALU, the I/O port and power and maintenance meet setup and hold at both corners, and the earlier RTL of the DAT egress and the data buffer met hold but missed setup by 30 ps and 590 ps at the slow corner, each on an input from the POC. Their present RTL has not been laid out. The POC, the filter pipeline, the region filter, the snoop engine and the memory master have no layout of their present RTL or with the hold budgets. Each was stopped at least twice before in global or detailed routing, for memory or for time, and none was run again. Since their last runs the POC and the pipeline carry the first-pass flag of the event counters and the pipeline takes the one-hot victim pick, and the two have not been split along their module boundaries (Synthesis and layout, Layout). |
-| Not every unit meets its composed port budgets | none | `syn/port_splits.tcl` gives every connection that is combinational on both sides an explicit split (implementation document, Constraints). At commit 3853922, for the BI tracker at commit 40e7dac, the data buffer at commit a7bbeef, the DAT egress and memory master at commit 3a39870, the POC and the ALU at commit a48e001 and the pipeline at commit 237c9a0, `make synth-<unit>` meets it in eleven units in both builds, and the pipeline misses. The pipeline misses by 201 and 182 ps, on outputs only: `lock_set_o`, `vsel_entries_o`, `excl_set_o` and, in Pointer, `result_o` leave the lookup stage's registers late, `bi_wake_o` misses by up to 91 ps from the wide read, and the walk results and, in Pointer, `ecc_event_o` and `inject_done_o` by up to 136 ps. Outputs that still depend on an input of the same cycle, so that a path through them crosses two unit boundaries, are listed in the implementation document (Paths through two boundaries). |
+| `make pnr` fails | none | Seven units meet every condition of `make pnr` (Synthesis and layout). The data buffer is routed cleanly at commit 26a2771 but misses setup by 56 ps at the slow corner, from the read beat register to `rd_data_o`, whose select reaches 51 gates across the die through one buffer, and hold by 1 ps at the fast corner on a macro's write mask pin, where hold is repaired only to zero. The region filter, the POC and the memory master leave thousands of violations after the first iteration of detailed routing, most of them metal-2 end-of-line keep-outs and shorts at cell pins, and were stopped there or in the next iteration (region filter 11,025 after the first at its best floorplan of three, POC 10,721, memory master 4,373 at 70% of the first). Global routing reports no overflow, and the cause has not been found. The POC's estimate after global routing was -9 ps on `keep_mask_o`. The filter pipeline has not been laid out on its present RTL, and its earlier layouts did not finish (implementation document, Synthesis and layout, Layout). |
+| The whole slice has not been synthesized on the present RTL | none | `make synth-dhn_slice` last ran at commit 40e7dac, where both builds met the clock with no failing endpoint. Since then the POC, the pipeline, the data buffer, the DAT egress and the memory master were changed so that each meets its own port budgets, and a plain `make synth` has not been run on the present tree. Outputs that still depend on an input of the same cycle, so that a path through them crosses two unit boundaries, are listed in the implementation document (Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs meet the target (Measured results). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
