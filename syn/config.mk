@@ -73,6 +73,10 @@ export MACRO_PLACE_HALO = 2 2
 # The router needs extra iterations to clear the pins' spacing at the edge.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Global routing keeps DHN_ROUTING_ADJUSTMENT of each layer's tracks free
+export FASTROUTE_TCL = $(DHN_ROOT)/syn/fastroute.tcl
+export DHN_ROUTING_ADJUSTMENT ?= 0.25
+
 # Hold is repaired 20 ps past zero, because the repair after clock tree
 # synthesis and global routing sees estimated wires, and the ingress's first
 # layout ended 1 ps short of hold at a macro's address pin once routed.
