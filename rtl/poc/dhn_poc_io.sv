@@ -269,8 +269,32 @@ module dhn_poc_io #(
   end
 
   assign mem_strb_o = mem_strobed ? strb_i[mem_port][mem_slot] : '1;
-  assign keep_mask_o = (entry_op_i[keep_idx_i] == ReqIoWritePart) ?
-      strb_i[entry_src_i[keep_idx_i][0]][entry_txn_i[keep_idx_i][SlotW-1:0]] : '0;
+
+  // Keep mask of snoop data. Each entry's strobe slot is decoded from its own
+  // fields ahead of the snoop, so the snooped index only picks a one-hot slot
+  // and no longer steers the ports' whole strobe store through a wide mux.
+  logic [N-1:0][Ports*Slots-1:0] keep_slot;
+  logic [Ports*Slots-1:0] keep_pick;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < N; entry++) begin
+      keep_slot[entry] = '0;
+      if (entry_op_i[entry] == ReqIoWritePart) begin
+        keep_slot[entry][{entry_src_i[entry][0], entry_txn_i[entry][SlotW-1:0]}] = 1'b1;
+      end
+    end
+  end
+
+  assign keep_pick = keep_slot[keep_idx_i];
+
+  always_comb begin
+    keep_mask_o = '0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        keep_mask_o |= strb_i[port][slot] & {LineBytes{keep_pick[port*Slots+slot]}};
+      end
+    end
+  end
 
   // The agents' own grant, and agent fields the entries do not keep
   logic unused_fields;
