@@ -40,6 +40,7 @@ PNR_UTIL_dhn_region_filter ?= 30
 PNR_PAD_dhn_region_filter ?= 2
 PNR_ROUTE_ADJUST_dhn_region_filter ?= 0.5
 PNR_ROUTE_ADJUST_dhn_poc ?= 0.5
+PNR_ROUTE_ADJUST_dhn_sf_pipe ?= 0.5
 pnr_floorplan = $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
   $(if $(PNR_ROUTE_ADJUST_$(1)),DHN_ROUTING_ADJUSTMENT=$(PNR_ROUTE_ADJUST_$(1))) \
   $(if $(PNR_PAD_$(1)),CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=$(PNR_PAD_$(1)) \
