@@ -32,15 +32,16 @@ pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)
 PNR_SETUP_MARGIN_dhn_victim_bi ?= 20
 pnr_setup = $(if $(PNR_SETUP_MARGIN_$(1)),SETUP_SLACK_MARGIN=$(PNR_SETUP_MARGIN_$(1)))
 
-# The region filter leaves over 11,000 violations after the first iteration
-# of detailed routing, most of them metal-2 end-of-line keep-outs at cell
-# pins. Two sites of padding on each side, on a die sized for 30%, gave the
-# fewest of the three floorplans tried, and it has not routed in any of them.
+# The region filter and the POC keep half of each routing layer from the
+# global router, where the platform keeps a quarter. With a quarter, the
+# first detailed-routing iteration left over 10,000 violations on both, most
+# of them metal-2 end-of-line keep-outs at cell pins, and neither had
+# converged when it was stopped. The region filter also takes two sites of padding
+# on each side of a cell and a die sized for 30%.
 PNR_UTIL_dhn_region_filter ?= 30
 PNR_PAD_dhn_region_filter ?= 2
 PNR_ROUTE_ADJUST_dhn_region_filter ?= 0.5
 PNR_ROUTE_ADJUST_dhn_poc ?= 0.5
-PNR_ROUTE_ADJUST_dhn_sf_pipe ?= 0.5
 pnr_floorplan = $(if $(PNR_UTIL_$(1)),CORE_UTILIZATION=$(PNR_UTIL_$(1))) \
   $(if $(PNR_ROUTE_ADJUST_$(1)),DHN_ROUTING_ADJUSTMENT=$(PNR_ROUTE_ADJUST_$(1))) \
   $(if $(PNR_PAD_$(1)),CELL_PAD_IN_SITES_GLOBAL_PLACEMENT=$(PNR_PAD_$(1)) \
