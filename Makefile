@@ -18,7 +18,7 @@ TOP := dhn_slice
 
 # Common library, linted and elaborated module by module as well
 COMMON_TOPS := dhn_secded_enc dhn_secded_dec dhn_fifo dhn_rr_arb dhn_link_rx \
-  dhn_link_tx dhn_sram_1p dhn_sram_1r1w dhn_clock_gate dhn_reset_sync dhn_sync
+  dhn_link_tx dhn_sram_1p dhn_sram_1r1w dhn_clock_gate dhn_reset_sync dhn_sync dhn_keep_flop
 
 # ASAP7 wrappers at the shapes the slice uses (top and -G overrides)
 ASAP7_SHAPES := \
@@ -31,7 +31,8 @@ ASAP7_SHAPES := \
   dhn_sram_1r1w:-GWidth=256:-GDepth=64:-GMaskW=32 \
   dhn_sram_1r1w:-GWidth=136:-GDepth=64:-GMaskW=1 \
   dhn_sram_1r1w:-GWidth=197:-GDepth=128:-GMaskW=1 \
-  dhn_clock_gate
+  dhn_clock_gate \
+  dhn_keep_flop:-GWidth=8
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_LIBS = $(wildcard $(ASAP7_LIB_DIR)/fake*.lib) \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib

@@ -10,3 +10,4 @@ rtl/asap7/dhn_sram_1r1w.sv
 rtl/asap7/dhn_clock_gate.sv
 rtl/common/dhn_reset_sync.sv
 rtl/common/dhn_sync.sv
+rtl/asap7/dhn_keep_flop.sv

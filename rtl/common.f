@@ -10,3 +10,4 @@ rtl/common/dhn_sram_1r1w.sv
 rtl/common/dhn_clock_gate.sv
 rtl/common/dhn_reset_sync.sv
 rtl/common/dhn_sync.sv
+rtl/common/dhn_keep_flop.sv

@@ -22,8 +22,9 @@ PNR_CFG_dhn_sf_pipe ?= DhnFullPnrEightWayCfg
 pnr_cfg = $(or $(PNR_CFG_$(1)),$(PNR_CFG))
 
 # The write data and mask pins of the data buffer's eight macros need more hold
-# buffers than the repair may add with the 20 ps margin, so it repairs to zero
-PNR_HOLD_MARGIN_dhn_data_buffer ?= 0
+# buffers than the repair may add with the 20 ps margin, so it repairs 5 ps
+# past zero, which still covers the routed wires at its macros' mask pins
+PNR_HOLD_MARGIN_dhn_data_buffer ?= 5
 pnr_hold = $(if $(PNR_HOLD_MARGIN_$(1)),HOLD_SLACK_MARGIN=$(PNR_HOLD_MARGIN_$(1)))
 
 # Setup is repaired past zero where a unit's first layout ended a few ps

@@ -476,20 +476,38 @@ module dhn_data_buffer #(
 
   // Read return
   logic [NumReadPorts-1:0] rd_data_valid_q;
-  logic [NumReadPorts-1:0] rd_beat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_data_valid_q <= '0;
-      rd_beat_q <= '0;
     end else begin
       rd_data_valid_q <= rd_ready_o;
-      rd_beat_q <= rd_beat_i;
     end
   end
 
+  // Each 32-bit slice of a port's data has its own copy of the beat select,
+  // so that a copy drives only the muxes of its slice and is placed beside
+  // them. The copies sit in dhn_keep_flop, because synthesis would merge
+  // identical flops.
+  localparam int unsigned SliceW = 32;
+  localparam int unsigned NumSlices = BeatW / SliceW;
+
   for (genvar port = 0; port < NumReadPorts; port++) begin : g_rd_data
-    assign rd_data_o[port] = bank_rdata[rd_beat_q[port]];
+    logic [NumSlices-1:0] beat_q;
+
+    dhn_keep_flop #(
+        .Width(NumSlices)
+    ) u_beat (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   ({NumSlices{rd_beat_i[port]}}),
+        .q_o   (beat_q)
+    );
+
+    for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+      localparam int unsigned Low = slice * SliceW;
+      assign rd_data_o[port][Low+:SliceW] = bank_rdata[beat_q[slice]][Low+:SliceW];
+    end
   end
 
   assign rd_data_valid_o = rd_data_valid_q;

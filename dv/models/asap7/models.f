@@ -1,3 +1,4 @@
+dv/models/asap7/DFFASRHQNx1_ASAP7_75t_R.sv
 dv/models/asap7/ICGx1_ASAP7_75t_R.sv
 dv/models/asap7/dhn_fakeram_model.sv
 dv/models/asap7/dhn_fakeregfile_model.sv

@@ -1,4 +1,4 @@
-// Clock gate and reset synchronizer against edge-by-edge models
+// Clock gate, reset synchronizer and kept flops against edge-by-edge models
 module tb_dhn_clock_reset;
 
   logic clk;
@@ -21,6 +21,18 @@ module tb_dhn_clock_reset;
       .rst_ni   (rst_n),
       .test_en_i(reset_test_enable),
       .rst_no   (rst_sync_n)
+  );
+
+  logic [3:0] keep_d = '0;
+  logic [3:0] keep_q;
+
+  dhn_keep_flop #(
+      .Width(4)
+  ) u_keep (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .d_i   (keep_d),
+      .q_o   (keep_q)
   );
 
   int unsigned passed = 0;
@@ -77,6 +89,34 @@ module tb_dhn_clock_reset;
     stimulus_done = 1;
   end
 
+  // Kept flops: d_i of the last rising edge, or zero while rst_ni is low.
+  // The check waits 1 ns, and rst_n may change at that edge or at the time
+  // of the check, so a cycle in which rst_n changed is not checked.
+  time reset_changed = 0;
+  int unsigned keep_loads = 0;
+
+  always @(rst_n) reset_changed = $time;
+
+  always @(negedge clk) keep_d <= 4'($urandom());
+
+  always @(posedge clk) begin
+    logic [3:0] sampled;
+    logic reset_at_edge;
+    time edge_time;
+    sampled = keep_d;
+    reset_at_edge = rst_n;
+    edge_time = $time;
+    #1;
+    if (rst_n == reset_at_edge && reset_changed < edge_time) begin
+      if (!rst_n) begin
+        check(keep_q == '0, $sformatf("kept flops %h in reset", keep_q));
+      end else begin
+        check(keep_q == sampled, $sformatf("kept flops %h, want %h", keep_q, sampled));
+        keep_loads++;
+      end
+    end
+  end
+
   // Synchronizer: assertion at once, release on the second rising edge, or
   // at once while the test enable passes rst_ni through
   int unsigned edges_since_release;
@@ -131,6 +171,7 @@ module tb_dhn_clock_reset;
       rst_n = 1'b0;
       #1;
       check(rst_sync_n == 1'b0, "reset assertion was not immediate");
+      check(keep_q == '0, "kept flops not cleared at once");
     end
 
     wait (stimulus_done);
@@ -139,6 +180,7 @@ module tb_dhn_clock_reset;
     check(gated_edges == expected_edges, $sformatf(
           "%0d gated edges, want %0d", gated_edges, expected_edges));
     check(releases == 300, "release count");
+    check(keep_loads > 500, $sformatf("only %0d kept flop loads", keep_loads));
     check(bypassed > 50 && bypassed < 250, $sformatf("%0d releases in test mode", bypassed));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
