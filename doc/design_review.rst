@@ -483,8 +483,8 @@ read.
        has a split, and ``make synth-<unit>`` at commit ``3853922`` (the BI
        tracker at ``40e7dac``) met it in every unit run except the data buffer (-625 ps), the POC
        (-279 and -284 ps) and the pipeline (-795 and -778 ps). Those three
-       now meet it too (``make synth-<unit>`` at commits ``a7bbeef``,
-       ``a48e001`` and ``5fca6fd``), and the slice has not been synthesized
+       now meet it too (``make synth-<unit>`` at commits ``8d13cc0``,
+       ``e28acb6`` and ``5fca6fd``), and the slice has not been synthesized
        again since ``40e7dac``.
    * - DR-23
      - Read A leaves F5 with buffer line 12 and slot 3 while read B, in F4

@@ -1292,7 +1292,7 @@ The port budgets are estimates until the slice is timed as a whole, so
 ``reg2reg`` is the figure to trust. Each port is timed against its own
 side's share of the Constraints table, so a path from one unit into another
 has at least the sum of the slacks that ``ports.rpt`` lists for its two
-ends, plus the wire's 174 ps. For example, the F0 pick leaves the POC on
+ends, plus the wire's 174 ps. For example, at commit ``a48e001`` the F0 pick leaves the POC on
 ``op_o`` with +38 ps and meets the pipeline's ``op_i`` with +288 ps, so the
 path has at least 38 + 288 + 174 = +500 ps before wires.
 
@@ -1301,9 +1301,9 @@ Results
 
 Measured by ``make synth`` at commit ``3853922`` (``dhn_victim_bi`` at
 commit ``40e7dac``, ``dhn_data_buffer`` by
-``make synth-dhn_data_buffer`` at commit ``a7bbeef``, ``dhn_dat_egress``
-and ``dhn_mem_master`` at commit ``3a39870``, ``dhn_poc`` and
-``dhn_atomic_alu`` at commit ``a48e001``, and ``dhn_sf_pipe`` at commit
+``make synth-dhn_data_buffer`` at commit ``8d13cc0``, ``dhn_dat_egress``
+and ``dhn_mem_master`` at commit ``3a39870``, ``dhn_poc`` at commit
+``e28acb6``, ``dhn_atomic_alu`` at commit ``a48e001``, and ``dhn_sf_pipe`` at commit
 ``5fca6fd``) at the slow corner before placement and against the port
 budgets of Constraints. These commits hold the present RTL of the units they
 time. Slacks are in picoseconds and
@@ -1330,13 +1330,13 @@ area is in square micrometres, macros included. Full-map:
      - +1,013
      - ``alloc_valid_o`` register to its port (2)
    * - ``dhn_poc``
-     - 208,411
+     - 206,796
      - 17,971
      - 3
-     - 26,601
-     - +38
-     - +561
-     - ``in_pipe_q`` of an entry to ``op_o`` (21)
+     - 26,526
+     - +28
+     - +582
+     - ``u_out.u_mem.valid_o`` register to ``mem_job_valid_o`` (3)
    * - ``dhn_sf_pipe``
      - 112,569
      - 11,402
@@ -1378,13 +1378,13 @@ area is in square micrometres, macros included. Full-map:
      - +752
      - ``buf_rd_beat_o`` register to its port (4)
    * - ``dhn_data_buffer``
-     - 5,578
-     - 269
+     - 5,608
+     - 283
      - 8
      - 2,432
-     - +57
-     - +858
-     - ``wr_beat_i`` to ``wr_ready_o`` (7)
+     - +47
+     - +796
+     - ``agent_settle_q`` register to ``bi_rsv_idx_o`` (17)
    * - ``dhn_dat_egress``
      - 5,930
      - 1,327
@@ -1441,13 +1441,13 @@ Pointer:
      - +859
      - ``alloc_ready_i`` into the stored count (7)
    * - ``dhn_poc``
-     - 230,600
+     - 228,185
      - 21,091
      - 3
-     - 29,716
-     - +34
-     - +583
-     - ``u_out.u_mem.valid_o`` register to ``mem_job_valid_o`` (4)
+     - 29,493
+     - +43
+     - +574
+     - ``awake_o`` register of an entry to ``op_o`` (21)
    * - ``dhn_sf_pipe``
      - 133,998
      - 14,406
@@ -1489,13 +1489,13 @@ Pointer:
      - +752
      - ``buf_rd_beat_o`` register to its port (4)
    * - ``dhn_data_buffer``
-     - 5,578
-     - 269
+     - 5,608
+     - 283
      - 8
      - 2,432
-     - +57
-     - +858
-     - ``wr_beat_i`` to ``wr_ready_o`` (7)
+     - +47
+     - +796
+     - ``agent_settle_q`` register to ``bi_rsv_idx_o`` (17)
    * - ``dhn_dat_egress``
      - 5,930
      - 1,327
@@ -1566,15 +1566,23 @@ latest input, has +84 ps.
 The POC builds its memory job into a register at the edge where the memory
 scheduler's winner loads, and the CompAck table claims the job's spare slot
 in that same cycle, so ``mem_job_o`` leaves from flops with the default 15%
-(+125 ps in Full-map, +135 ps in Pointer). The memory master's
-``poc_job_i`` then arrives at 25% of the period, and a run of the memory
-master timed that way at commit ``a48e001`` gave +513 ps on ``poc_job_i``. With the ALU's registered
-``done_valid_o`` and ``done_home_txn_o`` at the default too,
-``alu_done_valid_i`` has +946 and +937 ps. The POC's worst path is the F0
-pick to ``op_o`` in Full-map and the memory job's valid register to
-``mem_job_valid_o`` in Pointer. At the reduced size that ``make pnr`` lays
-out (``DhnFullPnrReducedCfg``), ``make synth-dhn_poc`` gives 36,324 cells
-with +73 ps at commit ``a48e001``.
+(+125 ps in Full-map, +135 ps in Pointer at commit ``a48e001``). The memory
+master's ``poc_job_i`` then arrives at 25% of the period, and a run of the
+memory master timed that way at commit ``a48e001`` gave +513 ps on
+``poc_job_i``. With the ALU's registered ``done_valid_o`` and
+``done_home_txn_o`` at the default too, ``alu_done_valid_i`` has +946 and
++937 ps. At commit ``e28acb6`` the POC's worst path is the memory job's
+valid register to ``mem_job_valid_o`` in Full-map (+28 ps) and an entry's
+wake flag to ``op_o`` in Pointer (+43 ps).
+
+Each POC entry decodes its own I/O strobe slot into a one-hot over the two
+ports' 16 slots, so the snooped ``keep_idx_i`` only picks that one-hot, which
+gates the 16 strobe masks into ``keep_mask_o``. Before, the index chose the
+entry's port and slot, which then steered a 16-way mux over the whole
+strobe store, and the POC's layout ended 9 ps short on this path after
+global routing. The path has +190 ps in Full-map at commit ``e28acb6``. At
+the reduced size that ``make pnr`` lays out (``DhnFullPnrReducedCfg``),
+``make synth-dhn_poc`` gives 34,822 cells with +67 ps at that commit.
 
 Each wide way keeps its own copy of the bank write queue's head codeword,
 so a write data net drives the four macros of one way rather than the 64 of
@@ -1604,7 +1612,9 @@ POC's 10%). A release only reaches the free vector and picks among counts
 found for every number of releases (``free_idx_i`` +81 ps against 20% and
 ``free_valid_i`` +119 ps against 40%). The offers leave within their rows
 (``agent_rsv_idx_o`` +80 ps against 50% and ``agent_rsv_gnt_o`` +212 ps
-against 30%).
+against 30%). These port figures are from commit ``a7bbeef``, before the
+read beat select was copied per slice, which does not touch the logic of
+these ports.
 
 Whole slice
 ===========
@@ -1684,14 +1694,27 @@ The layout flow uses the same configuration and SDC at 512 sets. The die is
 sized for 40% utilization, macros get a 2 um halo, and hold is repaired after
 clock tree synthesis to 20 ps past zero, because the repair sees estimated
 wires and the ingress's first layout ended 1 ps short of hold at a macro's
-address pin once routed. The data buffer repairs to zero instead
+address pin once routed. The data buffer repairs to 5 ps past zero instead
 (``PNR_HOLD_MARGIN_dhn_data_buffer``), because its first layout stopped in
 clock tree synthesis when the repair reached its buffer limit after 1,187
-hold buffers on the write data and mask pins of its eight macros. Pins are
+hold buffers on the write data and mask pins of its eight macros, and a
+repair to zero ended 1 ps short on a mask pin once routed. Pins are
 placed one track apart, because a unit has thousands of ports on a small die
 (2,914 on ``dhn_victim_bi``, whose die is 59 um square). The detailed router
 then needs extra iterations to clear the spacing between neighbouring pins at
 the die edge.
+
+The region filter and the POC keep half of each routing layer's tracks from
+the global router (``PNR_ROUTE_ADJUST_<unit>`` in ``syn/syn.mk``, which
+``syn/fastroute.tcl`` applies), where the platform keeps a quarter. With a
+quarter, both left over 10,000 violations after the detailed router's first
+iteration, most of them metal-2 end-of-line keep-outs at cell pins, while
+global routing showed no overflow. With half, the region filter's first
+iteration left 7,048 on the same floorplan and the POC's 8,266. The region
+filter also takes a die sized for 30% and two sites of padding on each side
+of every cell (``PNR_UTIL_dhn_region_filter`` and
+``PNR_PAD_dhn_region_filter``). The filter pipeline keeps the platform's
+quarter, because with half its global routing ended with 3,048 overflows.
 
 ``pnr_check.tcl`` takes routing from the routed database, the DRC count from
 the router's own metric after its last iteration (``5_2_route.json``), and
@@ -1721,8 +1744,8 @@ lines or ways, and ``make synth`` times its full size (Results).
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
      - 8 entries, 8 CompAck slots, 32 buffer lines, 24 reads and 8 writes
-     - 208,411 (``a48e001``)
-     - 36,324 (``a48e001``)
+     - 206,796 (``e28acb6``)
+     - 34,822 (``e28acb6``)
    * - ``dhn_mem_master``
      - ``DhnFullPnrReducedCfg``
      - 32 buffer lines, 24 reads and 8 writes outstanding
@@ -1737,7 +1760,7 @@ lines or ways, and ``make synth`` times its full size (Results).
      - ``DhnFullPnrEightWayCfg``
      - 8 ways
      - 112,569 (``5fca6fd``)
-     - 45,335 (``f697b66``)
+     - 46,088 (``5633763``)
 
 At 16 POC entries and 8 CompAck slots the POC had 61,508 cells, so it takes
 8 entries. The memory master keeps 32 buffer lines, because at 16 lines the
@@ -1753,11 +1776,10 @@ Layout results
 Each row below was measured by ``make pnr-<unit>`` with extracted
 parasitics, and the README's layout table gives the same rows. Slacks are
 in picoseconds, WC then BC. Power is in each run's ``summary.txt``. Every
-unit's RTL and constraints are unchanged since its run, with two exceptions.
-The filter pipeline has no layout of its present RTL. The memory master ran
-with the POC's memory job row, which has since been removed because the POC
-now sends that job from a register, so ``poc_job_i`` now has the default
-input budget, which is looser.
+unit's RTL and constraints are unchanged since its run. The memory master
+and the filter pipeline have no finished layout of their present RTL. The
+data buffer's row ran on a tree whose RTL and flow settings for that unit
+are those of commit ``8d13cc0``.
 
 .. list-table::
    :header-rows: 1
@@ -1779,18 +1801,18 @@ input budget, which is looser.
      - commit 72257d2, 5.4 GB peak
    * - ``dhn_region_filter``
      - ``DhnFullPnrReducedCfg``
-     - 20,412 at synthesis
+     - 30,002
+     - every net, no violation
+     - -1, +128
+     - +44, +26
+     - commit c73993d, 12.1 GB peak
+   * - ``dhn_sf_pipe``
+     - ``DhnFullPnrEightWayCfg``
+     - 46,088 and 68 macros at synthesis, commit 5633763
      - not finished
      - none
      - none
-     - commit a3ad964, stopped after the first detailed-routing iteration with 11,025 violations, 10.6 GB peak
-   * - ``dhn_sf_pipe``
-     - ``DhnFullPnrEightWayCfg``
-     - 45,335 at synthesis, commit f697b66
-     - not laid out
-     - none
-     - none
-     - no layout of the present RTL
+     - commit 367444e with half of each layer kept from the global router, which ended after two hours with 3,048 overflows
    * - ``dhn_victim_bi``
      - ``DhnFullPnrCfg``
      - 11,625
@@ -1800,11 +1822,11 @@ input budget, which is looser.
      - commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero
    * - ``dhn_poc``
      - ``DhnFullPnrReducedCfg``
-     - 36,324 at synthesis
-     - not finished
-     - none
-     - none
-     - commit 786d4aa, stopped in the second detailed-routing iteration after 10,721 violations in the first, 11.2 GB peak
+     - 37,885
+     - every net, 2 violations
+     - +47, +166
+     - +18, +17
+     - commit 2f14cfd, 12.1 GB peak
    * - ``dhn_snoop``
      - ``DhnFullPnrCfg``
      - 22,606
@@ -1818,7 +1840,7 @@ input budget, which is looser.
      - not finished
      - none
      - none
-     - commit a5b1da1, stopped at 70% of the first detailed-routing iteration with 4,373 violations, 10.0 GB
+     - commit c73993d, stopped at 70% of the first detailed-routing iteration with 4,724 violations, when memory ran short beside the POC's layout
    * - ``dhn_atomic_alu``
      - ``DhnFullPnrCfg``
      - 10,454
@@ -1835,11 +1857,11 @@ input budget, which is looser.
      - commit 0d32c5e, 6.5 GB peak
    * - ``dhn_data_buffer``
      - ``DhnFullPnrCfg``
-     - 7,286 and 8 macros
+     - 7,294 and 8 macros
      - every net, no violation
-     - -56, +45
-     - +26, -1
-     - commit 26a2771, 3.7 GB peak, hold repaired to zero
+     - -10, +51
+     - +5, +3
+     - commit 8d13cc0, 3.9 GB peak, hold repaired 5 ps past zero
    * - ``dhn_dat_egress``
      - ``DhnFullPnrCfg``
      - 6,371
@@ -1857,39 +1879,50 @@ input budget, which is looser.
 
 Seven units meet every condition: the ingress, the BI tracker, the snoop
 engine, the ALU, the I/O port, the DAT egress and power and maintenance. The
-other five do not, so ``make pnr`` fails.
+other five do not, so ``make pnr`` fails. The POC, the region filter and the
+data buffer come within a few violations or picoseconds of the conditions,
+and the memory master and the filter pipeline have no finished layout.
 
-The data buffer is routed without a violation but misses setup by 56 ps at
-the slow corner, from the ``rd_beat_q`` register to ``rd_data_o``. That
-register selects the bank of each read port's 256 data bits, and after
-placement one buffer drives 51 of its select gates across the die, so the
-last gate alone takes 130 ps. It also misses hold by 1 ps at the fast corner
-on a write mask pin of a macro, where hold is repaired only to zero (above).
-The earlier RTL missed setup by 590 ps on the POC's reservation request,
-which now reaches only a flop through one gate.
+The data buffer is routed without a violation and meets hold, but misses
+setup by 10 ps at the slow corner, from a macro's read data to
+``rd_data_o``. The port's row gives the buffer 20% of the clock (348 ps),
+and the macro's clock-to-output alone takes 218 ps, which leaves too little
+for the bank select, the output buffer and the wire to the pin. In its
+earlier layout (commit 26a2771, -56 ps) the worst path started at the read
+beat register, one flop a port that selected the bank of all 256 bits, so
+each 32-bit slice now has its own copy in ``dhn_keep_flop`` (RAM, clock-gate
+and flop wrappers in the README), which synthesis cannot merge.
 
-The region filter, the POC and the memory master were stopped in detailed
-routing, because no run could finish in the time and memory left. All three
-leave thousands of violations after the router's first iteration, most of
-them metal-2 end-of-line keep-outs and shorts at cell pins, while global
-routing reports no overflow. The region filter ended its first iteration
-with 12,137 violations at 40% utilization, 11,774 at 30% with a placement
-density of 0.45, and 11,025 at 30% with two sites of padding on each side of
-every cell, which is the present setting (``PNR_UTIL_dhn_region_filter`` and
-``PNR_PAD_dhn_region_filter``). The 40% run was at 2,706 violations in its
-fourth iteration when it was stopped. The POC ended its first iteration with
-10,721 violations, and after global routing its estimated worst setup slack
-was -9 ps on ``keep_mask_o`` (12 endpoints), an output whose row gives the
-POC 80% of the clock. The memory master had 4,373 violations at 70% of its
-first iteration. Which cells or pins cause these violations has not been
-found. The ingress, the snoop engine and power and maintenance route cleanly
-with the same settings. Of the region filter's 20,412 cells, 4,667 are
-two-input XOR and XNOR gates from the region compares, but whether their pins
-are the cause has not been checked.
+The region filter is routed without a violation and meets hold, but misses
+setup by 1 ps at the slow corner, on a path of 20 gates from
+``dec_index_i`` to the ``choice_o`` register, whose capture clock arrives
+16 ps earlier than the reference pin of the input delay. It converged in
+five detailed-routing iterations (7,048, 760, 326, 8 and 0 violations).
 
-The filter pipeline has not been laid out on its present RTL. A run of
-``DhnFullPnrEightWayCfg`` on an earlier pipeline was stopped in synthesis to
-give its memory to the POC's layout, and the earlier layouts in
+The POC meets setup and hold at both corners (+47 and +166 ps, +18 and
++17 ps), but detailed routing ended with two violations:
+metal-5 spacing at the die edge between the ``clk_i`` pin and the
+neighbouring ``result_i[76]`` and ``result_i[77]`` pins, which the pin
+placer set one track apart. The router went from 8,266 violations after
+its first iteration to 953, 592, 26 and 6, and then held two until its
+last iteration.
+Its estimated worst setup slack after global routing was +25 ps, against
+-9 ps on ``keep_mask_o`` before each entry decoded its strobe slot (Results).
+Keeping ``clk_i`` clear of its neighbours at pin placement would probably
+remove the two, but that has not been tried.
+
+The memory master was stopped at 70% of its first detailed-routing
+iteration with 4,724 violations, when the machine's memory ran short with
+the POC's layout beside it. Its estimated worst setup slack after global
+routing was +2 ps. An earlier run on the same RTL, with the POC's memory job
+row still in place, reached no violation in detailed routing, but its
+timing check was not kept.
+
+The filter pipeline has no finished layout. With half of each layer kept
+from the global router, global routing ended after two hours with 3,048
+overflows, most of them on metals 5 to 7, although
+average use was 39%. It now keeps the platform's quarter, and has not been
+run that way on its present RTL. The earlier layouts in
 ``DhnFullPnrCfg`` (77,740 cells) did not finish either.
 
 The BI tracker repairs setup 20 ps past zero
@@ -1963,7 +1996,9 @@ Results
 
 The table gives the results of ``make gate`` at commit ``5fca6fd``, with
 ``GATE_SEEDS`` at its default of 1 to 4. Times are wall-clock on a machine
-shared with layouts and synthesis runs.
+shared with layouts and synthesis runs. The POC's keep mask (``e28acb6``)
+and the data buffer's read select (``8d13cc0``) have changed since, and
+``make gate`` has not been run on them.
 
 .. list-table::
    :header-rows: 1
@@ -2048,10 +2083,13 @@ commits named in Results, each of which holds the present RTL of the unit it
 times. A plain ``make synth`` has not been run on the present tree, and the
 whole slice was last synthesized at commit ``40e7dac``, before the POC, the
 pipeline, the data buffer, the DAT egress and the memory master were changed
-for their budgets. ``make pnr-<unit>`` has been run to the end on eight
-units, each at the commit of its row, and the present RTL of the other four
-has no routed layout (Layout). A plain ``make pnr`` has not been run.
-``make gate`` has been run on seeds 1 to 4 at commit ``5fca6fd``, and both
-top-level tests and the Icarus reset check pass (Gate-level runs). No layout
+for their budgets, and the POC and the data buffer again for their layouts.
+``make pnr-<unit>`` has been run to the end on ten units, each at the
+commit of its row. Seven meet every condition, the POC, the region filter
+and the data buffer miss narrowly, and the memory master and the filter
+pipeline have no finished layout of their present RTL (Layout). A plain ``make pnr`` has not been run. ``make gate`` has been run
+on seeds 1 to 4 at commit ``5fca6fd``, and both top-level tests and the
+Icarus reset check pass (Gate-level runs). It has not been run since the
+POC's keep mask and the data buffer's read select were changed. No layout
 has been checked with KLayout DRC or LVS, and no gate-level run has used the
 ASAP7 netlist or any timing.

@@ -38,8 +38,8 @@ The tree is not yet released. The ID register reads 0x44484E00 (VERSION 0x00), a
 
 In the runs that measure them at the shipped sizes, the tree meets the latency, read bandwidth (in both builds) and snoop accuracy targets of the requirements, and it misses the tag-read target (Measured results and Known issues). These release conditions of the requirements are not met yet, and each is in Known issues:
 
-- Every unit meets its own composed port budgets at synthesis in both builds, but the whole slice has not been synthesized since five units were changed for them. At commit 40e7dac it met the 575 MHz clock in both builds (Full-map +88 ps, Pointer +79 ps).
-- `make pnr` fails. Seven units meet every layout condition, the data buffer misses setup by 56 ps and hold by 1 ps, the region filter, the POC and the memory master do not finish detailed routing, and the filter pipeline has no layout of its present RTL.
+- Every unit meets its own composed port budgets at synthesis in both builds, but the whole slice has not been synthesized since five units were changed for them, two of them again for their layouts. At commit 40e7dac it met the 575 MHz clock in both builds (Full-map +88 ps, Pointer +79 ps).
+- `make pnr` fails. Seven units meet every layout condition, the POC ends detailed routing with two violations, the region filter misses setup by 1 ps and the data buffer by 10 ps, and the memory master and the filter pipeline have no finished layout.
 
 The later work of the requirements is not part of release 1.0:
 
@@ -100,17 +100,18 @@ The package also holds `DhnFullPnrCfg`, `DhnFullPnrReducedCfg` and `DhnFullPnrEi
 
 The slice has one clock, `clk_i` at 575 MHz (1,739 ps), and one reset. `rst_ni` is asserted asynchronously, must stay low for at least four cycles, and is released through a two-flop synchronizer inside the slice. A reset always resets the whole slice. The filter's init walk then runs for 1,024 cycles at full size, and the first REQ credit and the I/O ready signals come only after it, while APB answers from the third cycle. `way_power_good_i` is asynchronous and synchronized by two flops. `test_en_i` opens every clock gate and passes `rst_ni` straight through the synchronizer for scan, and must be low in operation. The interface specification (Reset) gives the cycle of every first transfer.
 
-## RAM and clock-gate wrappers
+## RAM, clock-gate and flop wrappers
 
-Every RAM and clock gate sits behind a wrapper. `rtl/common.f` lists the generic models, which simulate and synthesize anywhere, and `rtl/asap7.f` lists the same package and library with the ASAP7 wrappers in their place.
+Every RAM and clock gate, and every register copy that synthesis must keep apart, sits behind a wrapper. `rtl/common.f` lists the generic models, which simulate and synthesize anywhere, and `rtl/asap7.f` lists the same package and library with the ASAP7 wrappers in their place.
 
 | Wrapper | Generic model | ASAP7 version |
 |---|---|---|
 | `dhn_sram_1p` | `rtl/common/dhn_sram_1p.sv`, one port, read data in the next cycle, a write returns the old word | `rtl/asap7/dhn_sram_1p.sv`, flops up to 4,096 bits, above that tiled from the fakeram macro of least area |
 | `dhn_sram_1r1w` | `rtl/common/dhn_sram_1r1w.sv`, one read and one masked write port, read data in the next cycle, and a read of the word being written returns the old word | `rtl/asap7/dhn_sram_1r1w.sv`, flops up to 4,096 bits, above that tiled from fakeregfile macros with the mask spread onto their bit mask |
 | `dhn_clock_gate` | `rtl/common/dhn_clock_gate.sv`, latch and AND gate | `rtl/asap7/dhn_clock_gate.sv`, the platform's `ICGx1_ASAP7_75t_R` cell |
+| `dhn_keep_flop` | `rtl/common/dhn_keep_flop.sv`, a register cleared by reset | `rtl/asap7/dhn_keep_flop.sv`, one `DFFASRHQNx1_ASAP7_75t_R` cell a bit, which Yosys never merges with an identical copy |
 
-The reset synchronizer (`dhn_reset_sync`) and the level synchronizer (`dhn_sync`) are generic flops in both lists. To move the slice to another process, we write the three wrappers again for that process's memory compiler and clock-gate cell, with the same ports and the read and write behaviour of the generic models, and list them in a file list like `rtl/asap7.f`. The flow configuration must then name the new macros' LEF and Liberty files, as `syn/config.mk` does for ASAP7. The unit tests `common_sram_asap7` and `common_clock_reset_asap7` run the wrapper testbenches against our models of the ASAP7 macros, and the same testbenches can check a new version.
+The reset synchronizer (`dhn_reset_sync`) and the level synchronizer (`dhn_sync`) are generic flops in both lists. To move the slice to another process, we write the four wrappers again for that process's memory compiler, clock-gate cell and flop, with the same ports and the read and write behaviour of the generic models, and list them in a file list like `rtl/asap7.f`. The flow configuration must then name the new macros' LEF and Liberty files, as `syn/config.mk` does for ASAP7. The unit tests `common_sram_asap7` and `common_clock_reset_asap7` run the wrapper testbenches against our models of the ASAP7 macros, and the same testbenches can check a new version.
 
 ## Register header
 
@@ -190,37 +191,37 @@ The `make measure` runs and the short forms of `make test` below were run at com
 
 ## Synthesis and layout
 
-`make synth` synthesizes and times every unit at full size in both builds against its composed port budgets, and then the whole slice in both builds. It fails on a missing or unparsed report or on any negative setup slack. `make pnr` lays out every unit, one at a time, and then runs `make gate`. It fails when a unit is not routed, is left with a DRC violation or has negative setup or hold slack at either corner, and when a gate-level run fails. Both run for hours. The reported `make synth` took about 2.4 hours, and each layout below took from one to over two hours on a shared 8-core machine.
+`make synth` synthesizes and times every unit at full size in both builds against its composed port budgets, and then the whole slice in both builds. It fails on a missing or unparsed report or on any negative setup slack. `make pnr` lays out every unit, one at a time, and then runs `make gate`. It fails when a unit is not routed, is left with a DRC violation or has negative setup or hold slack at either corner, and when a gate-level run fails. Both run for hours. The reported `make synth` took about 2.4 hours, and each layout below took from under half an hour to over two hours on a shared 8-core machine. Per-unit settings in `syn/syn.mk` change only the floorplan and flow: the region filter and the POC keep half of each routing layer from the global router (`PNR_ROUTE_ADJUST_<unit>`), without which their detailed routing had not converged, and the data buffer repairs hold 5 ps past zero.
 
 Units are laid out at 512 sets. Four units stay past 40,000 cells at that size, so `make pnr` lays them out at a reduced size from the same configuration struct and SDC (`PNR_CFG_<unit>` in `syn/syn.mk`), and `make synth` times their full size. The reduced sizes keep every path of the unit and shrink only the number of entries, registers, lines or ways.
 
 | Unit | Layout configuration | Reduced to | Cells at full size | Cells at layout size |
 |---|---|---|---|---|
-| `dhn_poc` | `DhnFullPnrReducedCfg` | 8 entries, 8 CompAck slots, 32 buffer lines, 24 reads and 8 writes | 208,411 | 36,324 |
+| `dhn_poc` | `DhnFullPnrReducedCfg` | 8 entries, 8 CompAck slots, 32 buffer lines, 24 reads and 8 writes | 206,796 | 34,822 |
 | `dhn_mem_master` | `DhnFullPnrReducedCfg` | 32 buffer lines, 24 reads and 8 writes outstanding | 56,078 | 37,503 |
 | `dhn_region_filter` | `DhnFullPnrReducedCfg` | 16 region registers | 97,275 | 20,412 |
-| `dhn_sf_pipe` | `DhnFullPnrEightWayCfg` | 8 ways | 112,569 | 45,335 |
+| `dhn_sf_pipe` | `DhnFullPnrEightWayCfg` | 8 ways | 112,569 | 46,088 |
 
-The cell counts come from synthesis in Full-map, and the implementation document (Synthesis and layout, Layout) gives the commit of each. The rows below are the layout figures, each with the commit it ran on. Every unit's RTL is unchanged since its row was laid out, except the filter pipeline's, which has no layout of its present RTL. The memory master ran with a row for the POC's memory job that has since been removed, so its `poc_job_i` input now has the looser default budget.
+The cell counts come from synthesis in Full-map, and the implementation document (Synthesis and layout, Layout) gives the commit of each. The rows below are the layout figures, each with the commit it ran on. Every unit's RTL and constraints are unchanged since its row was laid out, and the memory master and the filter pipeline have no finished layout of their present RTL.
 
 | Unit | Configuration | Cells | Routing, DRC | Setup WC, BC (ps) | Hold WC, BC (ps) | Run |
 |---|---|---|---|---|---|---|
 | `dhn_ingress` | `DhnFullPnrCfg` | 4,349 and 4 macros | every net, no violation | +19, +145 | +38, +18 | commit 72257d2, 5.4 GB peak |
-| `dhn_region_filter` | `DhnFullPnrReducedCfg` | 20,412 at synthesis | not finished |  |  | commit a3ad964, stopped after the first detailed-routing iteration with 11,025 violations, 10.6 GB peak |
-| `dhn_sf_pipe` | `DhnFullPnrEightWayCfg` | 45,335 at synthesis, commit f697b66 | not laid out |  |  | no layout of the present RTL |
+| `dhn_region_filter` | `DhnFullPnrReducedCfg` | 30,002 | every net, no violation | -1, +128 | +44, +26 | commit c73993d, 12.1 GB peak |
+| `dhn_sf_pipe` | `DhnFullPnrEightWayCfg` | 46,088 and 68 macros at synthesis, commit 5633763 | not finished |  |  | commit 367444e with half of each layer kept from the global router, which ended after two hours with 3,048 overflows |
 | `dhn_victim_bi` | `DhnFullPnrCfg` | 11,625 | every net, no violation | +37, +163 | +33, +15 | commit 5ac2a04, 5.2 GB peak, with setup repaired 20 ps past zero |
-| `dhn_poc` | `DhnFullPnrReducedCfg` | 36,324 at synthesis | not finished |  |  | commit 786d4aa, stopped in the second detailed-routing iteration after 10,721 violations in the first, 11.2 GB peak |
+| `dhn_poc` | `DhnFullPnrReducedCfg` | 37,885 | every net, 2 violations | +47, +166 | +18, +17 | commit 2f14cfd, 12.1 GB peak |
 | `dhn_snoop` | `DhnFullPnrCfg` | 22,606 | every net, no violation | +23, +103 | +31, +18 | commit a8b3e7b, 8.2 GB peak |
-| `dhn_mem_master` | `DhnFullPnrReducedCfg` | 37,503 at synthesis | not finished |  |  | commit a5b1da1, stopped at 70% of the first detailed-routing iteration with 4,373 violations, 10.0 GB |
+| `dhn_mem_master` | `DhnFullPnrReducedCfg` | 37,503 at synthesis | not finished |  |  | commit c73993d, stopped at 70% of the first detailed-routing iteration with 4,724 violations, when memory ran short beside the POC's layout |
 | `dhn_atomic_alu` | `DhnFullPnrCfg` | 10,454 | every net, no violation | +18, +173 | +41, +19 | commit 786d4aa, 3.9 GB peak |
 | `dhn_io_port` | `DhnFullPnrCfg` | 17,818 | every net, no violation | +1, +166 | +47, +10 | commit 0d32c5e, 6.5 GB peak |
-| `dhn_data_buffer` | `DhnFullPnrCfg` | 7,286 and 8 macros | every net, no violation | -56, +45 | +26, -1 | commit 26a2771, 3.7 GB peak, hold repaired to zero |
+| `dhn_data_buffer` | `DhnFullPnrCfg` | 7,294 and 8 macros | every net, no violation | -10, +51 | +5, +3 | commit 8d13cc0, 3.9 GB peak, hold repaired 5 ps past zero |
 | `dhn_dat_egress` | `DhnFullPnrCfg` | 6,371 | every net, no violation | +38, +112 | +46, +18 | commit 08f2b57, 2.7 GB peak |
 | `dhn_pm` | `DhnFullPnrCfg` | 32,426 | every net, no violation | +11, +92 | +31, +14 | commit 73e9020, 10.5 GB peak |
 
-Seven units meet every condition of `make pnr`: the ingress, the BI tracker, the snoop engine, the ALU, the I/O port, the DAT egress and power and maintenance. The data buffer misses setup by 56 ps and hold by 1 ps. The region filter, the POC and the memory master were stopped in detailed routing with thousands of violations left, and the filter pipeline has no layout of its present RTL, so `make pnr` fails (Known issues). `make gate`, which `make pnr` runs last, passes at commit 5fca6fd.
+Seven units meet every condition of `make pnr`: the ingress, the BI tracker, the snoop engine, the ALU, the I/O port, the DAT egress and power and maintenance. The POC meets timing but ends detailed routing with two spacing violations at its `clk_i` pin, the region filter misses setup by 1 ps, and the data buffer misses setup by 10 ps. The memory master and the filter pipeline have no finished layout, so `make pnr` fails (Known issues). `make gate`, which `make pnr` runs last, passed at commit 5fca6fd and has not been run since the POC's keep mask and the data buffer's read select were changed.
 
-Every unit meets its composed port budgets in both builds at full size, each at the commit that the implementation document gives (Synthesis and layout, Results), with the thinnest margins in the pipeline (+15 ps Full-map, +12 ps Pointer). A plain `make synth` has not been run on the present tree. The whole slice was last synthesized at commit 40e7dac, where it met the clock in both builds (Full-map +88 ps, Pointer +79 ps, no failing endpoint), before five units were changed for their budgets.
+Every unit meets its composed port budgets in both builds at full size, each at the commit that the implementation document gives (Synthesis and layout, Results), with the thinnest margins in the pipeline (+15 ps Full-map, +12 ps Pointer). A plain `make synth` has not been run on the present tree. The whole slice was last synthesized at commit 40e7dac, where it met the clock in both builds (Full-map +88 ps, Pointer +79 ps, no failing endpoint), before five units were changed for their budgets, two of them again for their layouts.
 
 ## Known issues
 
@@ -230,8 +231,8 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 |---|---|---|
 | The tag-read target is missed on private streaming | `measure_filter_r64`, `measure_filter_ptr_contiguous`, `measure_filter_ptr_apart`, `measure_filter_ptr_pages`, `top_full_tags_pages` | With 64 region registers 57.1% of the requests read no wide way with contiguous buffers and with buffers 512 MiB apart, in both builds, and 51.4% (Full-map) and 51.2% (Pointer) as 4 KiB pages, against 70%. In the contiguous and apart runs every ReadShared read no wide way and every Evict read the wide way of its line. Once an agent's 2,048-line cache is full, every read brings an Evict, so a buffer of 8,192 lines gives 8,192 reads and 6,144 Evicts, and 57.1% is the most these runs can reach. No request read neither array, although the testbench saw 122 to 212 region misses in each run of about 229,000 requests, because a read that misses the registers still reads the narrow word to allocate its entry. As 4 KiB pages, 10.4% (Full-map) and 10.5% (Pointer) of the reads also read a wide way, through a partial-tag match or a victim. The short forms `top_full_tags_contiguous` and `_apart` reach 75.0% and pass only because their streams are shorter. NO_WIDE counts a request by its first lookup, so a request whose later lookup, after a sleep or replay, reads a wide way still counts as avoided, which can only raise the figure. |
 | Eleven of the twelve hand-off tests also pass without the hand-off | none | Built with the RTL from before the read hand-off, only `top_full_handoff_entries_free` failed. The other eleven check that requests, walks, victims, resets and errors keep the line order around an owed CompAck, which the earlier design kept too, so they guard the hand-off against ordering faults but do not show that it takes place. |
-| `make pnr` fails | none | Seven units meet every condition of `make pnr` (Synthesis and layout). The data buffer is routed cleanly at commit 26a2771 but misses setup by 56 ps at the slow corner, from the read beat register to `rd_data_o`, whose select reaches 51 gates across the die through one buffer, and hold by 1 ps at the fast corner on a macro's write mask pin, where hold is repaired only to zero. The region filter, the POC and the memory master leave thousands of violations after the first iteration of detailed routing, most of them metal-2 end-of-line keep-outs and shorts at cell pins, and were stopped there or in the next iteration (region filter 11,025 after the first at its best floorplan of three, POC 10,721, memory master 4,373 at 70% of the first). Global routing reports no overflow, and the cause has not been found. The POC's estimate after global routing was -9 ps on `keep_mask_o`. The filter pipeline has not been laid out on its present RTL, and its earlier layouts did not finish (implementation document, Synthesis and layout, Layout). |
-| The whole slice has not been synthesized on the present RTL | none | `make synth-dhn_slice` last ran at commit 40e7dac, where both builds met the clock with no failing endpoint. Since then the POC, the pipeline, the data buffer, the DAT egress and the memory master were changed so that each meets its own port budgets, and a plain `make synth` has not been run on the present tree. Outputs that still depend on an input of the same cycle, so that a path through them crosses two unit boundaries, are listed in the implementation document (Paths through two boundaries). |
+| `make pnr` fails | none | Seven units meet every condition of `make pnr` (Synthesis and layout). The POC is routed at commit 2f14cfd and meets setup and hold at both corners, but detailed routing ends with two metal-5 spacing violations at the die edge between the `clk_i` pin and the `result_i[76]` and `result_i[77]` pins beside it, placed one track apart. The region filter is routed cleanly at commit c73993d but misses setup by 1 ps at the slow corner, on 20 gates from `dec_index_i` to the `choice_o` register. The data buffer is routed cleanly at commit 8d13cc0 but misses setup by 10 ps at the slow corner, from a macro's read data to `rd_data_o`, after the macro's 218 ps clock-to-output. The memory master was stopped at 70% of its first detailed-routing iteration (4,724 violations) when memory ran short beside the POC's layout. The filter pipeline's global routing ended with 3,048 overflows when half of each layer was kept from it, and it has not been run with the platform's quarter on its present RTL. |
+| The whole slice has not been synthesized on the present RTL | none | `make synth-dhn_slice` last ran at commit 40e7dac, where both builds met the clock with no failing endpoint. Since then the POC, the pipeline, the data buffer, the DAT egress and the memory master were changed so that each meets its own port budgets, and the POC and the data buffer again for their layouts, and a plain `make synth` has not been run on the present tree. Outputs that still depend on an input of the same cycle, so that a path through them crosses two unit boundaries, are listed in the implementation document (Paths through two boundaries). |
 | A victim may wait a cycle with one BI entry free | none | The BI tracker registers `bi_free_o`, and the pipeline registers it again, so the flag must promise room two cycles ahead. It is set with two free entries, or with one while it is low, counting entries that complete in the next cycle. With exactly one free entry and none completing it therefore alternates, and a victim can wait a cycle that it did not wait before. No test measures how often. |
 | The F5 read is taken only on every other cycle | none | The memory master takes a read from F5 only when no F5 read was taken in the previous cycle, because the picked-ahead buffer line and the F5 CompAck slot reload at the edge after a take. The second of two lookup reads in consecutive cycles therefore reads through its entry. The bandwidth runs meet the target (Measured results). |
 | Pointer read bandwidth collapses into retries at 8 requests per agent | none (`measure_bandwidth_ptr` reports the figure and passes) | 64 agents at 8 requests put up to 512 requests in flight against about 254 places in the slice (62 agent POC entries, 128 queue slots and 64 CompAck slots). Once the caches are full, more credit grants are owed than there are free places, so in steady state every request is retried once although the queue holds 0.4 requests on average. Each line then costs five RSP-out flits (a RetryAck and a PCrdGrant for the read and for its Evict, and the Evict's Comp), and RSP-out carries one flit a cycle, so the run cannot pass 0.2 lines a cycle. It measures 0.200 with RSP-out busy on every cycle. The Pointer target is set at 2 and 4 per agent, which carry the same requests in flight as Full-map at 8 and 16 and meet it, so this is no target miss. Every check of the run passed and the longest request took 670 cycles, so it is neither a hang nor a data fault. |
@@ -255,7 +256,7 @@ Tests named here are in `dv/known_issues.txt`. They run in `make test` or `make 
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, with the file lists `dhn_full.f`, `dhn_ptr.f`, `common.f` and `asap7.f` |
 | `rtl/common/` | SECDED, FIFO, round-robin arbiter, link credit endpoints, RAM, clock-gate and synchronizer wrappers |
-| `rtl/asap7/` | ASAP7 versions of the RAM and clock-gate wrappers |
+| `rtl/asap7/` | ASAP7 versions of the RAM, clock-gate and flop wrappers |
 | `dv/` | Unit testbenches (`dv/unit`), top-level tests (`dv/tests`, with the test cases in `dv/tests/cases`), the reference model, checkers, coverage, proofs, mutants, gate-level shell and our models of the ASAP7 macros |
 | `doc/` | Specification in reStructuredText |
 | `model/` | Protocol models for rumur |
